@@ -1,0 +1,758 @@
+Yvetot-TDF interface specification
+==================================
+
+Yvetot-TDF takes camera tiles on four ingress ports, keeps them in a 1 MiB
+cell buffer, sends each one to one of eight accelerators, and writes the
+results into per-stream surfaces through one AXI4 write master. Frames
+complete in order per stream, and each completed frame leaves a completion
+record in memory and an interrupt.
+
+This document says what is seen at the ports and registers. Everything in it
+can be checked from outside the block. Sizes are those of the ``ytd_pkg``
+package.
+
+Clock and reset
+---------------
+
+Every port is synchronous to ``clk``. ``rst_n`` is a synchronous active-low
+reset. While ``rst_n`` is low every valid and ready output of the block is
+low, ``acc_reset_req`` is high, ``irq`` is low and ``pready`` is low.
+
+A time base ``now`` counts clock cycles from zero after reset and wraps at
+2\ :sup:`32`. Every comparison of two times is made on their signed 32-bit
+difference, so it holds across the wrap for intervals under 2\ :sup:`31`
+cycles.
+
+Ports
+-----
+
+Ports of one kind are packed arrays indexed by port or accelerator number.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Width
+     - Meaning
+   * - ``clk``, ``rst_n``
+     - in
+     - 1
+     - clock, synchronous active-low reset
+   * - ``in_tvalid``, ``in_tready``, ``in_tlast``
+     - in, out, in
+     - 4 x 1
+     - ingress AXI4-Stream handshake and packet end
+   * - ``in_tdata``
+     - in
+     - 4 x 128
+     - ingress header beat, then payload
+   * - ``in_tkeep``
+     - in
+     - 4 x 16
+     - ignored, the header gives the payload length
+   * - ``acc_tvalid``, ``acc_tready``, ``acc_tlast``
+     - out, in, out
+     - 8 x 1
+     - tile stream to each accelerator
+   * - ``acc_tdata``, ``acc_tkeep``
+     - out
+     - 8 x 128, 8 x 16
+     - accelerator header beat, then payload
+   * - ``credit_valid``
+     - in
+     - 8 x 1
+     - a credit return, always taken
+   * - ``credit_jobs``, ``credit_cells``
+     - in
+     - 8 x 5, 8 x 15
+     - job and cell credits returned
+   * - ``res_tvalid``, ``res_tready``, ``res_tlast``
+     - in, out, in
+     - 8 x 1
+     - result stream from each accelerator
+   * - ``res_tdata``
+     - in
+     - 8 x 128
+     - result header beat, then result rows
+   * - ``res_tkeep``
+     - in
+     - 8 x 16
+     - ignored, the geometry gives the row length
+   * - ``res_tuser``
+     - in
+     - 8 x 1
+     - on the last beat, the accelerator reports an error
+   * - ``acc_error``
+     - in
+     - 8 x 1
+     - the accelerator has failed
+   * - ``acc_reset``
+     - in
+     - 8 x 1
+     - the accelerator is held in reset
+   * - ``acc_reset_req``
+     - out
+     - 8 x 1
+     - the fabric asks for a reset of the accelerator
+   * - ``m_axi_aw*``, ``m_axi_w*``, ``m_axi_b*``
+     - 
+     - 
+     - AXI4 write master, 40-bit address, 256-bit data, 4-bit ID
+   * - ``psel`` ... ``pslverr``
+     - 
+     - 
+     - APB4 slave, 16-bit address, 32-bit data
+   * - ``irq``
+     - out
+     - 1
+     - high while any enabled interrupt status bit is set
+
+The write master has no read channels. ``m_axi_awid`` is always zero,
+``m_axi_awburst`` is INCR, ``m_axi_awsize`` is 5 (32 bytes), and
+``m_axi_awlock``, ``m_axi_awprot`` and ``m_axi_awqos`` are zero.
+``m_axi_awcache`` is 0011 (normal, non-cacheable, bufferable).
+
+Ingress tile ports
+------------------
+
+A tile is one AXI4-Stream packet: a header beat, then the payload in 128-bit
+beats, ``tlast`` on the last payload beat. The payload is ``ceil(length/16)``
+beats and its content is opaque to the fabric. Bytes past the length in the
+last beat are don't-care.
+
+.. list-table:: Ingress header beat
+   :header-rows: 1
+
+   * - Bits
+     - Field
+     - Meaning
+   * - 15:0
+     - frame
+     - frame number, wrapping
+   * - 20:16
+     - stream
+     - 0 to 31
+   * - 22:21
+     - level
+     - pyramid level
+   * - 27:23
+     - tile_x
+     - column in the level's grid
+   * - 32:28
+     - tile_y
+     - row in the level's grid
+   * - 36:33
+     - model
+     - model to run
+   * - 38:37
+     - class
+     - traffic class
+   * - 39
+     - spare
+     - ignored
+   * - 55:40
+     - length
+     - payload bytes
+   * - 63:56
+     - halo_left
+     - pixels
+   * - 71:64
+     - halo_right
+     - pixels
+   * - 79:72
+     - halo_top
+     - pixels
+   * - 87:80
+     - halo_bottom
+     - pixels
+   * - 127:88
+     - reserved
+     - ignored
+
+Header checks
+~~~~~~~~~~~~~
+
+The port checks the header against the stream's registers. The first failing
+check, in this order, drops the tile and counts it.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Check
+     - Counter
+   * - the stream is enabled
+     - ``DROP_DISABLED``
+   * - level is at most the stream's ``LAST_LEVEL``
+     - ``DROP_LEVEL``
+   * - tile_x is below the level's ``TILES_X`` and tile_y below ``TILES_Y``
+     - ``DROP_TILE``
+   * - every halo is at most ``MAX_HALO``, and the halo on an outer edge of
+       the grid is zero (left in column 0, right in the last column, top in
+       row 0, bottom in the last row)
+     - ``DROP_HALO``
+   * - length is nonzero and at most ``MAX_PAYLOAD``
+     - ``DROP_LENGTH``
+
+A tile that passes asks for admission. Admission takes a tag, a reservation
+of ``ceil(length/64)`` cells in the tile's class, and a frame context, all
+together or none. The tile is dropped and counted when its class cannot take
+the cells or when its frame is outside the stream's window (see Frames). A
+port waits only while no tag is free.
+
+A dropped tile's payload is taken at full rate and discarded up to ``tlast``.
+An admitted tile's payload is taken as the cell buffer accepts it.
+
+Admission takes one request per cycle, round robin over the ports. Two ports
+that admit tiles of one stream in nearby cycles may reach its ready list in
+either order.
+
+Malformed payload
+~~~~~~~~~~~~~~~~~
+
+``tlast`` on a beat before beat ``ceil(length/16)`` of the payload, or its
+absence on that beat, makes the tile malformed. In the late case the beats
+after it are discarded up to and including ``tlast``. A malformed tile is
+counted in ``DROP_MALFORMED``. Its written cells are freed, the reservation
+of the cells it never wrote is released at once, its tag ends, and the tile
+is missing from its frame. A header beat with ``tlast`` is a malformed tile
+when the header passes its checks, and a dropped tile otherwise.
+
+Cell buffer and classes
+-----------------------
+
+The buffer holds 16,384 cells of 64 bytes. A tile holds ``ceil(length/64)``
+cells from admission until each cell is read out to its accelerator or freed
+by a drop.
+
+Each class has a reservation and a limit, in cells. Let ``used[c]`` be the
+cells class ``c`` holds and ``shared`` be 16,384 minus the sum of all
+reservations. The part of a class above its reservation,
+``max(0, used[c] - reserve[c])``, is taken from the shared part. A tile of
+``n`` cells in class ``c`` is admitted when
+
+- ``used[c] + n`` is at most ``reserve[c]``, or
+- ``used[c] + n`` is at most ``limit[c]`` (otherwise ``DROP_CLASS_LIMIT``),
+  and the shared cells used by all classes, with this tile, stay within
+  ``shared`` (otherwise ``DROP_NO_ROOM``).
+
+Software keeps the sum of the reservations at or below 16,384 and each limit
+at or above its reservation.
+
+Accelerator ports
+-----------------
+
+Dispatch
+~~~~~~~~
+
+The fabric sends a tile as one packet: the accelerator header beat, then the
+payload exactly as it came in, ``ceil(length/16)`` beats. ``tkeep`` is all
+ones except on the last payload beat, where it marks the ``length mod 16``
+valid bytes when that is nonzero. ``tlast`` is on the last payload beat.
+Once ``acc_tvalid`` is high it stays high with the same data until the
+handshake, except while ``acc_reset`` is high.
+
+.. list-table:: Accelerator header beat
+   :header-rows: 1
+
+   * - Bits
+     - Field
+     - Meaning
+   * - 87:0
+     - 
+     - as the ingress header
+   * - 97:88
+     - tag
+     - tag of the tile
+   * - 103:98
+     - generation
+     - generation of the tag
+   * - 115:104
+     - core_width
+     - pixels of the tile's core, clipped at the frame's right edge
+   * - 127:116
+     - core_height
+     - pixels of the tile's core, clipped at the frame's bottom edge
+
+The core of tile (tx, ty) has its origin at (tx * ``TILE_WIDTH``, ty *
+``TILE_HEIGHT``) of its level. Its width is ``TILE_WIDTH``, or
+``FRAME_WIDTH - tx * TILE_WIDTH`` in the last column, and likewise its
+height.
+
+Credits
+~~~~~~~
+
+Each accelerator has a job credit counter and a cell credit counter. A
+dispatch takes one job credit and ``ceil(length/64)`` cell credits at the
+decision. A tile is only dispatched to an accelerator that holds both. A
+credit return adds ``credit_jobs`` and ``credit_cells``. A counter never
+exceeds the accelerator's advertised value (``ACC_JOBS``, ``ACC_CELLS``): a
+return that would take it above is clamped there and counted once in
+``CREDIT_ERROR``.
+
+A tile is only considered for an accelerator whose ``ACC_AFFINITY`` has the
+tile's model bit set and whose advertised cell credits cover the tile.
+
+Results
+~~~~~~~
+
+A result is one packet on the accelerator's result port: a header beat with
+the tile's tag and generation in bits 15:0 (tag in 9:0, generation in 15:10,
+other bits ignored), then the result rows. The result tile is
+``halo_left + core_width + halo_right`` pixels wide and ``halo_top +
+core_height + halo_bottom`` rows high, at the stream's ``BYTES_PER_PIXEL``.
+Each row starts on a new beat, byte 0 of the row in bits 7:0, and takes
+``ceil(width * BYTES_PER_PIXEL / 16)`` beats. ``tlast`` is on the last beat
+of the last row, and ``tuser`` there reports an error.
+
+The fabric may hold ``res_tready`` low at any beat.
+
+A result is accepted when its tag is dispatched to that accelerator with that
+generation and has no result yet, and its frame is open. Otherwise it is
+discarded to ``tlast`` and counted:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Outcome
+     - Counter
+   * - tag not dispatched, wrong generation, another accelerator's tile, or
+       a second result for the tile
+     - discarded, the tag is unchanged
+     - ``STALE_RESULT``
+   * - the tile's frame is closing or closed
+     - discarded, the tile ends missing
+     - ``LATE_RESULT``
+   * - ``tlast`` early or late
+     - the tile ends missing, bytes already written stay
+     - ``RESULT_LENGTH``
+   * - ``tuser`` on the last beat
+     - the tile ends missing, its bytes are written
+     - ``RESULT_ERROR``
+
+Flush and accelerator reset
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+An accelerator is flushed after the fabric's reset, when ``acc_error`` rises,
+when ``acc_reset`` rises outside a flush, and on a write of 1 to
+``ACC_CTRL.FLUSH``. A flush raises ``acc_reset_req`` until ``acc_reset`` is
+seen high. The flush ends in the first cycle in which ``acc_reset`` has been
+high and is low again, ``acc_error`` is low, and ``ACC_CTRL.ENABLE`` is set.
+Its credit counters then load ``ACC_JOBS`` and ``ACC_CELLS``. During a flush
+the accelerator gets no tile, its credit counters read zero, its credit
+returns are ignored and counted in ``FLUSH_CREDIT``, and its result beats are
+discarded and counted in ``FLUSH_RESULT`` once per packet. Every flush is
+counted in ``FLUSH``.
+
+While ``acc_reset`` is high the fabric drops ``acc_tvalid`` and discards the
+rest of the tile in progress. That tile, the tiles queued for the accelerator
+and every tile the accelerator holds are missing, and their tags end.
+
+Surfaces
+--------
+
+Each stream and level has four surface buffers. Frame ``f`` writes buffer
+``f mod 4``. The byte of result pixel (x, y) of the core, counted from the
+core's origin (X, Y) in the level, goes to
+
+``SURFACE + (f mod 4) * BUFFER_PITCH + (Y + y) * STRIDE + (X + x) * BYTES_PER_PIXEL``
+
+plus the byte's place in the pixel. Halo rows and columns are not written.
+Every byte of the core of a written tile is written exactly once, and no
+other byte is written.
+
+Write master rules
+~~~~~~~~~~~~~~~~~~
+
+- A burst covers part of one row of one tile, or one completion record.
+- Its address is the 32-byte aligned address of its first byte, and
+  ``awlen`` is at most 15.
+- No burst crosses a 4 KB boundary.
+- ``wstrb`` marks exactly the bytes written.
+- W beats follow the order of the AW they belong to.
+- At most 64 bursts are outstanding (AW sent, B not yet returned).
+- Responses come back in order on the single ID. A response other than OKAY
+  makes the tile missing and is counted in ``WRITE_ERROR``.
+
+A tile is written when the B of its last burst returns and none of its
+bursts, nor the result, had an error.
+
+While ``CTRL.DRAIN`` is set the master starts no new burst. A burst whose AW
+was sent completes its W beats. ``STATUS.AXI_IDLE`` is set when no burst is
+outstanding and no W beat is owed.
+
+Frames
+------
+
+A frame context holds one frame of one stream. A stream has four contexts,
+and frame ``f`` uses context ``f mod 4`` and surface buffer ``f mod 4``.
+
+The window of a stream starts at its oldest held frame and is four frames
+long. A tile of frame ``f`` is admitted to the window as follows, with every
+frame difference taken as a signed 16-bit value.
+
+- If the stream holds a context, ``d = f - oldest``. With ``d < 0`` the tile
+  is dropped (``DROP_FRAME_OLD``), and with ``d > 3`` it is dropped
+  (``DROP_FRAME_AHEAD``). If ``f`` is open it is admitted. If ``f`` is
+  closing or closed the tile is dropped (``DROP_FRAME_CLOSED``). If ``f`` is
+  newer than the newest held frame, every frame up to ``f`` is opened and the
+  tile admitted.
+- If the stream holds no context, let ``next`` be the frame after the last
+  one opened. With ``f - next < 0`` the tile is dropped (``DROP_FRAME_OLD``).
+  With ``f - next`` from 0 to 3 every frame from ``next`` to ``f`` is opened.
+  With ``f - next > 3`` only ``f`` is opened, and ``FRAMES_SKIPPED`` counts
+  the restart. The frames skipped get no record.
+- The first tile after a stream is enabled opens its own frame only.
+
+An opened frame gets the deadline ``now + BUDGET`` and the stream's expected
+tile count, the sum of ``TILES_X * TILES_Y`` over its levels. Tile (tx, ty)
+of level ``l`` has index ``LEVEL_BASE[l] + ty * TILES_X + tx``, where
+``LEVEL_BASE`` is the tile count of the lower levels.
+
+A frame closes when every expected tile is written. A closing frame takes no
+more tiles and no more results. Its record is written once no result of the
+frame is in flight, every earlier frame of the stream has its record, and
+the stream's ring has room.
+
+Completion records
+~~~~~~~~~~~~~~~~~~
+
+A record takes a 256-byte slot of the stream's ring and is written as one
+5-beat burst with every strobe set.
+
+.. list-table:: Record, beat 0
+   :header-rows: 1
+
+   * - Bits
+     - Field
+   * - 15:0
+     - frame
+   * - 20:16
+     - stream
+   * - 23:22
+     - surface buffer (frame mod 4)
+   * - 24
+     - close reason: 0 complete, 1 deadline
+   * - 42:32
+     - tiles written
+   * - 58:48
+     - tiles missing
+   * - 74:64
+     - tiles expected
+   * - 127:96
+     - ``now`` at close
+   * - 255:128
+     - zero
+
+Beats 1 to 4 hold the missing bitmap: bit ``i`` of the 1,024 bits (beat 1
+bit 0 is tile 0) is set when tile ``i`` is expected and was not written.
+
+The ring has ``2^RING_SIZE`` slots at ``RING_BASE``. ``RING_WRITE`` and
+``RING_READ`` are 16-bit free-running indices, and record ``i`` goes to slot
+``i mod 2^RING_SIZE``. The ring is full when ``RING_WRITE - RING_READ``
+equals the size. When a record's B returns, ``RING_WRITE`` advances and the
+stream's ``IRQ_STATUS`` bit is set. The frame's context and surface buffer
+return to the fabric when ``RING_READ`` passes the record's index. Software
+keeps ``RING_WRITE - RING_READ`` between 0 and the size.
+
+Registers
+---------
+
+APB4, 32-bit data, with ``pready`` high in the second or third cycle of each
+access. An access to an unmapped address gets ``PSLVERR`` and changes
+nothing. A write to a read-only register is ignored. ``pstrb`` is honoured
+per byte. Reset values are zero unless given.
+
+Global
+~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Address
+     - Name
+     - Access
+     - Fields
+   * - 0x0000
+     - ``ID``
+     - RO
+     - 0x5954_4446
+   * - 0x0004
+     - ``CTRL``
+     - RW
+     - bit 0 ``DRAIN``
+   * - 0x0008
+     - ``STATUS``
+     - RO
+     - bit 0 ``AXI_IDLE``
+   * - 0x000C
+     - ``TIMEOUT``
+     - RW
+     - cycles a tile may wait on its accelerator, 0 for none
+   * - 0x0010
+     - ``IRQ_STATUS``
+     - W1C
+     - bit s: stream s wrote a record
+   * - 0x0014
+     - ``IRQ_ENABLE``
+     - RW
+     - bit s enables stream s
+   * - 0x0018
+     - ``NOW``
+     - RO
+     - the time base
+
+Class ``c`` at 0x0040 + 16 * c:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Offset
+     - Name
+     - Fields
+   * - 0x0
+     - ``CLASS_WEIGHT``
+     - 15:0 quantum in cells, reset 1
+   * - 0x4
+     - ``CLASS_RESERVE``
+     - 14:0 reserved cells
+   * - 0x8
+     - ``CLASS_LIMIT``
+     - 14:0 most cells held, reset 16,384
+
+Accelerator ``a`` at 0x0100 + 32 * a:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Offset
+     - Name
+     - Fields
+   * - 0x00
+     - ``ACC_CTRL``
+     - bit 0 ``ENABLE``, bit 1 ``FLUSH`` (write 1 to flush, reads 0)
+   * - 0x04
+     - ``ACC_AFFINITY``
+     - 15:0 loaded models
+   * - 0x08
+     - ``ACC_JOBS``
+     - 4:0 advertised job credits, 1 to 16
+   * - 0x0C
+     - ``ACC_CELLS``
+     - 14:0 advertised cell credits
+   * - 0x10
+     - ``ACC_STATUS``
+     - RO: 4:0 job credits, 8 flushing, 30:16 cell credits
+
+``ESTIMATE`` of model ``m`` on accelerator ``a`` at 0x0400 + 4 * (16 * a +
+m), bits 23:0, the service time in cycles.
+
+Counter ``i`` at 0x0800 + 4 * i, read-only, 32 bits, wrapping, cleared by
+reset only.
+
+.. list-table:: Counters
+   :header-rows: 1
+
+   * - Index
+     - Name
+     - Counts
+   * - 0
+     - ``DROP_DISABLED``
+     - tiles dropped, stream disabled
+   * - 1
+     - ``DROP_LEVEL``
+     - tiles dropped, level out of range
+   * - 2
+     - ``DROP_TILE``
+     - tiles dropped, tile outside the grid
+   * - 3
+     - ``DROP_HALO``
+     - tiles dropped, halo too wide or on an outer edge
+   * - 4
+     - ``DROP_LENGTH``
+     - tiles dropped, length zero or too long
+   * - 5
+     - ``DROP_CLASS_LIMIT``
+     - tiles dropped, class over its limit
+   * - 6
+     - ``DROP_NO_ROOM``
+     - tiles dropped, no shared room
+   * - 7
+     - ``DROP_FRAME_OLD``
+     - tiles dropped, frame older than the window
+   * - 8
+     - ``DROP_FRAME_AHEAD``
+     - tiles dropped, frame past the window
+   * - 9
+     - ``DROP_FRAME_CLOSED``
+     - tiles dropped, frame closing or closed
+   * - 10
+     - ``DROP_MALFORMED``
+     - admitted tiles with a malformed payload
+   * - 11-14
+     - ``ADMIT_TILES[c]``
+     - tiles admitted per class
+   * - 15-18
+     - ``ADMIT_CELLS[c]``
+     - cells admitted per class
+   * - 19-22
+     - ``DISPATCH_TILES[c]``
+     - tiles dispatched per class
+   * - 23-26
+     - ``DISPATCH_CELLS[c]``
+     - cells dispatched per class
+   * - 27-34
+     - ``ACC_TILES[a]``
+     - tiles dispatched per accelerator
+   * - 35
+     - ``LATE_DISPATCH``
+     - late tiles dispatched
+   * - 36
+     - ``LATE_DROP``
+     - late tiles dropped
+   * - 37
+     - ``TIMEOUT``
+     - tiles timed out
+   * - 38
+     - ``FLUSH``
+     - flushes
+   * - 39
+     - ``MISSING``
+     - admitted tiles that ended missing
+   * - 40
+     - ``WRITTEN``
+     - tiles written
+   * - 41
+     - ``LATE_RESULT``
+     - results for a closing or closed frame
+   * - 42
+     - ``STALE_RESULT``
+     - results with a tag not dispatched to that port
+   * - 43
+     - ``FLUSH_RESULT``
+     - result packets discarded during a flush
+   * - 44
+     - ``RESULT_ERROR``
+     - results with ``tuser`` set
+   * - 45
+     - ``RESULT_LENGTH``
+     - results of the wrong length
+   * - 46
+     - ``WRITE_ERROR``
+     - B responses other than OKAY
+   * - 47
+     - ``CREDIT_ERROR``
+     - credit returns clamped
+   * - 48
+     - ``FLUSH_CREDIT``
+     - credit returns ignored during a flush
+   * - 49
+     - ``RECORDS``
+     - completion records written
+   * - 50
+     - ``RING_STALL``
+     - cycles a record waited on a full ring
+   * - 51
+     - ``FRAMES_SKIPPED``
+     - window restarts past skipped frames
+   * - 52
+     - ``CAS_LOST``
+     - tag events that found the tag already changed
+
+Stream ``s`` at 0x1000 + 64 * s:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Offset
+     - Name
+     - Fields
+   * - 0x00
+     - ``STREAM_CTRL``
+     - bit 0 ``ENABLE``, bit 1 ``LATE_DROP``, 5:4 ``LAST_LEVEL``, 10:8
+       ``BYTES_PER_PIXEL`` (1 to 4)
+   * - 0x04
+     - ``BUDGET``
+     - cycles from a frame's open to its deadline
+   * - 0x08
+     - ``GRACE``
+     - cycles after the deadline before the frame closes
+   * - 0x0C
+     - ``STREAM_LIMITS``
+     - 15:0 ``MAX_PAYLOAD`` bytes, 23:16 ``MAX_HALO`` pixels
+   * - 0x10
+     - ``RING_BASE_LO``
+     - 31:8 of the ring base, 7:0 read zero
+   * - 0x14
+     - ``RING_BASE_HI``
+     - 7:0, address bits 39:32
+   * - 0x18
+     - ``RING_SIZE``
+     - 3:0 log2 of the slot count, at most 12
+   * - 0x1C
+     - ``RING_WRITE``
+     - RO 15:0
+   * - 0x20
+     - ``RING_READ``
+     - 15:0
+   * - 0x24
+     - ``STREAM_STATUS``
+     - RO: 15:0 oldest held frame, 19:16 contexts held, 30:20 expected
+       tiles
+
+Level ``l`` of stream ``s`` at 0x2000 + 256 * s + 64 * l:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Offset
+     - Name
+     - Fields
+   * - 0x00
+     - ``LEVEL_GRID``
+     - 5:0 ``TILES_X`` (1 to 32), 13:8 ``TILES_Y`` (1 to 32)
+   * - 0x04
+     - ``LEVEL_TILE``
+     - 11:0 ``TILE_WIDTH``, 27:16 ``TILE_HEIGHT``
+   * - 0x08
+     - ``LEVEL_FRAME``
+     - 12:0 ``FRAME_WIDTH``, 28:16 ``FRAME_HEIGHT``
+   * - 0x0C
+     - ``SURFACE_LO``
+     - 31:0 of the surface base
+   * - 0x10
+     - ``SURFACE_HI``
+     - 7:0, address bits 39:32
+   * - 0x14
+     - ``BUFFER_PITCH``
+     - 31:0 bytes between surface buffers
+   * - 0x18
+     - ``STRIDE``
+     - 23:0 bytes between rows
+   * - 0x1C
+     - ``LEVEL_BASE``
+     - RO 10:0, tile index of the level's first tile
+
+The stream's registers other than ``STREAM_CTRL``, ``RING_READ`` and the
+read-only ones, and its level registers, take writes only while the stream
+is disabled. A write while it is enabled is ignored and gets ``PSLVERR``.
+While the stream is enabled, writes to ``LAST_LEVEL`` and
+``BYTES_PER_PIXEL`` are ignored. Setting ``ENABLE`` is refused with
+``PSLVERR`` when the levels up to ``LAST_LEVEL`` hold more than 1,024 tiles.
+Software programs ``TILES_X`` as ``ceil(FRAME_WIDTH / TILE_WIDTH)`` and
+``TILES_Y`` likewise. Software enables a stream again only once
+``STREAM_STATUS`` shows no context held.
+
+Reset
+-----
+
+After reset every register has its reset value, every counter is zero, no
+frame is open, every tag is free, every accelerator is in a flush with
+``acc_reset_req`` high and zero credits, and the first tile of each stream
+opens the window.
+
+The memory system is not reset by the fabric. The interconnect port that
+serves the write master must be reset together with the fabric. Where that
+cannot be done, software sets ``CTRL.DRAIN`` and waits for
+``STATUS.AXI_IDLE`` before it resets the fabric, so that no burst is cut.

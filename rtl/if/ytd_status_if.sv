@@ -1,0 +1,27 @@
+// Status that the registers show: ring indices, interrupt sets and idle.
+interface ytd_status_if;
+  import ytd_pkg::*;
+
+  logic [NUM_STREAMS-1:0][RING_IDX_W-1:0] ring_write;
+  logic [NUM_STREAMS-1:0] irq_set;
+  logic [NUM_STREAMS-1:0][FRAME_W-1:0] window_start;
+  logic [NUM_STREAMS-1:0][CONTEXTS_PER_STREAM-1:0] context_busy;
+  logic axi_idle;
+
+  modport sequencer(
+      output ring_write,
+      output irq_set,
+      output window_start,
+      output context_busy
+  );
+
+  modport writer(output axi_idle);
+
+  modport regs(
+      input ring_write,
+      input irq_set,
+      input window_start,
+      input context_busy,
+      input axi_idle
+  );
+endinterface

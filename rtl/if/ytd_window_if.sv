@@ -1,0 +1,34 @@
+// Frame window check at admission, between the tracker and the frame sequencer.
+interface ytd_window_if;
+  import ytd_pkg::*;
+
+  // REQUEST, answered in the next cycle
+  logic req_valid;
+  stream_t req_stream;
+  frame_t req_frame;
+
+  logic resp_valid;
+  window_status_e resp_status;
+  context_t resp_context;
+  time_t resp_deadline;
+
+  modport tracker(
+      output req_valid,
+      output req_stream,
+      output req_frame,
+      input resp_valid,
+      input resp_status,
+      input resp_context,
+      input resp_deadline
+  );
+
+  modport sequencer(
+      input req_valid,
+      input req_stream,
+      input req_frame,
+      output resp_valid,
+      output resp_status,
+      output resp_context,
+      output resp_deadline
+  );
+endinterface
