@@ -197,8 +197,8 @@ check, in this order, drops the tile and counts it.
 A tile that passes asks for admission. Admission takes a tag, a reservation
 of ``ceil(length/64)`` cells in the tile's class, and a frame context, all
 together or none. The tile is dropped and counted when its class cannot take
-the cells or when its frame is outside the stream's window (see Frames). A
-port waits only while no tag is free.
+the cells or the tag, or when its frame is outside the stream's window (see
+Frames). A port waits only while no tag is free.
 
 A dropped tile's payload is taken at full rate and discarded up to ``tlast``.
 An admitted tile's payload is taken as the cell buffer accepts it.
@@ -236,8 +236,14 @@ reservations. The part of a class above its reservation,
   and the shared cells used by all classes, with this tile, stay within
   ``shared`` (otherwise ``DROP_NO_ROOM``).
 
-Software keeps the sum of the reservations at or below 16,384 and each limit
-at or above its reservation.
+Tags are shared out the same way. Each class has a tag reservation and a tag
+limit, and the 1,024 tags take the place of the 16,384 cells in the rule
+above. A tile that fails the tag rule is dropped with the same counter as for
+cells, so one class whose tiles cannot be served cannot take every tag and
+stop the ports for the others.
+
+Software keeps the sum of the reservations at or below 16,384 cells and 1,024
+tags, and each limit at or above its reservation.
 
 Accelerator ports
 -----------------
@@ -520,6 +526,9 @@ Class ``c`` at 0x0040 + 16 * c:
    * - 0x8
      - ``CLASS_LIMIT``
      - 14:0 most cells held, reset 16,384
+   * - 0xC
+     - ``CLASS_TAGS``
+     - 10:0 reserved tags, 26:16 most tags held, reset 1,024
 
 Accelerator ``a`` at 0x0100 + 32 * a:
 

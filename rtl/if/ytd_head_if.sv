@@ -4,7 +4,17 @@ interface ytd_head_if;
 
   head_t [NUM_STREAMS-1:0] head;
   logic [NUM_STREAMS-1:0] queued;  // entry count above zero
+  logic drop_room;  // a late drop may be committed this cycle
 
-  modport queue(output head, output queued);
-  modport scheduler(input head, input queued);
+  modport queue(
+      output head,
+      output queued,
+      output drop_room
+  );
+
+  modport scheduler(
+      input head,
+      input queued,
+      input drop_room
+  );
 endinterface

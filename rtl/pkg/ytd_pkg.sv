@@ -32,6 +32,7 @@ package ytd_pkg;
   localparam int unsigned TAG_W = $clog2(NUM_TAGS);
   localparam int unsigned GEN_W = 6;
   localparam int unsigned TAG_ID_W = TAG_W + GEN_W;
+  localparam int unsigned TAG_COUNT_W = TAG_W + 1;
   localparam int unsigned CELL_W = $clog2(NUM_CELLS);
   localparam int unsigned QUARTER_W = $clog2(NUM_QUARTERS);
   localparam int unsigned ROW_W = $clog2(ROWS_PER_QUARTER);
@@ -207,6 +208,8 @@ package ytd_pkg;
     logic [WEIGHT_W-1:0] weight;
     logic [CELL_COUNT_W-1:0] reserve;
     logic [CELL_COUNT_W-1:0] limit;
+    logic [TAG_COUNT_W-1:0] tag_reserve;
+    logic [TAG_COUNT_W-1:0] tag_limit;
   } class_cfg_t;
 
   typedef struct packed {
@@ -258,6 +261,7 @@ package ytd_pkg;
     tile_cells_t cells;
     model_t model;
     class_t tile_class;
+    context_t frame_context;
     time_t deadline;
     time_t late_time;
     time_t admit_time;
