@@ -1,0 +1,27 @@
+# Commands of the team's tools: the synthesis lint and the simulator's cocotb runs.
+
+# ELAB: gatesyn reads the whole design under the chip rules, refusing latches,
+# combinational loops and undriven or multiply driven nets
+ELAB_CMD = gatesyn lint --top $(TOP) --rules chip --no-latches -f $(DESIGN_F)
+
+# SIMULATOR: Poppy runs each cocotb bench of dv/benches.txt through its VPI
+# library. A failed cocotb test still exits 0 there, so dv/summary.py reads
+# every results file and a missing one fails.
+POPPY_VPI = $(shell $(VENV)/bin/cocotb-config --lib-name-path vpi icarus)
+POPPY_GPI_USERS = $(shell $(VENV)/bin/cocotb-config --libpython);$(shell $(VENV)/bin/cocotb-config --pygpi-entry-point)
+POPPY_SEED ?= 1
+
+define poppy_bench
+	rm -rf $(BUILD)/test/sim/$(1) && mkdir -p $(BUILD)/test/sim/$(1)
+	cd $(BUILD)/test/sim/$(1) && \
+	COCOTB_TEST_MODULES=$(3) COCOTB_TOPLEVEL=$(2) COCOTB_RESULTS_FILE=results.xml \
+	PYGPI_PYTHON_BIN=$(PYTHON) GPI_USERS="$(POPPY_GPI_USERS)" \
+	PYTHONPATH=$(ROOT)/$(4):$(ROOT)/dv \
+	YTD_SIM=poppy \
+	poppy sim --top $(2) --timescale 1ns/1ps --seed $(POPPY_SEED) \
+	  -vpi $(POPPY_VPI) $(addprefix $(ROOT)/,$(shell grep -v '^\s*#' $(ROOT)/$(DESIGN_F)) $(shell grep -v '^\s*#' $(ROOT)/$(ASSERT_F)) $(5)) \
+	  > sim.log 2>&1; echo $$? > exit.code
+
+endef
+
+SIM_TESTS = $(foreach bench,$(shell grep -v '^\s*\#' dv/benches.txt | tr ' ' ':'),$(call poppy_bench,$(word 1,$(subst :, ,$(bench))),$(word 2,$(subst :, ,$(bench))),$(word 3,$(subst :, ,$(bench))),$(word 4,$(subst :, ,$(bench))),$(wordlist 5,99,$(subst :, ,$(bench)))))
