@@ -1,0 +1,55 @@
+# Yvetot-TDF build and test entry points. Tool-specific commands live in tools/.
+
+ROOT := $(abspath .)
+BUILD := $(ROOT)/build
+VENV := $(BUILD)/venv
+PYTHON := $(VENV)/bin/python
+
+DESIGN_F := rtl/ytd.f
+ASSERT_F := rtl/ytd_assert.f
+TOP := ytd_top
+
+VERILATOR ?= verilator
+SLANG ?= slang
+
+include tools/tools.mk
+
+.PHONY: all lint elab test test-verilator test-sim venv clean
+
+all: lint elab test
+
+# PYTHON ENVIRONMENT
+venv: $(VENV)/.done
+
+$(VENV)/.done: dv/requirements.txt
+	python3 -m venv $(VENV)
+	$(VENV)/bin/pip install --quiet --upgrade pip
+	$(VENV)/bin/pip install --quiet -r dv/requirements.txt
+	touch $@
+
+# LINT: both shipped builds, with and without the bound checkers
+lint:
+	$(VERILATOR) --lint-only -Wall --top-module $(TOP) rtl/lint/waivers.vlt -f $(DESIGN_F)
+	$(VERILATOR) --lint-only -Wall --assert --top-module $(TOP) rtl/lint/waivers.vlt -f $(DESIGN_F) -f $(ASSERT_F)
+	$(SLANG) --quiet --top $(TOP) -f $(DESIGN_F)
+	$(SLANG) --quiet --top $(TOP) -f $(DESIGN_F) -f $(ASSERT_F)
+	cc -fsyntax-only -Wall -Wextra -Werror -std=c99 -x c sw/include/ytd_regs.h
+
+# ELAB: synthesis read of the whole design, refusing latches, loops and undriven or multiply driven nets
+elab:
+	mkdir -p $(BUILD)/elab
+	$(ELAB_CMD) > $(BUILD)/elab/elab.log 2>&1 || { cat $(BUILD)/elab/elab.log; exit 1; }
+	cat $(BUILD)/elab/elab.log
+
+# TEST: every cocotb bench on Verilator and on the team's simulator
+test: test-verilator test-sim
+	$(PYTHON) dv/summary.py $(BUILD)/test
+
+test-verilator: venv
+	$(PYTHON) dv/run.py --build $(BUILD)/test/verilator
+
+test-sim: venv
+	$(SIM_TESTS)
+
+clean:
+	rm -rf $(BUILD)
