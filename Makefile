@@ -14,7 +14,7 @@ SLANG ?= slang
 
 include tools/tools.mk
 
-.PHONY: all lint elab test test-verilator test-sim venv clean
+.PHONY: all lint elab test test-verilator test-sim model venv clean
 
 all: lint elab test
 
@@ -50,6 +50,19 @@ test-verilator: venv
 
 test-sim: venv
 	$(SIM_TESTS)
+
+# MODEL: protocol models of the accelerator link and the scheduler pipeline, outside CI
+MODELS := link scheduler
+
+model:
+	mkdir -p $(BUILD)/model
+	for name in $(MODELS); do \
+	  rumur --deadlock-detection stuck model/$$name.m -o $(BUILD)/model/$$name.c && \
+	  cc -O2 -mcx16 -o $(BUILD)/model/$$name $(BUILD)/model/$$name.c -lpthread && \
+	  timeout 300 $(BUILD)/model/$$name > $(BUILD)/model/$$name.log 2>&1; \
+	  tail -4 $(BUILD)/model/$$name.log; \
+	  grep -q "No error found" $(BUILD)/model/$$name.log || { echo "model $$name failed"; exit 1; }; \
+	done
 
 clean:
 	rm -rf $(BUILD)
