@@ -242,6 +242,9 @@ above. A tile that fails the tag rule is dropped with the same counter as for
 cells, so one class whose tiles cannot be served cannot take every tag and
 stop the ports for the others.
 
+A tile that fails more than one admission rule is counted once, by the first
+failing rule in this order: the cell rule, the tag rule, the frame window.
+
 Software keeps the sum of the reservations at or below 16,384 cells and 1,024
 tags, and each limit at or above its reservation.
 
@@ -355,6 +358,164 @@ While ``acc_reset`` is high the fabric drops ``acc_tvalid`` and discards the
 rest of the tile in progress. That tile, the tiles queued for the accelerator
 and every tile the accelerator holds are missing, and their tags end.
 
+Scheduling
+----------
+
+In the current release the scheduler takes the eligible head that was
+admitted first, and deficit-weighted round robin, least-slack selection, the
+late policy, head drops at frame close and timeouts are not built yet (the
+README lists them).
+
+The tiles of a stream wait in its ready list, and only the head of each list
+is considered. The scheduler makes at most one decision per cycle. A decision
+dispatches one head to one accelerator or drops one head. A tile's deadline
+is the deadline of its frame. A decision always comes before the tile's
+header beat is presented, and each accelerator holds at most two decided
+tiles whose header beat has not been presented yet.
+
+Accelerator turns
+~~~~~~~~~~~~~~~~~
+
+Accelerators take turns in round-robin order. An accelerator has a turn only
+while
+
+- ``ACC_CTRL.ENABLE`` is set and it is not in a flush,
+- its job credit counter is at least 1,
+- it holds fewer than 16 tiles. A tile is held from its dispatch until its
+  result has been taken up to ``tlast`` or the tile ends missing.
+
+A head is eligible for the accelerator when the accelerator's
+``ACC_AFFINITY`` has the head's model bit set and its ``ACC_CELLS`` covers
+the head's cells. The current cell credit counter plays no part in the
+choice. When the chosen head needs more cells than the counter holds, the
+accelerator takes nothing in that turn, so a large tile is not passed over
+for ever by smaller ones. A turn with no eligible head also passes without a
+dispatch.
+
+Selection
+~~~~~~~~~
+
+The class is chosen first, by deficit-weighted round robin among the classes
+that have an eligible head. Within that class the head with the least slack
+is taken. On accelerator ``a`` the slack of a head is
+
+``deadline - now - ESTIMATE[model][a]``
+
+computed in signed arithmetic and saturated to the signed 32-bit range. Ties
+go to the lower stream number.
+
+Each class has a signed deficit in cells, zero after reset. Its quantum is
+``CLASS_WEIGHT`` cells.
+
+- The class served is the first, in round-robin order after the class served
+  last, that has an eligible head and a positive deficit. A dispatch
+  subtracts the tile's cells from that deficit.
+- When no class with an eligible head has a positive deficit, every class
+  with a tile queued gets its quantum added, and the choice is made again on
+  the new deficits in the same decision. If there is still no such class,
+  the decision dispatches nothing.
+- A class with nothing queued has a positive deficit cleared to zero and
+  keeps a negative one. A negative deficit recovers only through the quantum
+  additions, once the class has tiles queued again.
+- A positive deficit saturates at ``CLASS_WEIGHT + 128`` cells. A class that
+  has an eligible head at every quantum addition never holds more than its
+  quantum, so a class that was held back by affinity or cell counts gets at
+  most 128 cells ahead of its share when it can run again. That is 1.6
+  percentage points of an 8,192-cell window, inside the 3-point sharing
+  target, where the quantum plus the largest tile (1,024 cells) would allow
+  12.5 points.
+
+Software sets the quanta in the ratio of the class shares. A quantum well
+below the usual tile size is legal, but it costs decisions, because each
+decision adds the quanta only once.
+
+For the deadline target a tile is on time when its header beat is first
+presented no later than its deadline minus the ``ESTIMATE`` of its model on
+the accelerator that takes it.
+
+Late tiles
+~~~~~~~~~~
+
+A tile's late time is its deadline minus the smallest ``ESTIMATE`` of its
+model over the accelerators whose ``ENABLE`` is set, taken when the tile is
+admitted. A head is late once ``now`` is past its late time.
+
+- With ``LATE_DROP`` clear, a late head is dispatched like any other and
+  counted in ``LATE_DISPATCH``.
+- With ``LATE_DROP`` set, a late head is dropped and counted in
+  ``LATE_DROP``.
+
+Dropped heads
+~~~~~~~~~~~~~
+
+A late head of a stream with ``LATE_DROP`` set, and a head whose frame is
+closing or closed, are dropped instead of dispatched. A drop needs no
+accelerator turn and no eligible accelerator. Drops go ahead of dispatches,
+in any order among themselves. They can wait while the cells of earlier drops
+are freed, but a head that must be dropped is not dispatched, apart from the
+16 cycles allowed in Concurrent requests. A dropped
+tile's cells are freed, its tag ends missing and it is counted in
+``MISSING``. No credit, job slot or deficit is charged for it.
+
+Timeouts
+~~~~~~~~
+
+When ``TIMEOUT`` is nonzero, the timer of a dispatched tile runs only while
+the tile waits on its accelerator:
+
+- from the handshake of its last beat until its result header beat is
+  presented,
+- while its result is in progress and ``res_tvalid`` is low.
+
+Each wait starts the timer from zero. Cycles in which the fabric holds
+``res_tready`` low never count. A tile times out when one wait reaches
+``TIMEOUT`` cycles, and the fabric acts on it within 160 cycles after that.
+A wait that ends sooner never times the tile out.
+
+A timed-out tile ends missing and is counted in ``TIMEOUT`` and ``MISSING``.
+Its tag and job slot stay held until its result arrives or its accelerator
+is flushed, and only then does the tag's generation advance and the tag go
+back to the pool. The late result is discarded to ``tlast`` and counted in
+``STALE_RESULT``. The job credit is not given back by the fabric, because
+the accelerator still holds the job and returns the credit itself. A timeout
+does not flush the accelerator.
+
+Note that a tag freed at the timeout could be reused, and its generation
+wrap, while the accelerator still holds the old job. The old result would
+then match the new tile. The link model found this case, so the tag is held
+instead.
+
+A result in progress that times out is handled like a flush of that tile
+alone. The rest of its beats are discarded up to ``tlast``, no further burst
+of it is issued, and its tag ends missing once the B of its last issued burst
+has returned. Bytes already written stay.
+
+Protocol models
+~~~~~~~~~~~~~~~
+
+Two small protocol models (``make model``) check the accelerator link and the
+scheduler pipeline for credit bounds, exactly one outcome per tile, stream
+order and deadlock. They settled these rules, which the accelerator and the
+fabric must both follow.
+
+- Results and credit returns that the accelerator has not presented when its
+  reset is asserted are lost with that reset. A credit return held back over
+  the reset and presented after the flush ends would add credits for a job
+  the accelerator no longer holds, and the clamp at the advertised value
+  would not catch it once a new job was dispatched.
+- A timed-out tag is held until its result or a flush, as Timeouts states.
+- A commit dispatches its winner only when the stream's head still holds the
+  same tag. A head taken by a commit is not seen by a decision that starts in
+  the same cycle, and an enqueue loads an empty head directly only when no
+  refill of that head is pending.
+
+The link model has one accelerator, two tags, two job and three cell credits
+and four generations. It leaves out the cell buffer, the frame and the bursts
+of a result, which it takes as one step. The scheduler model has two
+accelerators, two streams with two entries each, three stages and a refill of
+two cycles, with every head eligible everywhere and one class. Both run in
+under a minute.
+
 Surfaces
 --------
 
@@ -416,7 +577,9 @@ tile count, the sum of ``TILES_X * TILES_Y`` over its levels. Tile (tx, ty)
 of level ``l`` has index ``LEVEL_BASE[l] + ty * TILES_X + tx``, where
 ``LEVEL_BASE`` is the tile count of the lower levels.
 
-A frame closes when every expected tile is written. A closing frame takes no
+A frame closes when every expected tile is written, or when ``now`` passes
+its deadline plus the stream's ``GRACE``. The deadline close is made within
+160 cycles after that time and never before it. A closing frame takes no
 more tiles and no more results. Its record is written once no result of the
 frame is in flight, every earlier frame of the stream has its record, and
 the stream's ring has room.
@@ -528,7 +691,7 @@ Class ``c`` at 0x0040 + 16 * c:
      - 14:0 most cells held, reset 16,384
    * - 0xC
      - ``CLASS_TAGS``
-     - 10:0 reserved tags, 26:16 most tags held, reset 1,024
+     - 10:0 reserved tags (reset 0), 26:16 most tags held (reset 1,024)
 
 Accelerator ``a`` at 0x0100 + 32 * a:
 
@@ -765,3 +928,188 @@ The memory system is not reset by the fabric. The interconnect port that
 serves the write master must be reset together with the fabric. Where that
 cannot be done, software sets ``CTRL.DRAIN`` and waits for
 ``STATUS.AXI_IDLE`` before it resets the fabric, so that no burst is cut.
+
+Concurrent requests
+-------------------
+
+Where two requests meet on one register, counter, queue, credit or tile, the
+outcome is the one given here. Where a case says that either outcome can
+happen, the testbench accepts both, and every invariant of the block still
+holds.
+
+A register write takes effect within two cycles after the cycle in which its
+access completes, unless a case below says otherwise, and an event in those
+two cycles can see the old or the new value. Writes of ``ACC_CTRL.ENABLE``,
+``ACC_AFFINITY``, ``ACC_CELLS``, ``ESTIMATE``, ``CLASS_WEIGHT`` and
+``LATE_DROP`` apply to every decision made 16 or more cycles after the
+access.
+
+A flush starts within four cycles after its cause, which is the first cycle
+in which ``acc_error`` or ``acc_reset`` is high, or the cycle in which the
+``ACC_CTRL.FLUSH`` write takes effect. An event of that accelerator in those
+cycles can fall on either side of the start.
+
+Registers
+~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Requests that meet
+     - Outcome
+   * - a counter increment and a read of the counter
+     - The read returns the count before or after the increment. No
+       increment is lost, and increments of one counter from several units in
+       one cycle all count.
+   * - a hardware set of an ``IRQ_STATUS`` bit and a write of 1 that clears
+       it
+     - A set in the cycle in which the clear takes effect wins, and the bit
+       stays set. A set in an earlier cycle is cleared, so software clears
+       the bit before it reads ``RING_WRITE``.
+   * - a write of ``RING_READ`` and the B of a record of the same stream
+     - Both take effect. ``RING_WRITE`` advances by one and ``RING_READ``
+       takes the written value.
+   * - a write of 1 to ``ACC_CTRL.FLUSH`` and ``acc_error`` or ``acc_reset``
+       rising, or a flush in progress
+     - They make one flush, counted once in ``FLUSH``. A cause that comes
+       during a flush joins it. It neither restarts the reset handshake nor
+       changes the end of the flush, which still needs ``acc_error`` low.
+   * - a write that clears ``ACC_CTRL.ENABLE`` and a decision for that
+       accelerator
+     - Decisions made in the 16 cycles after the access can still dispatch
+       to it. Tiles already dispatched go on normally, and no flush starts.
+   * - a write of ``TIMEOUT`` and tiles that are waiting
+     - From two cycles after the access the new value applies to every
+       running wait, counted from the start of that wait.
+   * - a write that sets ``CTRL.DRAIN`` and a burst that is ready to issue
+     - ``DRAIN`` takes effect in the cycle after the access completes. An AW
+       that is already presented stays presented until it is accepted, and
+       its W beats follow. A ``STATUS`` read that starts after the write
+       shows ``AXI_IDLE`` only when no AW is presented, no burst is
+       outstanding and no W beat is owed.
+
+Admission and ready lists
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Requests that meet
+     - Outcome
+   * - tiles of one stream on two ports asking for admission in one cycle
+     - Admission takes one request per cycle, so one is taken first, and
+       which one is free. The second is checked against the tags, cells and
+       frames as the first left them, including any frame the first opened.
+   * - two ports asking for the last free tag
+     - The first takes it and the other waits until a tag is free. A tile is
+       never dropped because the tag pool is empty.
+   * - two tiles asking for the last cells or tags of a class, or of the
+       shared part
+     - The first is admitted. The second is checked against counts that
+       include the first, and can be dropped. Which is first is free.
+   * - an admission and a release of cells or a tag of its class
+     - The admission can see the count before or after the release. Cells
+       are released as they are read out for an accelerator, ahead of the
+       beats that carry them, and a tag is released within 16 cycles after
+       its tile ends. The testbench accepts either outcome while the margin
+       lies within the cells of tiles being sent and the tags of tiles that
+       ended in the last 16 cycles.
+   * - tiles of one stream ending on two ports
+     - Tiles that come in on one port reach the ready list in the order in
+       which they came in. Tiles on different ports reach it in the order in
+       which their last payload beats were taken, except that two whose last
+       beats were taken fewer than 64 cycles apart can reach it in either
+       order.
+   * - an enqueue and a dequeue of one stream in the same cycle
+     - Both take effect. The new tile goes behind every tile already queued,
+       and when the dequeue takes the last entry the new tile becomes the
+       head. No tile is lost or dispatched twice.
+   * - a decision and a head that becomes late or whose frame closes
+     - A head whose state changed fewer than 16 cycles before the decision
+       can be dispatched or dropped. A dispatched tile of a closed frame ends
+       missing when its result is discarded as ``LATE_RESULT``.
+
+Accelerators
+~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Requests that meet
+     - Outcome
+   * - a credit return and a dispatch to the same accelerator in one cycle
+     - Both apply. Each counter becomes ``min(old + returned, advertised) -
+       taken``. A return for which ``old + returned`` exceeds the advertised
+       value of either counter is counted once in ``CREDIT_ERROR``.
+   * - a credit return in the cycle in which a flush starts or ends
+     - The return is ignored and counted in ``FLUSH_CREDIT``. At the end of
+       the flush the counters load ``ACC_JOBS`` and ``ACC_CELLS``, and a
+       return from the next cycle on adds to them and is clamped as usual.
+   * - a decision for an accelerator and the start of its flush
+     - A tile whose header beat was not presented before the flush start is
+       not sent. It ends missing and its cells are freed. A tile whose header
+       beat was presented is sent on until its last beat or until
+       ``acc_reset`` is high, and it ends missing too.
+   * - the last beat of a tile and ``acc_reset`` rising
+     - The tile ends missing, whether or not the beat was taken.
+   * - a result and a flush of its accelerator
+     - A result whose header beat is taken at or after the flush start is
+       discarded up to ``tlast`` and counted once in ``FLUSH_RESULT``. A
+       result in progress at the flush start issues no further burst, the
+       rest of its beats are discarded up to ``tlast`` and counted once in
+       ``FLUSH_RESULT``, and its tag ends missing after the B of its last
+       issued burst. A result whose ``tlast`` was taken before the flush
+       start is not affected and ends by its own B responses.
+   * - a timeout and a result header of the same tile
+     - A header presented before the wait reaches ``TIMEOUT`` stops the
+       timer, and the result is taken. A header presented after that, but
+       before the fabric has acted on the timeout, is either taken with no
+       timeout, or discarded as ``STALE_RESULT`` with the tile timed out.
+       Exactly one of the two happens, and a timeout that finds the tag
+       already changed is counted in ``CAS_LOST``.
+   * - a timeout and a flush of the same tile
+     - The tile ends missing once and ``MISSING`` counts it once. Whether
+       ``TIMEOUT`` also counts it is free.
+
+Results and frames
+~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Requests that meet
+     - Outcome
+   * - a result header and the deadline close of its frame
+     - The frame is checked when the header beat is taken. A result taken
+       before the close, or in the cycle of the close, is accepted, and the
+       frame's record waits for its outcome. A later result is discarded as
+       ``LATE_RESULT`` and its tile ends missing. Results taken in the 160
+       cycles after the deadline plus ``GRACE`` can go either way.
+   * - the end of a tile and the deadline close of its frame
+     - A tile whose result was accepted ends written or missing by its own
+       outcome, and the record counts it so. The record follows the B of
+       every burst of the frame's accepted results.
+   * - an admission and the deadline close of its frame
+     - A tile checked before the close, or in the cycle of the close, is
+       admitted. A later one is dropped and counted in
+       ``DROP_FRAME_CLOSED``. Tiles checked in the 160 cycles after the
+       deadline plus ``GRACE`` can go either way.
+   * - a record waiting on a full ring and a write of ``RING_READ`` that
+       makes room
+     - The record is issued once the write has taken effect. ``RING_STALL``
+       counts every cycle in which the record waited, so the cycles of the
+       write itself may or may not count.
+   * - a write of ``RING_READ`` past a record and a tile that needs the
+       record's context
+     - Contexts return in frame order. Each returns within 160 cycles after
+       ``RING_READ`` has passed its record and the older contexts of the
+       stream have returned. A tile checked before its context returns is
+       dropped as ``DROP_FRAME_AHEAD``.
+   * - tiles of one frame ending in the same cycle
+     - Each of them sets its bit in the frame's bitmap and is counted in
+       the record.
+   * - bursts of several results and records at the write master
+     - The order between tiles, between the bursts of one tile, and between
+       records of different streams is free. A record follows the B of every
+       burst of its frame's accepted results, and the records of one stream
+       go out in frame order.

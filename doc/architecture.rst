@@ -1,0 +1,484 @@
+Yvetot-TDF architecture
+=======================
+
+Yvetot-TDF takes camera tiles on four 128-bit ingress ports, cuts them into
+64-byte cells in a 1 MiB buffer, and sends each tile to one of eight
+accelerators under job and cell credits. Results come back on eight result
+ports and are written by one 256-bit AXI4 write master into per-stream
+surfaces, placed by tile coordinate. Frames complete in order per stream, and
+each completed frame leaves a record in a memory ring and an interrupt. What
+is seen at the ports and registers is given in the interface specification.
+
+Everything runs on one clock, ``clk``, aimed at 600 MHz in ASAP7 (1,667 ps at
+the slow corner), with one synchronous active-low reset. A free-running
+32-bit counter ``now`` is the time base for deadlines, late times and
+timeouts. Every time comparison is a signed 32-bit difference, so it stays
+correct across the wrap.
+
+Block diagram
+-------------
+
+The ``ytd_`` prefix is left out of the module names below.
+
+::
+
+                +--------------------------------------------------------------+
+     APB4 ----->|                             regs                             |----> irq
+                +--------------------------------------------------------------+
+                  configuration to every unit, event counts and status back
+
+             +---------------+  cells   +-----------------+  words  +----------------+
+   in x4 --->| ingress_port  |--------->|   cell_buffer   |-------->|   dispatcher   |---> acc x8
+             |      x4       |          | 16 banks, chains|         |   8 engines    |<--- credit x8
+             +---------------+          +-----------------+         +----------------+
+               | admit    | enq       frees |     ^ reclaim           ^ commit    | sent
+               v          v                 v     |                   |           v
+             +---------------+ reserve  +-----------------+  heads  +----------------+
+             | tile_tracker  |<-------->|  queue_manager  |-------->|   scheduler    |
+             +---------------+          +-----------------+         +----------------+
+               ^ result    ^ window
+               | check,    +-----------------------------------+
+               v end                                           v
+             +---------------+  frame check, done, records  +-----------------+
+   res x8 -->| result_writer |<---------------------------->| frame_sequencer |
+             +---------------+                              +-----------------+
+                     |
+                     v AXI4 write master
+
+The tracker broadcasts each admission grant to the queue manager, the
+dispatcher and the writer, and each scheduler commit is taken by the queue
+manager, the tracker and the dispatcher in the same cycle.
+
+Units
+-----
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Module
+     - Holds
+   * - registers
+     - ``ytd_regs``
+     - APB4 slave, configuration flops, counters, interrupt status
+   * - ingress tile port (four)
+     - ``ytd_ingress_port``
+     - header checks, admission request, cell assembly and staging
+   * - cell buffer
+     - ``ytd_cell_buffer``
+     - 16 banks and the slot rotation, quarter free lists, chain RAMs, eight
+       egress readers, four reclaim walkers
+   * - queue manager
+     - ``ytd_queue_manager``
+     - 32 ready lists, stream head file, class cell accounting, reclaim jobs
+   * - tile tracker
+     - ``ytd_tile_tracker``
+     - tag pool, admission arbiter, tag state and generations, job slots,
+       flush handshake, timeouts
+   * - scheduler
+     - ``ytd_scheduler``
+     - accelerator turns, eligibility, selection, commit
+   * - dispatcher
+     - ``ytd_dispatcher``
+     - eight egress engines, credit counters
+   * - result writer
+     - ``ytd_result_writer``
+     - result admission, crop and alignment, burst buffers, AXI AW, W and B
+   * - frame sequencer
+     - ``ytd_frame_sequencer``
+     - 128 frame contexts, tile bitmaps, frame close, completion records
+
+The top level ``ytd_top`` has flat ports only. Sizes, fields, formats,
+counter indices and register addresses sit in the package ``ytd_pkg``. RAMs
+are instantiated through ``ytd_ram_1rw`` (single port) and ``ytd_ram_1r1w``
+(one read and one write port). Both return read data one cycle after the
+address, and a 1R1W read of the address being written returns the old word.
+Assertions sit in checker modules bound to each unit.
+
+Unit interfaces
+~~~~~~~~~~~~~~~
+
+Units talk through SystemVerilog interfaces with modports. Each one carries
+the contract given below.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Interface
+     - Between
+     - Contract
+   * - ``ytd_cfg_if``
+     - registers to every unit
+     - configuration, the smallest estimate per model over enabled
+       accelerators, a one-cycle pulse per register flush, ``now``
+   * - ``ytd_status_if``
+     - sequencer and writer to registers
+     - ring write indices, interrupt sets, window starts, busy contexts,
+       write master idle
+   * - ``ytd_acc_status_if``
+     - dispatcher and tracker to scheduler
+     - credit counters, dispatch queue room, flushing, free job slot
+   * - ``ytd_admit_if``
+     - each port and the tracker
+     - request held until its one-cycle response, and the end of an
+       admitted tag that never reached its ready list
+   * - ``ytd_reserve_if``
+     - tracker and queue manager
+     - class cell request answered in the next cycle, and whole
+       reservations released at any cycle
+   * - ``ytd_window_if``
+     - tracker and sequencer
+     - frame window check answered in the next cycle, with the context and
+       the frame deadline
+   * - ``ytd_grant_if``
+     - tracker to every reader of the descriptor
+     - at most one grant per cycle, with descriptor, context, deadline, late
+       time and admission time
+   * - ``ytd_cell_wr_if``
+     - each port and the cell buffer
+     - staged cell held until taken at a window start of the port's slot,
+       with the cell number returned
+   * - ``ytd_enq_if``
+     - each port and the queue manager
+     - a complete tile with its head cell, or a malformed tile's written
+       cells and unwritten count
+   * - ``ytd_buffer_queue_if``
+     - cell buffer and queue manager
+     - cell frees per quarter, pending chain links, reclaim jobs
+   * - ``ytd_head_if``
+     - queue manager to scheduler
+     - stream head file, queued flags, room for a drop
+   * - ``ytd_commit_if``
+     - scheduler to queue manager, tracker and dispatcher
+     - one commit per cycle without a handshake, dispatch or drop
+   * - ``ytd_cell_rd_if``
+     - each egress engine and the cell buffer
+     - tile start, FIFO room for four words, cell issue, words in order
+   * - ``ytd_sent_if``
+     - dispatcher to tracker
+     - last beat taken by the accelerator, tile discarded by a flush
+   * - ``ytd_result_if``
+     - writer and tracker
+     - result header check answered in order, tag end, and tiles ended
+       missing while their result is in progress
+   * - ``ytd_frame_if``
+     - writer and sequencer
+     - frame check answered in order, tile outcome, record write and its B
+
+Counters are not wired one by one. Each unit drives a vector of per-counter
+increments every cycle, and the registers add the vectors of all units.
+
+Tile life cycle
+---------------
+
+#. The ingress port takes the header beat and checks it against the
+   stream's registers. A bad header drops the tile whole, with a count per
+   reason, and its payload is taken at full rate and thrown away.
+#. The port asks the tracker's admission arbiter for a tag, a class
+   reservation of the tile's cells and a frame context. The arbiter takes
+   one request per cycle, round robin over the ports, and grants all three
+   or none. Only an empty tag pool makes a port wait. A tile that fails its
+   class rule for cells or tags, or whose frame is outside the stream's
+   window, is dropped whole and counted.
+#. The port cuts the payload into cells and writes them through its bank
+   slot. After the last cell and its chain link are written, the port hands
+   the tile to the queue manager, which appends its tag to the stream's
+   ready list. A payload whose ``tlast`` comes early or late is malformed.
+   Its written cells go to a reclaim walker, the reservation of the cells
+   never written is released at once, and the tag ends missing.
+#. The scheduler picks a head for one accelerator and commits. The queue
+   manager dequeues it, and that accelerator's egress engine sends a header
+   beat and the payload, freeing each cell as its last word leaves the bank.
+#. The accelerator returns the result, tag and generation in its first
+   beat. The writer checks the tag with the tracker and the frame with the
+   sequencer, crops the halo, and writes the rows as bursts into the frame's
+   surface buffer.
+#. When the B of the tile's last burst returns, the tile is written. The
+   sequencer sets its bit in the frame's bitmap, and the tracker ends the
+   tag.
+
+A tag ends exactly once, written or missing. Every transition that ends a
+tag or accepts a result is a compare-and-set on state and generation through
+the tracker's single tag-state write port. A second attempt (a timeout
+meeting a result, a flush meeting a last B) finds the state changed, does
+nothing and is counted in ``CAS_LOST``. The tag states are free, admitted,
+queued, dispatched, sent and writing. A 6-bit generation advances at every
+end, so a stale result is recognised.
+
+Cell buffer and slot rotation
+-----------------------------
+
+The buffer holds 16,384 cells in sixteen single-port banks of 4,096 by 128
+bits. There are 16 slots, and slot ``p`` owns bank ``(p + now) mod 16`` in
+each cycle, so every bank has exactly one owner per cycle and never sees two
+accesses. The ingress writers hold slots 0, 4, 8 and 12. The egress readers
+of accelerators 0 to 7 and the four reclaim walkers hold the other twelve.
+
+Cell ``c`` lives in quarter ``c[1:0]``, at row ``c[13:2]`` of that quarter's
+four banks, with word ``k`` in bank ``4 * quarter + k``. A slot crosses the
+four banks of one quarter in four consecutive cycles, its window on that
+quarter. A writer writes one whole cell in a window and a reader reads one.
+In each cycle exactly one slot starts a window on each quarter and one slot
+ends one, so the per-quarter structures need only one access per cycle.
+Because the writers sit four slots apart, each quarter sees a writer window
+once every four cycles.
+
+- Each quarter keeps its free rows in a FIFO in 1R1W RAM behind a registered
+  head, plus a counter of rows never handed out since reset, so no RAM is
+  initialised. A pop comes only from a writer starting a window and a push
+  only from the follower ending one.
+- Each quarter has a chain RAM of 4,096 next pointers of 14 bits. A writer
+  links its previous cell to the new one during the new cell's window.
+  Writer ``k`` writes its link in cycle ``k`` of the window, so a chain RAM
+  takes one write per cycle even when two writers' previous cells share a
+  quarter.
+- A port stages up to two cells and writes each in the next window of its
+  slot on a quarter with a free row. At line rate successive cells land in
+  successive quarters, and the reader later streams them at 16 bytes per
+  cycle. A gap only makes the reader wait for the right window.
+- A reader reads the next pointer during a cell's window and has it before
+  its next window. The last cell's pointer is never read, because it may
+  never have been written.
+- Reclaim walkers free the chains of tiles dropped after their cells were
+  written (malformed payload, late or frame-close drop, flush before or
+  during the send). They follow a chain at one cell per window and read no
+  data.
+
+Queue manager
+-------------
+
+Ready lists are linked lists in tag space, with a next-tag RAM of 1,024 by 10
+bits (1R1W) and a head, tail and entry count per stream. A head file of 32
+entries in flops holds what the scheduler needs: tag, head cell, cells,
+model, class, frame context, deadline, late time and admission time. After a
+dequeue the stream's head is invalid for the few cycles the next entry takes
+to read. An enqueue that meets the dequeue of the last entry, or a refill
+still pending on the old tail, loads the new tag straight into the head
+file, and the next-tag write is forwarded to a refill read of the same
+address.
+
+Class accounting counts cells per class. Cells are reserved at admission,
+released one by one as the buffer frees them, and released in one step for
+the cells a malformed tile never wrote. Each class has a reservation and a
+limit. Up to its reservation a class is always admitted, because the unused
+reservations are kept free. Above it, a tile is admitted while its class
+stays within its limit and the shared part has room. Tags are shared the same
+way, with a reservation and a limit per class in ``CLASS_TAGS``, and the
+tracker applies that rule. One class whose tiles cannot be served therefore
+cannot take every tag and stop the ports of the others.
+
+Scheduler
+---------
+
+The scheduler makes one decision per cycle, each for one accelerator. The
+accelerator is chosen round robin among those that are enabled, not
+flushing, hold a job credit and a free job slot, have room in their dispatch
+queue, and have no decision already in the pipeline. The pipeline for that
+accelerator
+
+#. reads its credits, affinity mask and row of service estimates,
+#. marks each of the 32 heads eligible (valid, model in the mask, cells
+   within the advertised cell credits) and compares the late time with
+   ``now``,
+#. subtracts ``now`` and the service estimate from the deadline, saturated
+   to a signed key,
+#. reduces per class through four pipelined 32-way min-trees, one comparator
+   level per stage, ties to the lower stream,
+#. commits.
+
+At commit, deficit-weighted round robin picks the class among those whose
+tree produced a winner, so the deficit state is a one-cycle loop in the
+commit stage and always current. The commit checks the winner again against
+what earlier commits changed (the head still holds that tag, credits and
+slot still there, no flush). A decision that fails costs that accelerator
+one turn. A winner that does not fit the current cell credits makes the
+accelerator take nothing in that turn, so a large tile is not passed over
+for ever. The late time held in the head file (deadline minus the model's
+smallest estimate) keeps the late flag to one compare.
+
+Each class keeps a signed deficit. A class with nothing queued has a positive
+deficit cleared but keeps a negative one, so it cannot shed a debt by going
+idle. A positive deficit saturates just above the quantum, so a class that was
+held back cannot starve the others when it returns. Late heads of a stream
+that drops late tiles, and heads whose frame has closed, are dropped without
+needing an accelerator, when the queue manager signals room for a drop. The
+dispatch rules are given in the interface specification, section Scheduling.
+
+The current release selects by admission order. Among the heads eligible for
+the accelerator in turn it takes the one admitted first, using the admission
+time in the head file. Deficit-weighted round robin, least slack, the late
+policy, head drops at frame close and timeouts are not built yet.
+
+Dispatcher
+----------
+
+Each of the eight egress engines has a two-entry job queue, so the next tile
+is decided while the current one is sent. An engine sends the header beat
+(the ingress header fields, tag and generation, clipped core size) and then
+the payload in 128-bit beats with ``tkeep`` on the last one. It reads cells
+through its slot into an egress FIFO, and starts a cell only when the FIFO
+has room for all four words. Once ``acc_tvalid`` is raised it stays raised
+until the handshake, except while that accelerator's ``acc_reset`` is high,
+when the rest of the tile is discarded.
+
+The credit counters for jobs and cells are decremented at commit and
+incremented by the credit-return port. A return that would take a counter
+above the advertised value is clamped and counted. During a flush the
+counters read zero and returns are ignored.
+
+Tile tracker
+------------
+
+The tracker owns the tag pool, the admission arbiter and the tag state. The
+pool hands out never-used tags after reset and then ended tags from a FIFO in
+RAM, with a short staging buffer. The arbiter takes a tag with the request,
+asks the queue manager for the cells and the sequencer for the window, and
+gives the tag back when the tile is refused. A grant writes the descriptor
+into each reader's own RAM copy.
+
+Each accelerator has a table of 16 job slots, taken at commit and freed when
+the tile's result has been received or the tile ends missing. Timeouts
+(not built yet) will sweep one slot per cycle, so an expired slot is seen
+within 128 cycles.
+
+An accelerator is flushed when its ``acc_error`` rises, when ``acc_reset``
+rises outside a flush, and on a register flush. Every flush includes a reset
+of the accelerator. The tracker raises ``acc_reset_req`` until it sees
+``acc_reset`` high, and the flush ends only after ``acc_reset`` is low again,
+``acc_error`` is low and the accelerator is enabled. During the flush the
+accelerator takes no decisions, its queued jobs are reclaimed, and every
+occupied job slot ends missing. A result in progress is abandoned. The writer
+issues no more of its bursts, and its tag ends once the B of its last issued
+burst returns. After the fabric's reset every accelerator starts in a flush,
+so no accelerator gets a tile before it has been reset once.
+
+Result writer
+-------------
+
+A shared admission stage takes one result start per cycle. It checks the tag
+with the tracker and the frame with the sequencer, which counts the write in
+flight in the same step, and loads the tile's geometry. A row engine per
+port drops the halo rows and columns, rotates the bytes to the destination
+alignment and fills a burst buffer with 32-byte beats and strobes. A burst
+stops at 16 beats, at a 4 KB boundary and at the end of the row. The
+destination of pixel (x, y) is the surface base plus ``(frame mod 4)`` buffer
+pitches, plus ``y`` strides, plus ``x`` pixels.
+
+One issue stage arbitrates complete bursts of the eight ports and the
+sequencer's record writes, sends AW and then W, and pushes each burst into a
+64-entry outstanding FIFO. B responses come back in order on the single ID.
+While ``CTRL.DRAIN`` is set no new burst starts. When the B of a tile's last
+burst returns, the tile ends written, unless a burst had an error response,
+the result flagged an error, its length was wrong, or it was abandoned.
+
+Frame sequencer
+---------------
+
+Context ``stream * 4 + (frame mod 4)`` holds one frame of one stream and
+selects the frame's surface buffer. Each stream has a window of up to four
+frames from its oldest held frame. A tile past the newest open frame opens
+every frame up to its own, each with deadline ``now + BUDGET`` and the
+stream's expected tile count. A stream that holds no context restarts its
+window. A tile up to three frames after the last one opened opens the frames
+in between, and a tile further on opens its own frame only and counts a
+skip, so a stream that fell behind is never locked out. The first tile after
+a stream is enabled opens its own frame.
+
+Each context has a 1,024-bit bitmap in a 1R1W RAM of 4,096 by 32 bits,
+updated by read-modify-write with forwarding and cleared at open through
+per-word valid flags. A written tile sets its bit and counts only on a 0 to
+1 change. A frame closes when its written count reaches the expected count,
+or when its deadline plus the stream's grace has passed, found by a sweep
+that visits each context once every 128 cycles. A closing frame refuses new
+tiles and results, waits until its writes in flight reach zero, and writes
+its record once it is the stream's oldest unrecorded frame and the ring has
+room. The record goes through the writer's issue stage. When its B returns,
+the ring write index advances and the stream's interrupt bit is set. The
+same sweep returns a context, and with it the surface buffer, once software
+has moved the ring read index past its record. A full ring holds back that
+stream's records only.
+
+Registers
+---------
+
+The APB4 slave completes each access in two or three cycles. Configuration
+sits in flops and reaches the units through the configuration interface.
+Counters are 32 bits, wrapping and cleared only by reset. The interrupt
+status is write-one-to-clear, and a set from hardware in the cycle of a
+clear wins. An unmapped address gets ``PSLVERR``, as does a write to a
+stream's locked registers while the stream is enabled.
+
+The memory system is not reset with the fabric. Either the interconnect port
+of the write master is reset together with the fabric, or software sets
+``CTRL.DRAIN`` and waits for ``STATUS.AXI_IDLE`` before the reset, so that
+no burst is cut in half.
+
+Budgets
+-------
+
+These are design figures, not results. The ingress rate is measured by
+``test_r10_throughput`` under ``make test``, and timing by ``make synth``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Item
+     - Figure
+     - Basis
+   * - ingress
+     - 64 bytes per cycle, 38.4 GB/s
+     - four ports of 16 bytes, the header beat is the only overhead (0.4 %
+       at 4 KiB)
+   * - cell banks
+     - 192 of 256 bytes per cycle
+     - four writers and eight readers of 16 bytes on sixteen banks
+   * - free lists
+     - one pop per quarter every four cycles
+     - writers on slots 0, 4, 8 and 12
+   * - egress
+     - 128 bytes per cycle
+     - eight engines of 16 bytes, twice the ingress rate
+   * - write master
+     - 32 bytes per cycle
+     - 64 bursts over 300 cycles of latency need 150 bytes per burst on
+       average. Rows under that are latency bound at ``64 * row / 300``
+       bytes per cycle, 27 at 128-byte rows
+   * - scheduler
+     - one decision per cycle
+     - one decision per accelerator in the pipeline, a turn about every ten
+       cycles, against one 4 KiB tile every 64 cycles at line rate
+   * - sweeps
+     - 128 cycles
+     - 128 contexts and 128 job slots, one per cycle
+   * - tiles per frame
+     - 1,024
+     - a 3840 x 2160 stream with 128-pixel tiles over four levels needs
+       about 700
+   * - timing
+     - 1,667 ps per stage
+     - one 32-bit add or one comparator level per stage, registered RAM
+       outputs, the 16-to-1 bank rotation over two stages
+
+Verification
+------------
+
+The reference model and the tests are written from the interface
+specification, and where they disagree with the RTL the specification
+decides which one is fixed. The testbench is cocotb 2.1 with pyuvm. It runs
+on Verilator, which also measures line and branch coverage, and on the
+simulator. cocotbext-axi drives the streams and an AXI RAM with random
+latency, and cocotbext-apb the registers. One transaction-level model
+computes the legal dispatch set at each decision, the completion records and
+the expected surfaces, built with NumPy by cropping and placing each tile's
+result. Accelerator models take tiles under credits, follow the reset
+handshake and return a deterministic function of each tile after random
+latency, out of order and now and then with an error.
+
+Only the hardest units get a bench of their own: the cell buffer with the
+queue manager, the result writer, and later the scheduler. The bound
+checkers on handshakes, FIFOs and invariants are on in every test. The
+accelerator link (credits, out-of-order results, timeout, flush and tag
+reuse) is a protocol whose rules are a main job of the block. It is
+model-checked with a small Murphi model of the link messages, and later one
+of the scheduler pipeline, under ``make model`` outside CI. The tests, cover
+points and planned cases are listed in the test plan.

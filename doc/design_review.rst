@@ -1,0 +1,209 @@
+Yvetot-TDF design review
+========================
+
+The plan was reviewed before design work by reviewers who had no part in it
+and read only the requirements and the plan. They worked concrete cases
+through it and reported only faults they could show with a failing case
+(R1 to R14). A second review of the plan added six cases (S1 to S6). Every
+fault led to a change in the plan or the specification, except where the
+table gives the reason for none. A row marked not built yet has its rule
+settled and its test planned but not written. Later changes to the
+architecture get the same review.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 40 11 30 14
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - R1
+     - Frames 7 and 8 of stream 0 are open. Frame 8's tile (3,2) is
+       written, then frame 7's slower tile (3,2) lands on the same bytes, so
+       frame 8's surface holds frame 7's data.
+     - data corruption
+     - Four surface buffers per stream and level, chosen by frame mod 4. A
+       context and its buffer return only when ``RING_READ`` passes the
+       frame's record.
+     - ``test_top.py::test_r1_surface_buffers``
+   * - R2
+     - A ready list holds one tile. The scheduler dequeues it in the cycle a
+       port enqueues the next. The dequeue sees head equal to tail and
+       empties the list, losing the new tile, or a refill reads a stale next
+       pointer and an old tile is sent twice.
+     - data corruption, hang
+     - Entry count per stream. An enqueue that meets the last dequeue or a
+       pending refill loads the head file directly, and the next-tag write
+       is forwarded to the refill read.
+     - ``test_top.py::test_r2_enqueue_meets_dequeue``,
+       ``test_cbqm.py::test_r2_one_entry_race``
+   * - R3
+     - An accelerator holding 16 jobs returns a job credit before its result
+       starts. A 17th tile is committed with no job slot and escapes
+       timeout and flush.
+     - wrong result
+     - Job slot taken at commit. An accelerator has a turn only with a job
+       credit and a free job slot.
+     - not built yet, planned ``test_top.py::test_r3_early_credit_return``
+   * - R4
+     - Classes A, B and C are mixed on every port at 150 % load. C reaches
+       its buffer limit, and every port stalls on a C header with A and B
+       behind it, so dispatched cells settle at 1:1:1. A full ring of one
+       stream stalls a port for every stream on it.
+     - target missed, hang
+     - A port waits only on the empty tag pool. A tile over its class limit,
+       without room, or outside its frame window is dropped whole and
+       counted.
+     - ``test_top.py::test_r4_class_limit_no_stall``
+   * - R5
+     - The least-slack head needs 384 cells and every accelerator keeps more
+       than 128 cells outstanding. Smaller tiles keep winning, and the large
+       tile passes its latest start time.
+     - target missed
+     - Eligibility uses the advertised cell credits. A winner that does not
+       fit the current credits holds that accelerator's turn.
+     - not built yet, planned
+       ``test_scheduler.py::test_r5_large_tile_holds_turn``
+   * - R6
+     - A result is half received when its accelerator is reset. Its job slot
+       was freed at result start, so the flush skips it. The tag never ends,
+       writes in flight never reach zero, and the frame never closes.
+     - hang
+     - The job slot is held until the result is received. A flush or
+       timeout of a result in progress stops its bursts, and the tag ends
+       missing when the B of its last issued burst returns.
+     - not built yet, planned ``test_top.py::test_r6_flush_mid_result``
+   * - R7
+     - The timeout sweep finds tag 5 expired in the cycle a result header
+       finds it dispatched. Both act, tag 5 is freed twice, and two new
+       tiles share it.
+     - data corruption
+     - Every transition that ends a tag or accepts a result is a
+       compare-and-set on state and generation through the tracker's single
+       tag-state write port. The loser does nothing and is counted.
+     - not built yet, planned ``test_top.py::test_r7_timeout_meets_result``
+   * - R8
+     - A register flush of an accelerator that was never reset reloads 16
+       job credits while it still holds 16 jobs. A ``tvalid`` drop in the
+       middle of a packet breaks AXI4-Stream. After the fabric's reset, tag 0
+       generation 0 matches an old job's result.
+     - invariant broken, data corruption
+     - Every flush resets the accelerator through ``acc_reset_req`` and ends
+       only after ``acc_reset`` was seen high and low again. Credits read
+       zero until then, ``tvalid`` drops only while ``acc_reset`` is high,
+       and every accelerator starts in a flush after the fabric's reset.
+     - not built yet, planned ``test_top.py::test_r8_flush_handshake``
+   * - R9
+     - A 384-cell tile ends with ``tlast`` after two cells. The walker frees
+       two cells and 382 stay reserved. Eleven such tiles lock the class out
+       for good.
+     - hang
+     - A malformed tile releases the reservation of the cells it never wrote
+       in one step.
+     - ``test_top.py::test_r9_malformed_releases``,
+       ``test_cbqm.py::test_r9_abort_release``
+   * - R10
+     - Writers on slots 0 to 3 reach one quarter in four consecutive cycles.
+       A free-list head refilled in two cycles serves two of them, so
+       ingress falls to 32 bytes per cycle once the fresh rows are used.
+     - target missed
+     - Writers on slots 0, 4, 8 and 12, which reach each quarter once every
+       four cycles.
+     - ``test_top.py::test_r10_throughput``,
+       ``test_cbqm.py::test_r10_writer_bandwidth``
+   * - R11
+     - The late flag chained deadline minus ``now`` into a second subtract
+       after a 16-to-1 estimate select, about 2.4 ns against 1.667 ns.
+     - timing
+     - The head file holds the late time (deadline minus the model's
+       smallest estimate), so the late flag is one compare.
+     - not built yet, planned ``test_scheduler.py::test_r11_late_flag`` and
+       the late-flag path in ``make synth``
+   * - R12
+     - Nine pipeline stages against an eight-cycle accelerator turn. The
+       next decision reads credits from before the previous commit, and half
+       the decisions fail at commit.
+     - minor
+     - An accelerator with a decision in the pipeline has no turn until that
+       decision commits.
+     - not built yet, planned
+       ``test_scheduler.py::test_r12_one_decision_in_flight``
+   * - R13
+     - The writer budget assumed 512-byte bursts. With 64 outstanding, rows
+       under about 150 bytes are latency bound, for example 27 bytes per
+       cycle at 128-byte rows.
+     - minor
+     - Budget corrected, and a writer test with short rows.
+     - ``test_writer.py::test_r13_short_rows``
+   * - R14
+     - A 32 x 32 grid at level 0 plus three smaller levels needs 1,360 bits
+       against a 1,024-bit bitmap.
+     - capacity
+     - No change to the size, which the requirements fix. The tiles of all
+       levels of a frame are limited to 1,024, and a stream configured above
+       that cannot be enabled. A 3840 x 2160 stream with 128-pixel tiles
+       needs about 700.
+     - ``test_top.py::test_r14_tile_limit``
+   * - S1
+     - Stream 3 stalls upstream and all its frames close and are released.
+       Its next tile is frame 20, while the last frame opened was 9. Every
+       tile is more than three frames past the window, so the stream is
+       dropped for good.
+     - hang
+     - A stream that holds no context restarts its window. A tile more than
+       three frames ahead opens its own frame only and is counted in
+       ``FRAMES_SKIPPED``.
+     - ``test_top.py::test_s1_window_restart``
+   * - S2
+     - Tile 40's result stops after two rows and its timer expires. The tag
+       ends, the frame closes and software reuses the buffer. When the rest
+       of the result arrives, the writer either blocks its port waiting on
+       an ended tag or writes into a surface that is in use again.
+     - hang, data corruption
+     - A timed-out result is handled like a flush. The rest is discarded up
+       to ``tlast``, no more bursts are issued, and the tag ends missing
+       after the B of its last issued burst.
+     - rule settled, not built yet, planned
+       ``test_top.py::test_s2_timeout_mid_result``
+   * - S3
+     - The fabric is reset with bursts outstanding and W beats owed. The
+       interconnect still waits for those beats, and the first burst after
+       the reset supplies them to the old AW, so new data lands at an old
+       address.
+     - data corruption
+     - The interconnect port of the write master is reset with the fabric.
+       Where it cannot be, software sets ``CTRL.DRAIN`` and waits for
+       ``STATUS.AXI_IDLE`` before the reset.
+     - ``test_top.py::test_s3_drain_idle``
+   * - S4
+     - The model of class 2 is loaded on no accelerator. Its tiles are
+       admitted and queue up until they hold all 1,024 tags, and every port
+       then waits on the empty pool with classes 0, 1 and 3 behind.
+     - hang
+     - A tag reservation and a tag limit per class (``CLASS_TAGS``). A
+       queued head whose frame has closed is dropped, which frees the tags
+       of a class that cannot run.
+     - ``test_top.py::test_s4_tag_reservation``. Head drop at frame close
+       not built yet, planned ``test_top.py::test_s4_head_drop_at_close``
+   * - S5
+     - Class 1 has a quantum of 64 cells, sends one 384-cell tile and goes
+       idle at -320. Clearing the deficit forgives the debt, so a class that
+       sends in short bursts gets more than its weight.
+     - target missed
+     - An idle class keeps a negative deficit, which recovers through the
+       quantum additions. Only a positive deficit is cleared.
+     - rule settled, not built yet, planned
+       ``test_scheduler.py::test_s5_debt_kept``
+   * - S6
+     - The model of class 0 is loaded on no accelerator for 10,000 decisions
+       while its tiles stay queued, and its deficit grows at every quantum
+       addition. Once an accelerator loads the model, class 0 wins every
+       decision until the deficit is spent, and classes 1 and 2 get nothing
+       for thousands of cells.
+     - target missed
+     - A positive deficit saturates at ``CLASS_WEIGHT`` plus 128 cells, at
+       most 1.6 percentage points of an 8,192-cell window.
+     - rule settled, not built yet, planned
+       ``test_scheduler.py::test_s6_deficit_bound``
