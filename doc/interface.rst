@@ -351,8 +351,8 @@ high and is low again, ``acc_error`` is low, and ``ACC_CTRL.ENABLE`` is set.
 Its credit counters then load ``ACC_JOBS`` and ``ACC_CELLS``. During a flush
 the accelerator gets no tile, its credit counters read zero, its credit
 returns are ignored and counted in ``FLUSH_CREDIT``, and its result beats are
-discarded and counted in ``FLUSH_RESULT`` once per packet. Every flush is
-counted in ``FLUSH``.
+discarded and counted in ``FLUSH_RESULT`` once per packet. Every flush other
+than those that follow the fabric's reset is counted in ``FLUSH``.
 
 While ``acc_reset`` is high the fabric drops ``acc_tvalid`` and discards the
 rest of the tile in progress. That tile, the tiles queued for the accelerator
@@ -382,7 +382,7 @@ while
 - ``ACC_CTRL.ENABLE`` is set and it is not in a flush,
 - its job credit counter is at least 1,
 - it holds fewer than 16 tiles. A tile is held from its dispatch until its
-  result has been taken up to ``tlast`` or the tile ends missing.
+  tag ends, written or missing.
 
 A head is eligible for the accelerator when the accelerator's
 ``ACC_AFFINITY`` has the head's model bit set and its ``ACC_CELLS`` covers
