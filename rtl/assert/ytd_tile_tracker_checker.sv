@@ -1,0 +1,196 @@
+// Assertions on the tile tracker's handshakes, tag ownership and queues.
+module ytd_tile_tracker_checker
+  import ytd_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+    // ADMISSION
+    input logic          [NUM_PORTS-1:0] req_valid,
+    input desc_t         [NUM_PORTS-1:0] req_desc,
+    input logic          [NUM_PORTS-1:0] resp_valid,
+    input admit_status_e                 resp_status,
+    input tag_id_t                       resp_tag_id,
+    input logic          [NUM_PORTS-1:0] admit_end_valid,
+    input logic          [NUM_PORTS-1:0] admit_end_ready,
+    input tag_t          [NUM_PORTS-1:0] admit_end_tag,
+    input logic                          reserve_req_valid,
+    input logic                          reserve_resp_valid,
+    input logic                          window_req_valid,
+    input logic                          window_resp_valid,
+    input logic                          grant_valid,
+    input tag_id_t                       grant_tag_id,
+
+    // TAG LIFE
+    input logic free_valid,
+    input tag_t free_tag,
+    input logic commit_valid,
+    input logic commit_drop,
+    input acc_t commit_acc,
+
+    // RESULT WRITER
+    input logic    check_valid,
+    input logic    check_ready,
+    input tag_id_t check_tag_id,
+    input acc_t    check_acc,
+    input logic    check_resp_valid,
+    input logic    end_valid,
+    input logic    end_ready,
+    input tag_id_t end_tag_id,
+
+    // DISPATCHER
+    input logic [NUM_ACCS-1:0] sent_valid,
+    input logic [NUM_ACCS-1:0] sent_ready,
+    input tag_t [NUM_ACCS-1:0] sent_tag,
+    input logic [NUM_ACCS-1:0] discard_valid,
+    input logic [NUM_ACCS-1:0] discard_ready,
+    input tag_t [NUM_ACCS-1:0] discard_tag,
+
+    // ACCELERATORS
+    input logic [NUM_ACCS-1:0] flushing,
+    input logic [NUM_ACCS-1:0] slot_free,
+    input logic [NUM_ACCS-1:0] acc_reset_req,
+
+    // INTERNAL QUEUES
+    input logic       return_push,
+    input logic       return_pop,
+    input logic [2:0] return_count,
+    input logic       stage_push,
+    input logic       stage_pop,
+    input logic [2:0] stage_count,
+    input logic       grant_pop,
+    input logic [2:0] grant_backlog
+);
+
+  // TAGS IN USE
+  logic [NUM_TAGS-1:0] in_use;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      in_use <= '0;
+    end else begin
+      if (free_valid) begin
+        in_use[free_tag] <= 1'b0;
+      end
+      if (grant_valid) begin
+        in_use[grant_tag_id.tag] <= 1'b1;
+      end
+    end
+  end
+
+  a_grant_free_tag :
+  assert property (@(posedge clk) disable iff (!rst_n) grant_valid |-> !in_use[grant_tag_id.tag])
+  else $error("tag %0d granted while in use", grant_tag_id.tag);
+
+  a_end_used_tag :
+  assert property (@(posedge clk) disable iff (!rst_n) free_valid |-> in_use[free_tag])
+  else $error("tag %0d ended while free", free_tag);
+
+  a_free_same_cycle :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      grant_valid && free_valid |-> grant_tag_id.tag != free_tag);
+
+  // ADMISSION
+  a_one_response :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(resp_valid));
+
+  a_grant_is_response :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      grant_valid |-> resp_valid != '0 && resp_status == ADMIT_OK && resp_tag_id == grant_tag_id);
+
+  a_ok_is_grant :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      resp_valid != '0 && resp_status == ADMIT_OK |-> grant_valid);
+
+  a_reserve_answer :
+  assert property (@(posedge clk) disable iff (!rst_n) reserve_req_valid |=> reserve_resp_valid);
+
+  a_window_answer :
+  assert property (@(posedge clk) disable iff (!rst_n) window_req_valid |=> window_resp_valid);
+
+  for (genvar port = 0; port < NUM_PORTS; port++) begin : g_port
+    a_response_to_request :
+    assert property (@(posedge clk) disable iff (!rst_n) resp_valid[port] |-> req_valid[port]);
+
+    a_request_held :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        req_valid[port] && !resp_valid[port] |=> req_valid[port] && $stable(
+        req_desc[port]
+    ));
+
+    a_admit_end_held :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        admit_end_valid[port] && !admit_end_ready[port]
+        |=> admit_end_valid[port] && $stable(
+        admit_end_tag[port]
+    ));
+  end
+
+  // RESULT WRITER
+  a_check_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      check_valid && !check_ready |=> check_valid && $stable(
+      check_tag_id
+  ) && $stable(
+      check_acc
+  ));
+
+  a_check_answer :
+  assert property (@(posedge clk) disable iff (!rst_n) check_valid && check_ready |-> ##2 check_resp_valid);
+
+  a_check_answer_only :
+  assert property (@(posedge clk) disable iff (!rst_n) check_resp_valid |-> $past(
+      check_valid, 2
+  ) && $past(
+      check_ready, 2
+  ));
+
+  a_end_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      end_valid && !end_ready |=> end_valid && $stable(
+      end_tag_id
+  ));
+
+  // DISPATCHER AND ACCELERATORS
+  a_commit_has_slot :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      commit_valid && !commit_drop |-> slot_free[commit_acc]);
+
+  for (genvar acc = 0; acc < NUM_ACCS; acc++) begin : g_acc
+    a_sent_held :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        sent_valid[acc] && !sent_ready[acc] |=> sent_valid[acc] && $stable(
+        sent_tag[acc]
+    ));
+
+    a_discard_held :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        discard_valid[acc] && !discard_ready[acc]
+        |=> discard_valid[acc] && $stable(
+        discard_tag[acc]
+    ));
+
+    a_reset_request_in_flush :
+    assert property (@(posedge clk) disable iff (!rst_n) acc_reset_req[acc] |-> flushing[acc]);
+  end
+
+  // QUEUES
+  a_return_room :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      return_push && !return_pop |-> return_count < 3'd4);
+
+  a_return_underflow :
+  assert property (@(posedge clk) disable iff (!rst_n) return_pop |-> return_count != '0);
+
+  a_stage_room :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      stage_push && !stage_pop |-> stage_count < 3'd3);
+
+  a_stage_underflow :
+  assert property (@(posedge clk) disable iff (!rst_n) stage_pop |-> stage_count != '0);
+
+  a_grant_backlog_room :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      grant_valid && !grant_pop |-> grant_backlog < 3'd4);
+
+endmodule

@@ -1,0 +1,345 @@
+// Admission arbiter: one request per cycle over the ports, tag class rule, grant broadcast.
+module ytd_tile_tracker_admit
+  import ytd_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+    // CONFIGURATION
+    input class_cfg_t [NUM_CLASSES-1:0] class_cfg,
+    input estimate_t  [ NUM_MODELS-1:0] min_estimate,
+    input time_t                        now,
+
+    // PORT REQUESTS
+    input  logic          [NUM_PORTS-1:0] req_valid,
+    input  desc_t         [NUM_PORTS-1:0] req_desc,
+    output logic          [NUM_PORTS-1:0] resp_valid,
+    output admit_status_e                 resp_status,
+    output tag_id_t                       resp_tag_id,
+
+    // TAG POOL
+    input  logic    tag_available,
+    input  tag_id_t tag_head,
+    output logic    tag_take,
+    output logic    tag_return_valid,
+    output tag_id_t tag_return,
+
+    // TAG STATE
+    input logic   [2:0] grant_backlog,  // grant writes waiting for the tag state port
+    input logic         tag_end_valid,
+    input class_t       tag_end_class,
+
+    // QUEUE MANAGER
+    output logic          reserve_req_valid,
+    output class_t        reserve_req_class,
+    output tile_cells_t   reserve_req_cells,
+    input  logic          reserve_resp_valid,
+    input  admit_status_e reserve_resp_status,
+    output logic          release_valid,
+    output class_t        release_class,
+    output tile_cells_t   release_cells,
+
+    // FRAME SEQUENCER
+    output logic           window_req_valid,
+    output stream_t        window_req_stream,
+    output frame_t         window_req_frame,
+    input  logic           window_resp_valid,
+    input  window_status_e window_resp_status,
+    input  context_t       window_resp_context,
+    input  time_t          window_resp_deadline,
+
+    // GRANT
+    output logic     grant_valid,
+    output tag_id_t  grant_tag_id,
+    output desc_t    grant_desc,
+    output context_t grant_frame_context,
+    output time_t    grant_deadline,
+    output time_t    grant_late_time,
+    output time_t    grant_admit_time
+);
+
+  localparam int unsigned GRANT_BACKLOG_LIMIT = 4;
+  localparam int unsigned SHARED_W = TAG_COUNT_W + 3;
+
+  // STAGE REGISTERS
+  logic r_valid;
+  port_t r_port;
+  desc_t r_desc;
+  tag_id_t r_tag;
+
+  logic g_valid;
+  port_t g_port;
+  desc_t g_desc;
+  tag_id_t g_tag;
+  logic g_tag_taken;
+  admit_status_e g_tag_status;
+
+  logic o_valid;
+  logic o_ok;
+  logic o_release;
+  port_t o_port;
+  desc_t o_desc;
+  tag_id_t o_tag;
+  logic o_tag_taken;
+  admit_status_e o_status;
+  context_t o_context;
+  time_t o_deadline;
+  time_t o_late_time;
+
+  // TAG COUNTS
+  logic [NUM_CLASSES-1:0][TAG_COUNT_W-1:0] used;
+  logic [NUM_CLASSES-1:0][TAG_COUNT_W-1:0] reserve_plus_one;
+  logic [TAG_COUNT_W-1:0] shared_sum;  // shared tags taken, one cycle old
+  logic signed [3:0] shared_step_last;  // change of the shared tags in that cycle
+  logic [TAG_COUNT_W-1:0] shared_used;
+  logic signed [SHARED_W-1:0] shared_total;
+
+  // PICK
+  logic [NUM_PORTS-1:0] busy;
+  logic [NUM_PORTS-1:0] candidate;
+  logic [PORT_W-1:0] pointer;
+  logic pick;
+  port_t pick_port;
+  logic [2:0] in_flight;
+
+  always_comb begin
+    busy = '0;
+    if (r_valid) busy[r_port] = 1'b1;
+    if (g_valid) busy[g_port] = 1'b1;
+    if (o_valid) busy[o_port] = 1'b1;
+  end
+
+  assign candidate = req_valid & ~busy;
+  assign in_flight = 3'(r_valid) + 3'(g_valid) + 3'(o_valid);
+
+  always_comb begin
+    pick_port = '0;
+    for (int offset = NUM_PORTS - 1; offset >= 0; offset--) begin
+      port_t port;
+      port = pointer + PORT_W'(offset);
+      if (candidate[port]) begin
+        pick_port = port;
+      end
+    end
+  end
+
+  // Grant writes wait behind commits on the tag state port, so picks hold off before that queue fills.
+  assign pick = (candidate != '0) && tag_available
+      && ((32'(grant_backlog) + 32'(in_flight)) < GRANT_BACKLOG_LIMIT);
+  assign tag_take = pick;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      pointer <= '0;
+      r_valid <= 1'b0;
+    end else begin
+      r_valid <= pick;
+      if (pick) begin
+        pointer <= pick_port + 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (pick) begin
+      r_port <= pick_port;
+      r_desc <= req_desc[pick_port];
+      r_tag  <= tag_head;
+    end
+  end
+
+  // REQUEST AND TAG RULE
+  class_t r_class;
+  logic r_below_reserve;
+  logic r_below_limit;
+  logic r_shared_room;
+  admit_status_e r_tag_status;
+
+  assign r_class = r_desc.tile_class;
+  assign r_below_reserve = used[r_class] < class_cfg[r_class].tag_reserve;
+  assign r_below_limit = used[r_class] < class_cfg[r_class].tag_limit;
+  assign shared_used = shared_sum + TAG_COUNT_W'(shared_step_last);
+  assign r_shared_room = $signed({3'b000, shared_used}) < shared_total;
+
+  always_comb begin
+    if (r_below_reserve) begin
+      r_tag_status = ADMIT_OK;
+    end else if (!r_below_limit) begin
+      r_tag_status = ADMIT_CLASS_LIMIT;
+    end else if (!r_shared_room) begin
+      r_tag_status = ADMIT_NO_ROOM;
+    end else begin
+      r_tag_status = ADMIT_OK;
+    end
+  end
+
+  assign reserve_req_valid = r_valid;
+  assign reserve_req_class = r_desc.tile_class;
+  assign reserve_req_cells = r_desc.cells;
+  assign window_req_valid  = r_valid;
+  assign window_req_stream = r_desc.stream;
+  assign window_req_frame  = r_desc.frame;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      g_valid <= 1'b0;
+    end else begin
+      g_valid <= r_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (r_valid) begin
+      g_port <= r_port;
+      g_desc <= r_desc;
+      g_tag <= r_tag;
+      g_tag_status <= r_tag_status;
+      g_tag_taken <= (r_tag_status == ADMIT_OK);
+    end
+  end
+
+  // OUTCOME
+  admit_status_e g_class_status;
+  admit_status_e g_status;
+  logic g_cells_taken;
+
+  assign g_cells_taken = reserve_resp_valid && (reserve_resp_status == ADMIT_OK);
+
+  // Cell status ahead of tag status, and both ahead of the window. A missing answer counts as a
+  // refusal so that nothing is granted on it.
+  always_comb begin
+    if (!reserve_resp_valid) begin
+      g_class_status = ADMIT_NO_ROOM;
+    end else begin
+      g_class_status = g_cells_taken ? g_tag_status : reserve_resp_status;
+    end
+    if (g_class_status != ADMIT_OK) begin
+      g_status = g_class_status;
+    end else if (!window_resp_valid) begin
+      g_status = ADMIT_FRAME_CLOSED;
+    end else begin
+      unique case (window_resp_status)
+        WINDOW_OK: g_status = ADMIT_OK;
+        WINDOW_OLD: g_status = ADMIT_FRAME_OLD;
+        WINDOW_AHEAD: g_status = ADMIT_FRAME_AHEAD;
+        default: g_status = ADMIT_FRAME_CLOSED;
+      endcase
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      o_valid <= 1'b0;
+    end else begin
+      o_valid <= g_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (g_valid) begin
+      o_ok <= (g_status == ADMIT_OK);
+      o_release <= g_cells_taken && (g_status != ADMIT_OK);
+      o_port <= g_port;
+      o_desc <= g_desc;
+      o_tag <= g_tag;
+      o_tag_taken <= g_tag_taken;
+      o_status <= g_status;
+      o_context <= window_resp_context;
+      o_deadline <= window_resp_deadline;
+      o_late_time <= window_resp_deadline - TIME_W'(min_estimate[g_desc.model]);
+    end
+  end
+
+  // RESPONSE AND GRANT
+  always_comb begin
+    resp_valid = '0;
+    resp_valid[o_port] = o_valid;
+  end
+  assign resp_status = o_status;
+  assign resp_tag_id = o_ok ? o_tag : '0;
+
+  assign release_valid = o_valid && o_release;
+  assign release_class = o_desc.tile_class;
+  assign release_cells = o_desc.cells;
+
+  assign tag_return_valid = o_valid && !o_ok;
+  assign tag_return = o_tag;
+
+  assign grant_valid = o_valid && o_ok;
+  assign grant_tag_id = o_tag;
+  assign grant_desc = o_desc;
+  assign grant_frame_context = o_context;
+  assign grant_deadline = o_deadline;
+  assign grant_late_time = o_late_time;
+  assign grant_admit_time = now;
+
+  // CLASS TAG COUNTS
+  // The shared count is summed afresh every cycle, one cycle late, and the step of that cycle is added
+  // back, so a reservation changed while tags are held is followed without drift.
+  logic [NUM_CLASSES-1:0] take_class;
+  logic [NUM_CLASSES-1:0] give_class;
+  logic [NUM_CLASSES-1:0] end_class;
+  logic signed [3:0] shared_step;
+  logic [NUM_CLASSES-1:0][TAG_COUNT_W-1:0] shared_over;
+
+  for (genvar class_index = 0; class_index < NUM_CLASSES; class_index++) begin : g_over
+    assign shared_over[class_index] =
+        (used[class_index] > class_cfg[class_index].tag_reserve)
+        ? used[class_index] - class_cfg[class_index].tag_reserve : '0;
+  end
+
+  always_comb begin
+    shared_step = '0;
+    for (int class_index = 0; class_index < NUM_CLASSES; class_index++) begin
+      logic above_reserve;
+      logic above_reserve_plus_one;
+      logic [1:0] decrements;
+      take_class[class_index] = r_valid && (r_tag_status == ADMIT_OK)
+          && (r_class == class_t'(class_index));
+      give_class[class_index] = o_valid && !o_ok && o_tag_taken
+          && (o_desc.tile_class == class_t'(class_index));
+      end_class[class_index] = tag_end_valid && (tag_end_class == class_t'(class_index));
+      above_reserve = used[class_index] > class_cfg[class_index].tag_reserve;
+      above_reserve_plus_one = used[class_index] > reserve_plus_one[class_index];
+      decrements = 2'(give_class[class_index]) + 2'(end_class[class_index]);
+      if (take_class[class_index]) begin
+        if (decrements == 2'd0 && !r_below_reserve) begin
+          shared_step = shared_step + 4'sd1;
+        end else if (decrements == 2'd2 && above_reserve) begin
+          shared_step = shared_step - 4'sd1;
+        end
+      end else if (decrements == 2'd1 && above_reserve) begin
+        shared_step = shared_step - 4'sd1;
+      end else if (decrements == 2'd2) begin
+        if (above_reserve_plus_one) begin
+          shared_step = shared_step - 4'sd2;
+        end else if (above_reserve) begin
+          shared_step = shared_step - 4'sd1;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      used <= '0;
+      shared_sum <= '0;
+      shared_step_last <= '0;
+      reserve_plus_one <= '0;
+      shared_total <= '0;
+    end else begin
+      for (int class_index = 0; class_index < NUM_CLASSES; class_index++) begin
+        used[class_index] <= used[class_index] + TAG_COUNT_W'(take_class[class_index])
+            - TAG_COUNT_W'(give_class[class_index]) - TAG_COUNT_W'(end_class[class_index]);
+        reserve_plus_one[class_index] <= class_cfg[class_index].tag_reserve + 1'b1;
+      end
+      shared_step_last <= shared_step;
+      shared_sum <= shared_over[0] + shared_over[1] + shared_over[2] + shared_over[3];
+      shared_total <= SHARED_W'(NUM_TAGS) - $signed(
+          SHARED_W'(class_cfg[0].tag_reserve) + SHARED_W'(class_cfg[1].tag_reserve)
+          + SHARED_W'(class_cfg[2].tag_reserve) + SHARED_W'(class_cfg[3].tag_reserve)
+      );
+    end
+  end
+
+endmodule
