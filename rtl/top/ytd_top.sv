@@ -85,7 +85,7 @@ module ytd_top
   ytd_reserve_if reserve ();
   ytd_window_if window ();
   ytd_buffer_queue_if buffer_queue ();
-  ytd_head_if head ();
+  ytd_head_if head_file ();
   ytd_commit_if commit ();
   ytd_cell_rd_if cell_rd[NUM_ACCS] ();
   ytd_sent_if sent ();
@@ -151,7 +151,7 @@ module ytd_top
       .enq         (enq),
       .reserve     (reserve),
       .grant       (grant),
-      .head        (head),
+      .head        (head_file),
       .commit      (commit),
       .buffer_queue(buffer_queue),
       .events      (events[EVENT_QUEUE])
@@ -180,7 +180,7 @@ module ytd_top
       .clk       (clk),
       .rst_n     (rst_n),
       .cfg       (cfg),
-      .head      (head),
+      .head      (head_file),
       .acc_status(acc_status),
       .commit    (commit),
       .events    (events[EVENT_SCHEDULER])
