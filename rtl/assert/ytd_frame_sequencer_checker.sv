@@ -1,0 +1,147 @@
+// Handshake, window, bitmap and record assertions of the frame sequencer.
+module ytd_frame_sequencer_checker
+  import ytd_pkg::*;
+#(
+    localparam int unsigned STATE_W = 3,
+    localparam int unsigned FLIGHT_W = TAG_COUNT_W,
+    localparam int unsigned RECORD_FIFO_DEPTH = 16
+) (
+    input logic clk,
+    input logic rst_n,
+
+    input logic           window_req_valid,
+    input stream_t        window_req_stream,
+    input frame_t         window_req_frame,
+    input logic           window_resp_valid,
+    input logic     [2:0] window_resp_status,
+    input context_t       window_resp_context,
+
+    input logic     check_valid,
+    input logic     check_resp_valid,
+    input logic     check_resp_ok,
+    input context_t check_resp_context,
+
+    input logic record_valid,
+    input logic record_ready,
+    input addr_t record_addr,
+    input logic [RECORD_BEATS-1:0][AXI_DATA_W-1:0] record_data,
+    input logic record_done,
+    input logic [NUM_STREAMS-1:0] irq_set,
+
+    input logic [NUM_CONTEXTS-1:0][STATE_W-1:0] ctx_state,
+    input frame_t [NUM_CONTEXTS-1:0] ctx_frame,
+    input logic [NUM_CONTEXTS-1:0][FLIGHT_W-1:0] ctx_in_flight,
+    input frame_t [NUM_STREAMS-1:0] next_frame,
+    input frame_t [NUM_STREAMS-1:0] window_start,
+    input frame_t [NUM_STREAMS-1:0] record_frame,
+    input logic w_open,
+    input logic [CONTEXTS_PER_STREAM-1:0] w_open_mask,
+    input logic d1_valid,
+    input context_t d1_context,
+    input logic sweep_release,
+    input context_t s3_context,
+    input logic rec_start,
+    input stream_t rec_pick,
+    input logic [$clog2(RECORD_FIFO_DEPTH):0] rec_fifo_count
+);
+
+  localparam logic [STATE_W-1:0] CTX_FREE = 3'd0;
+  localparam logic [STATE_W-1:0] CTX_CLOSING = 3'd2;
+  localparam int unsigned SLOT_W = $clog2(CONTEXTS_PER_STREAM);
+
+  // WINDOW CHECK
+  assert property (@(posedge clk) disable iff (!rst_n) window_resp_valid == $past(window_req_valid))
+  else $error("window answer not in the cycle after the request");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      window_resp_valid && window_resp_status == WINDOW_OK |->
+      ctx_state[window_resp_context] != CTX_FREE && ctx_frame[window_resp_context] == $past(
+      window_req_frame
+  ))
+  else $error("window admitted a frame that its context does not hold");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      window_resp_valid |-> window_resp_context == $past(
+      {window_req_stream, window_req_frame[SLOT_W-1:0]}
+  ))
+  else $error("window answered with another context");
+
+  for (genvar slot = 0; slot < CONTEXTS_PER_STREAM; slot++) begin : g_open_slot
+    assert property (@(posedge clk) disable iff (!rst_n)
+        w_open && w_open_mask[slot] |-> ctx_state[{window_req_stream, SLOT_W'(slot)}] == CTX_FREE)
+    else $error("opened a context that is still held");
+  end
+
+  for (genvar stream = 0; stream < NUM_STREAMS; stream++) begin : g_stream
+    assert property (@(posedge clk) disable iff (!rst_n)
+        frame_t'(next_frame[stream] - window_start[stream]) <= frame_t'(CONTEXTS_PER_STREAM))
+    else $error("stream %0d holds more than its contexts", stream);
+
+    assert property (@(posedge clk) disable iff (!rst_n)
+        frame_t'(record_frame[stream] - window_start[stream]) <=
+        frame_t'(next_frame[stream] - window_start[stream]))
+    else $error("stream %0d record pointer left its window", stream);
+
+    assert property (@(posedge clk) disable iff (!rst_n)
+        window_start[stream] != next_frame[stream] |->
+        ctx_state[{stream_t'(stream), window_start[stream][SLOT_W-1:0]}] != CTX_FREE &&
+        ctx_frame[{stream_t'(stream), window_start[stream][SLOT_W-1:0]}] == window_start[stream])
+    else $error("stream %0d oldest held frame has no context", stream);
+
+    assert property (@(posedge clk) disable iff (!rst_n) irq_set[stream] |-> $past(record_done))
+    else $error("stream %0d interrupt without a record", stream);
+  end
+
+  // Contexts return in frame order
+  assert property (@(posedge clk) disable iff (!rst_n)
+      sweep_release |->
+      ctx_frame[s3_context] == window_start[s3_context[CONTEXT_W-1:SLOT_W]])
+  else $error("context returned ahead of an older frame of its stream");
+
+  // RESULT FRAME CHECK
+  assert property (@(posedge clk) disable iff (!rst_n) check_resp_valid == $past(check_valid))
+  else $error("frame check not answered in the next cycle");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      check_resp_ok |-> check_resp_valid && ctx_in_flight[check_resp_context] != '0)
+  else $error("frame check passed without a write in flight");
+
+  // WRITES IN FLIGHT
+  assert property (@(posedge clk) disable iff (!rst_n)
+      d1_valid |-> ctx_state[d1_context] != CTX_FREE && ctx_in_flight[d1_context] != '0)
+  else $error("tile outcome for a context with no write in flight");
+
+  // RECORDS
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rec_start |-> ctx_state[{rec_pick, record_frame[rec_pick][SLOT_W-1:0]}] == CTX_CLOSING &&
+      ctx_in_flight[{rec_pick, record_frame[rec_pick][SLOT_W-1:0]}] == '0 &&
+      ctx_frame[{rec_pick, record_frame[rec_pick][SLOT_W-1:0]}] == record_frame[rec_pick])
+  else $error("record started for a frame that is not the oldest closed one");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      record_valid && !record_ready |=> record_valid && $stable(
+      record_addr
+  ) && $stable(
+      record_data
+  ))
+  else $error("record dropped or changed before it was taken");
+
+  assert property (@(posedge clk) disable iff (!rst_n) record_valid |-> $countones(
+      record_data[RECORD_BEATS-1:1]
+  ) == int'(record_data[0][58:48]))
+  else $error("missing bitmap disagrees with the missing count");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      record_valid |-> record_data[0][AXI_DATA_W-1:128] == '0 && record_addr[7:0] == '0)
+  else $error("record header reserved bits or slot alignment wrong");
+
+  assert property (@(posedge clk) disable iff (!rst_n) record_done |-> rec_fifo_count != '0)
+  else $error("record B with no record outstanding");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      record_valid && record_ready |-> rec_fifo_count < ($clog2(
+      RECORD_FIFO_DEPTH
+  ) + 1)'(RECORD_FIFO_DEPTH))
+  else $error("outstanding record FIFO overflow");
+
+endmodule
