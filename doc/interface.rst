@@ -588,7 +588,8 @@ Completion records
 ~~~~~~~~~~~~~~~~~~
 
 A record takes a 256-byte slot of the stream's ring and is written as one
-5-beat burst with every strobe set.
+5-beat burst with every strobe set. A B response other than OKAY for a record
+is counted in ``WRITE_ERROR``, and the ring advances as for any other record.
 
 .. list-table:: Record, beat 0
    :header-rows: 1
@@ -870,8 +871,8 @@ Stream ``s`` at 0x1000 + 64 * s:
      - 15:0
    * - 0x24
      - ``STREAM_STATUS``
-     - RO: 15:0 oldest held frame, 19:16 contexts held, 30:20 expected
-       tiles
+     - RO: 15:0 oldest held frame, 19:16 one bit per context held (bit
+       ``k`` for context ``f mod 4 = k``), 30:20 expected tiles
 
 Level ``l`` of stream ``s`` at 0x2000 + 256 * s + 64 * l:
 
