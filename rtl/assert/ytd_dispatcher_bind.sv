@@ -1,0 +1,20 @@
+// Checker of the dispatcher.
+bind ytd_dispatcher ytd_dispatcher_checker u_checker (
+    .clk          (clk),
+    .rst_n        (rst_n),
+    .commit_take  (commit_take),
+    .commit_acc   (commit.acc),
+    .commit_tag   (commit.tag),
+    .commit_cells (commit.cells),
+    .push_pending (push_pending),
+    .read_tag     (read_header.tag_id.tag),
+    .flushing     (flushing),
+    .flushing_last(flushing_last),
+    .return_valid (return_valid),
+    .job_credits  (job_credits),
+    .cell_credits (cell_credits),
+    .cell_headroom(cell_headroom),
+    .job_limit    (job_limit),
+    .cell_limit   (cell_limit),
+    .queue_room   (queue_room)
+);

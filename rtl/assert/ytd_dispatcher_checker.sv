@@ -1,0 +1,85 @@
+// Commit and credit assertions of the dispatcher.
+module ytd_dispatcher_checker
+  import ytd_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+    input logic        commit_take,
+    input acc_t        commit_acc,
+    input tag_t        commit_tag,
+    input tile_cells_t commit_cells,
+    input logic        push_pending,
+    input tag_t        read_tag,
+
+    input logic [NUM_ACCS-1:0]                   flushing,
+    input logic [NUM_ACCS-1:0]                   flushing_last,
+    input logic [NUM_ACCS-1:0]                   return_valid,
+    input logic [NUM_ACCS-1:0][ JOB_COUNT_W-1:0] job_credits,
+    input logic [NUM_ACCS-1:0][CELL_COUNT_W-1:0] cell_credits,
+    input logic [NUM_ACCS-1:0][CELL_COUNT_W-1:0] cell_headroom,
+    input logic [NUM_ACCS-1:0][ JOB_COUNT_W-1:0] job_limit,
+    input logic [NUM_ACCS-1:0][CELL_COUNT_W-1:0] cell_limit,
+    input logic [NUM_ACCS-1:0]                   queue_room
+);
+
+  // COMMIT
+  a_commit_not_flushing :
+  assert property (@(posedge clk) disable iff (!rst_n) commit_take |-> !flushing[commit_acc]);
+
+  a_commit_not_reloading :
+  assert property (@(posedge clk) disable iff (!rst_n) commit_take |-> !flushing_last[commit_acc]);
+
+  a_commit_room :
+  assert property (@(posedge clk) disable iff (!rst_n) commit_take |-> queue_room[commit_acc]);
+
+  a_job_credit_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      commit_take |-> job_credits[commit_acc] != '0);
+
+  a_cell_credits_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      commit_take |-> CELL_COUNT_W'(commit_cells) <= cell_credits[commit_acc]);
+
+  a_header_of_tag :
+  assert property (@(posedge clk) disable iff (!rst_n) push_pending |-> read_tag == $past(
+      commit_tag
+  ));
+
+  // CREDIT BOUNDS
+  for (genvar acc = 0; acc < NUM_ACCS; acc++) begin : g_acc
+    a_job_bound :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        !flushing_last[acc] |-> job_credits[acc] <= job_limit[acc]);
+
+    a_cell_bound :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        !flushing_last[acc] |-> cell_credits[acc] <= cell_limit[acc]);
+
+    a_headroom :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        !flushing_last[acc] |-> cell_credits[acc] + cell_headroom[acc] == cell_limit[acc]);
+
+    a_zero_in_flush :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        flushing_last[acc] |-> job_credits[acc] == '0 && cell_credits[acc] == '0);
+
+    a_job_take :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        commit_take && commit_acc == acc_t'(acc) && !return_valid[acc] && !flushing[acc]
+        && !flushing_last[acc] |=> job_credits[acc] == $past(
+        job_credits[acc]
+    ) - JOB_COUNT_W'(1));
+
+    a_cell_take :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        commit_take && commit_acc == acc_t'(acc) && !return_valid[acc] && !flushing[acc]
+        && !flushing_last[acc]
+        |=> cell_credits[acc] == $past(
+        cell_credits[acc]
+    ) - CELL_COUNT_W'($past(
+        commit_cells
+    )));
+  end
+
+endmodule

@@ -1,0 +1,361 @@
+// Egress engine of one accelerator: job queue, cell reads and the tile stream.
+module ytd_egress_engine
+  import ytd_pkg::*;
+#(
+    parameter  int unsigned FIFO_DEPTH   = 16,
+    localparam int unsigned FIFO_ADDR_W  = $clog2(FIFO_DEPTH),
+    localparam int unsigned FIFO_COUNT_W = FIFO_ADDR_W + 1
+) (
+    input logic clk,
+    input logic rst_n,
+
+    // JOB PUSH
+    input  logic              push_valid,
+    input  acc_header_t       push_header,
+    input  cell_t             push_head_cell,
+    input  tile_cells_t       push_cells,
+    input  class_t            push_class,
+    output logic        [1:0] jobs_held,
+
+    // CELL READS
+    output logic                            start_valid,
+    input  logic                            start_ready,
+    output cell_t                           start_head_cell,
+    output tile_cells_t                     start_cells,
+    output class_t                          start_class,
+    output logic                            room,
+    input  logic                            cell_issue,
+    input  logic                            word_valid,
+    input  logic        [STREAM_DATA_W-1:0] word_data,
+    input  logic                            word_last,
+
+    // TILE STREAM
+    output logic                     tvalid,
+    input  logic                     tready,
+    output logic [STREAM_DATA_W-1:0] tdata,
+    output logic [STREAM_KEEP_W-1:0] tkeep,
+    output logic                     tlast,
+    input  logic                     acc_reset,
+
+    // SENT AND DISCARDED TILES
+    output logic sent_valid,
+    input  logic sent_ready,
+    output tag_t sent_tag,
+    output logic discard_valid,
+    input  logic discard_ready,
+    output tag_t discard_tag
+);
+
+  localparam int unsigned JOBS = 2;
+  localparam int unsigned BEAT_BYTES = STREAM_DATA_W / 8;
+
+  // JOB QUEUE
+  logic [JOBS-1:0] job_valid;
+  acc_header_t job_header[JOBS];
+  cell_t job_head_cell[JOBS];
+  tile_cells_t job_cells[JOBS];
+  class_t job_class[JOBS];
+  logic [JOBS-1:0] job_started;  // start taken by the cell buffer
+  logic [JOBS-1:0] job_read;  // last word arrived
+  logic [JOBS-1:0] job_loaded;  // last beat in the output register
+  logic [JOBS-1:0] job_finished;  // last beat accepted, or discard reported
+  logic [JOBS-1:0] job_discard;
+  logic oldest;
+  logic push_slot;
+  logic job_free;
+  logic reset_last;
+
+  // ROLE SELECTS
+  logic start_found;
+  logic start_slot;
+  logic sink_found;
+  logic sink_slot;
+  logic load_found;
+  logic load_slot;
+  logic discard_found;
+  logic discard_slot;
+
+  // WORD SINK
+  logic sink_first;
+  logic [LEN_W-1:0] sink_left;
+  logic [LEN_W-1:0] sink_bytes;
+  logic sink_keep;
+
+  // EGRESS FIFO
+  logic [STREAM_DATA_W-1:0] fifo_data[FIFO_DEPTH];
+  logic [FIFO_ADDR_W-1:0] fifo_write_ptr;
+  logic [FIFO_ADDR_W-1:0] fifo_read_ptr;
+  logic [FIFO_COUNT_W-1:0] fifo_count;
+  logic [FIFO_COUNT_W-1:0] words_in_flight;
+  logic fifo_push;
+  logic fifo_pop;
+
+  // BEAT LOADER AND OUTPUT REGISTER
+  logic load_header;
+  logic [LEN_W-1:0] load_left;
+  logic load_last;
+  logic load_open;
+  logic load_beat;
+  logic out_valid;
+  logic [STREAM_DATA_W-1:0] out_data;
+  logic [STREAM_KEEP_W-1:0] out_keep;
+  logic out_last;
+  logic out_slot;
+  logic handshake;
+  logic [STREAM_KEEP_W-1:0] last_keep;
+
+  // QUEUE ORDER
+  // Entry oldest is ahead of entry !oldest in every role, so each role takes
+  // the first entry that still needs it.
+  always_comb begin
+    start_found = 1'b0;
+    start_slot = oldest;
+    sink_found = 1'b0;
+    sink_slot = oldest;
+    load_found = 1'b0;
+    load_slot = oldest;
+    discard_found = 1'b0;
+    discard_slot = oldest;
+    for (int step = JOBS - 1; step >= 0; step--) begin
+      automatic logic slot = oldest ^ step[0];
+      if (job_valid[slot] && !job_started[slot]) begin
+        start_found = 1'b1;
+        start_slot  = slot;
+      end
+      if (job_valid[slot] && job_started[slot] && !job_read[slot]) begin
+        sink_found = 1'b1;
+        sink_slot  = slot;
+      end
+      if (job_valid[slot] && !job_loaded[slot] && !job_discard[slot] && !job_finished[slot]) begin
+        load_found = 1'b1;
+        load_slot  = slot;
+      end
+      if (job_valid[slot] && job_discard[slot] && !job_finished[slot]) begin
+        discard_found = 1'b1;
+        discard_slot  = slot;
+      end
+    end
+  end
+
+  assign push_slot = (job_valid[oldest] && !job_valid[!oldest]) ? !oldest : oldest;
+  assign job_free  = job_valid[oldest] && job_finished[oldest] && job_read[oldest];
+  assign jobs_held = {1'b0, job_valid[0]} + {1'b0, job_valid[1]};
+
+  // JOB STORAGE
+  always_ff @(posedge clk) begin
+    if (push_valid) begin
+      job_header[push_slot] <= push_header;
+      job_head_cell[push_slot] <= push_head_cell;
+      job_cells[push_slot] <= push_cells;
+      job_class[push_slot] <= push_class;
+    end
+  end
+
+  // JOB STATE
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      job_valid <= '0;
+      job_started <= '0;
+      job_read <= '0;
+      job_loaded <= '0;
+      job_finished <= '0;
+      job_discard <= '0;
+      oldest <= 1'b0;
+      reset_last <= 1'b0;
+    end else begin
+      reset_last <= acc_reset;
+
+      if (job_free) begin
+        job_valid[oldest] <= 1'b0;
+        oldest <= !oldest;
+      end
+
+      if (start_valid && start_ready) begin
+        job_started[start_slot] <= 1'b1;
+      end
+      if (word_valid && sink_found && word_last) begin
+        job_read[sink_slot] <= 1'b1;
+      end
+      if (load_beat && load_last) begin
+        job_loaded[load_slot] <= 1'b1;
+      end
+      if (handshake && out_last) begin
+        job_finished[out_slot] <= 1'b1;
+      end
+      if (discard_found && !discard_valid) begin
+        job_finished[discard_slot] <= 1'b1;
+      end
+
+      // A reset of the accelerator discards every tile not yet accepted whole
+      if (acc_reset) begin
+        job_discard <= job_discard | (job_valid & ~job_finished);
+      end
+
+      if (push_valid) begin
+        job_valid[push_slot] <= 1'b1;
+        job_started[push_slot] <= 1'b0;
+        job_read[push_slot] <= 1'b0;
+        job_loaded[push_slot] <= 1'b0;
+        job_finished[push_slot] <= 1'b0;
+        // A push lands one cycle after its commit, so a reset in the commit
+        // cycle also discards it.
+        job_discard[push_slot] <= acc_reset || reset_last;
+      end
+    end
+  end
+
+  // CELL READ START
+  assign start_valid = start_found;
+  assign start_head_cell = job_head_cell[start_slot];
+  assign start_cells = job_cells[start_slot];
+  assign start_class = job_class[start_slot];
+
+  // WORD SINK
+  // Words past the payload and words of a discarded tile are dropped.
+  assign sink_bytes = sink_first ? job_header[sink_slot].payload_len : sink_left;
+  assign sink_keep = sink_bytes != '0;
+  assign fifo_push = word_valid && sink_found && sink_keep && !job_discard[sink_slot] && !acc_reset;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      sink_first <= 1'b1;
+      sink_left  <= '0;
+    end else if (word_valid) begin
+      sink_first <= word_last;
+      sink_left  <= (sink_bytes <= LEN_W'(BEAT_BYTES)) ? '0 : sink_bytes - LEN_W'(BEAT_BYTES);
+    end
+  end
+
+  // EGRESS FIFO
+  always_ff @(posedge clk) begin
+    if (fifo_push) begin
+      fifo_data[fifo_write_ptr] <= word_data;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      fifo_write_ptr <= '0;
+      fifo_read_ptr <= '0;
+      fifo_count <= '0;
+      words_in_flight <= '0;
+    end else begin
+      words_in_flight <= words_in_flight + (cell_issue ? FIFO_COUNT_W'(WORDS_PER_CELL) : '0)
+          - FIFO_COUNT_W'(word_valid);
+      if (acc_reset) begin
+        fifo_write_ptr <= '0;
+        fifo_read_ptr <= '0;
+        fifo_count <= '0;
+      end else begin
+        if (fifo_push) begin
+          fifo_write_ptr <= fifo_write_ptr + FIFO_ADDR_W'(1);
+        end
+        if (fifo_pop) begin
+          fifo_read_ptr <= fifo_read_ptr + FIFO_ADDR_W'(1);
+        end
+        fifo_count <= fifo_count + FIFO_COUNT_W'(fifo_push) - FIFO_COUNT_W'(fifo_pop);
+      end
+    end
+  end
+
+  assign room = ({1'b0, fifo_count} + {1'b0, words_in_flight})
+      <= (FIFO_COUNT_W + 1)'(FIFO_DEPTH - WORDS_PER_CELL);
+
+  // BEAT LOADER
+  // The last beat waits while the previous sent report is pending, so that
+  // one report register is enough.
+  assign handshake = tvalid && tready;
+  assign load_open = (!out_valid || handshake) && !acc_reset && load_found;
+  assign load_last = !load_header && (load_left <= LEN_W'(BEAT_BYTES));
+  assign load_beat = load_open && (load_header || (fifo_count != '0 && !(load_last && sent_valid)));
+  assign fifo_pop = load_beat && !load_header;
+
+  always_comb begin
+    last_keep = '1;
+    if (load_left[3:0] != '0) begin
+      last_keep = STREAM_KEEP_W'((17'd1 << load_left[3:0]) - 17'd1);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      load_header <= 1'b1;
+      load_left   <= '0;
+    end else if (acc_reset) begin
+      load_header <= 1'b1;
+    end else if (load_beat) begin
+      if (load_header) begin
+        load_header <= 1'b0;
+        load_left   <= job_header[load_slot].payload_len;
+      end else if (load_last) begin
+        load_header <= 1'b1;
+      end else begin
+        load_left <= load_left - LEN_W'(BEAT_BYTES);
+      end
+    end
+  end
+
+  // OUTPUT REGISTER
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      out_valid <= 1'b0;
+    end else if (acc_reset) begin
+      out_valid <= 1'b0;
+    end else if (load_beat) begin
+      out_valid <= 1'b1;
+    end else if (handshake) begin
+      out_valid <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (load_beat) begin
+      out_slot <= load_slot;
+      if (load_header) begin
+        out_data <= STREAM_DATA_W'(job_header[load_slot]);
+        out_keep <= '1;
+        out_last <= 1'b0;
+      end else begin
+        out_data <= fifo_data[fifo_read_ptr];
+        out_keep <= load_last ? last_keep : '1;
+        out_last <= load_last;
+      end
+    end
+  end
+
+  // Valid falls in the cycle the reset input rises, which puts that input
+  // on a path straight to the output.
+  assign tvalid = out_valid && !acc_reset;
+  assign tdata  = out_data;
+  assign tkeep  = out_keep;
+  assign tlast  = out_last;
+
+  // REPORTS
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      sent_valid <= 1'b0;
+      discard_valid <= 1'b0;
+    end else begin
+      if (handshake && out_last) begin
+        sent_valid <= 1'b1;
+      end else if (sent_ready) begin
+        sent_valid <= 1'b0;
+      end
+      if (discard_found && !discard_valid) begin
+        discard_valid <= 1'b1;
+      end else if (discard_ready) begin
+        discard_valid <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (handshake && out_last) begin
+      sent_tag <= job_header[out_slot].tag_id.tag;
+    end
+    if (discard_found && !discard_valid) begin
+      discard_tag <= job_header[discard_slot].tag_id.tag;
+    end
+  end
+
+endmodule
