@@ -320,24 +320,7 @@ package ytd_pkg;
   localparam int unsigned EVENT_SEQUENCER = 9;
   localparam int unsigned NUM_EVENT_SOURCES = 10;
 
-  // REGISTER MAP
-  localparam logic [APB_ADDR_W-1:0] REG_ID = 16'h0000;
-  localparam logic [APB_ADDR_W-1:0] REG_CTRL = 16'h0004;
-  localparam logic [APB_ADDR_W-1:0] REG_STATUS = 16'h0008;
-  localparam logic [APB_ADDR_W-1:0] REG_TIMEOUT = 16'h000C;
-  localparam logic [APB_ADDR_W-1:0] REG_IRQ_STATUS = 16'h0010;
-  localparam logic [APB_ADDR_W-1:0] REG_IRQ_ENABLE = 16'h0014;
-  localparam logic [APB_ADDR_W-1:0] REG_NOW = 16'h0018;
-  localparam logic [APB_ADDR_W-1:0] REG_CLASS_BASE = 16'h0040;
-  localparam int unsigned CLASS_STRIDE = 16;
-  localparam logic [APB_ADDR_W-1:0] REG_ACC_BASE = 16'h0100;
-  localparam int unsigned ACC_STRIDE = 32;
-  localparam logic [APB_ADDR_W-1:0] REG_ESTIMATE_BASE = 16'h0400;
-  localparam logic [APB_ADDR_W-1:0] REG_COUNTER_BASE = 16'h0800;
-  localparam logic [APB_ADDR_W-1:0] REG_STREAM_BASE = 16'h1000;
-  localparam int unsigned STREAM_STRIDE = 64;
-  localparam logic [APB_ADDR_W-1:0] REG_LEVEL_BASE = 16'h2000;
-  localparam int unsigned LEVEL_STRIDE = 64;
+  // REGISTER MAP, decoded in the register block
   localparam logic [31:0] BLOCK_ID = 32'h5954_4446;
 
 endpackage
