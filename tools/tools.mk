@@ -1,8 +1,9 @@
 # Commands of the team's tools: the synthesis lint and the simulator's cocotb runs.
 
 # ELAB: gatesyn reads the whole design under the chip rules, refusing latches,
-# combinational loops and undriven or multiply driven nets
-ELAB_CMD = gatesyn lint --top $(TOP) --rules chip --no-latches -f $(DESIGN_F)
+# combinational loops and undriven or multiply driven nets. The RAM macros of
+# the synthesis view are declared as black boxes from syn/ram_macros.sv.
+ELAB_CMD = gatesyn lint --top $(TOP) --rules chip --no-latches --ours syn/ram_macros.sv -f $(DESIGN_F)
 
 # SIMULATOR: Poppy runs each cocotb bench of dv/benches.txt through its VPI
 # library. A failed cocotb test still exits 0 there, so dv/summary.py reads
