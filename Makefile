@@ -13,6 +13,7 @@ VERILATOR ?= verilator
 SLANG ?= slang
 
 include tools/tools.mk
+include syn/synth.mk
 
 .PHONY: all lint elab test test-verilator test-sim model venv clean
 
