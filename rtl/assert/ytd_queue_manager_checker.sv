@@ -1,0 +1,105 @@
+// Handshake, ready list and accounting assertions of the queue manager.
+module ytd_queue_manager_checker
+  import ytd_pkg::*;
+#(
+    parameter  int unsigned JOB_DEPTH  = 4,
+    localparam int unsigned JOB_FILL_W = $clog2(JOB_DEPTH + 1)
+) (
+    input logic clk,
+    input logic rst_n,
+
+    input logic [NUM_PORTS-1:0] enq_valid,
+    input logic [NUM_PORTS-1:0] enq_grant,
+    input tag_t [NUM_PORTS-1:0] enq_tag,
+    input cell_t [NUM_PORTS-1:0] enq_head_cell,
+    input logic [NUM_PORTS-1:0] abort_valid,
+    input logic [NUM_PORTS-1:0] abort_grant,
+    input tile_cells_t [NUM_PORTS-1:0] abort_written,
+    input tile_cells_t [NUM_PORTS-1:0] abort_unwritten,
+    input logic [NUM_PORTS-1:0] link_pending,
+
+    input logic commit_valid,
+    input logic commit_drop,
+    input stream_t commit_stream,
+    input tag_t commit_tag,
+    input head_t [NUM_STREAMS-1:0] head,
+    input logic [NUM_STREAMS-1:0] queued,
+    input logic drop_room,
+    input logic [NUM_STREAMS-1:0][TAG_COUNT_W-1:0] list_count,
+
+    input logic req_valid,
+    input logic resp_valid,
+    input logic [NUM_CLASSES-1:0][CELL_COUNT_W-1:0] used,
+
+    input logic [JOB_FILL_W-1:0] job_count,
+    input logic walk_valid,
+    input logic walk_ready
+);
+
+  // PORT HANDSHAKES
+  for (genvar port = 0; port < NUM_PORTS; port++) begin : g_port
+    assert property (@(posedge clk) disable iff (!rst_n)
+        rst_n && enq_valid[port] && !enq_grant[port]
+        |=> enq_valid[port] && $stable(
+        enq_tag[port]
+    ) && $stable(
+        enq_head_cell[port]
+    ))
+    else $error("port %0d changed its enqueue before it was taken", port);
+
+    assert property (@(posedge clk) disable iff (!rst_n)
+        rst_n && abort_valid[port] && !abort_grant[port]
+        |=> abort_valid[port] && $stable(
+        abort_written[port]
+    ) && $stable(
+        abort_unwritten[port]
+    ))
+    else $error("port %0d changed its abort before it was taken", port);
+
+    assert property (@(posedge clk) disable iff (!rst_n)
+        (enq_grant[port] || abort_grant[port]) |-> !link_pending[port])
+    else $error("port %0d handed over while its last link was pending", port);
+  end
+
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(enq_grant))
+  else $error("two enqueues taken in one cycle");
+
+  // COMMITS
+  assert property (@(posedge clk) disable iff (!rst_n)
+      commit_valid |-> head[commit_stream].valid && (head[commit_stream].tag == commit_tag))
+  else $error("commit of stream %0d tag %0d does not match its head", commit_stream, commit_tag);
+
+  assert property (@(posedge clk) disable iff (!rst_n) commit_valid && commit_drop |-> drop_room)
+  else $error("drop committed without drop room");
+
+  // READY LISTS
+  for (genvar stream = 0; stream < NUM_STREAMS; stream++) begin : g_stream
+    assert property (@(posedge clk) disable iff (!rst_n) head[stream].valid |-> queued[stream])
+    else $error("stream %0d shows a head with an empty list", stream);
+
+    assert property (@(posedge clk) disable iff (!rst_n)
+        list_count[stream] <= TAG_COUNT_W'(NUM_TAGS))
+    else $error("stream %0d holds more entries than tags", stream);
+  end
+
+  // ACCOUNTING
+  assert property (@(posedge clk) disable iff (!rst_n) rst_n && req_valid |=> resp_valid)
+  else $error("reservation request not answered in the next cycle");
+
+  assert property (@(posedge clk) disable iff (!rst_n) rst_n && !req_valid |=> !resp_valid)
+  else $error("reservation answer without a request");
+
+  for (genvar class_index = 0; class_index < NUM_CLASSES; class_index++) begin : g_class
+    assert property (@(posedge clk) disable iff (!rst_n)
+        used[class_index] <= CELL_COUNT_W'(NUM_CELLS))
+    else $error("class %0d used cells out of range, released more than it held", class_index);
+  end
+
+  // RECLAIM JOBS
+  assert property (@(posedge clk) disable iff (!rst_n) job_count <= JOB_FILL_W'(JOB_DEPTH))
+  else $error("reclaim job FIFO overflow");
+
+  assert property (@(posedge clk) disable iff (!rst_n) rst_n && walk_valid && !walk_ready |=> walk_valid)
+  else $error("reclaim job withdrawn");
+
+endmodule

@@ -1,0 +1,232 @@
+// Cell reservation per class, answered in the next cycle, with cell frees counted a few cycles late.
+module ytd_queue_manager_accounting
+  import ytd_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+    input class_cfg_t [NUM_CLASSES-1:0] class_cfg,
+
+    // ADMISSION
+    input  logic          req_valid,
+    input  class_t        req_class,
+    input  tile_cells_t   req_cells,
+    output logic          resp_valid,
+    output admit_status_e resp_status,
+
+    // WHOLE RELEASES
+    input logic        release_valid,
+    input class_t      release_class,
+    input tile_cells_t release_cells,
+    input logic        abort_valid,
+    input class_t      abort_class,
+    input tile_cells_t abort_cells,
+
+    // SINGLE CELL FREES
+    input logic   [NUM_QUARTERS-1:0] free_valid,
+    input class_t [NUM_QUARTERS-1:0] free_class,
+
+    output logic [NUM_CLASSES-1:0][CELL_COUNT_W-1:0] used
+);
+
+  // Signed sums carry two spare bits so an underflow shows as a negative value
+  localparam int unsigned SUM_W = CELL_COUNT_W + 2;
+
+  localparam int unsigned TAKE_AGES = 2;  // cycles the other classes' share lags the requests
+
+  typedef logic signed [SUM_W-1:0] sum_t;
+
+  // FREES AND ABORT RELEASES
+  logic abort_held;
+  class_t abort_class_held;
+  tile_cells_t abort_cells_held;
+  logic [NUM_QUARTERS-1:0] free_held;
+  class_t [NUM_QUARTERS-1:0] free_class_held;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      abort_held <= 1'b0;
+      abort_class_held <= '0;
+      abort_cells_held <= '0;
+      free_held <= '0;
+      free_class_held <= '0;
+    end else begin
+      abort_held <= abort_valid;
+      abort_class_held <= abort_class;
+      abort_cells_held <= abort_cells;
+      free_held <= free_valid;
+      free_class_held <= free_class;
+    end
+  end
+
+  // DECREMENT PER CLASS
+  sum_t [NUM_CLASSES-1:0] decrement;
+  sum_t [NUM_CLASSES-1:0] decrement_next;
+
+  always_comb begin
+    for (int class_index = 0; class_index < NUM_CLASSES; class_index++) begin
+      decrement_next[class_index] = '0;
+      if (abort_held && (abort_class_held == class_t'(class_index))) begin
+        decrement_next[class_index] += sum_t'(abort_cells_held);
+      end
+      for (int quarter = 0; quarter < NUM_QUARTERS; quarter++) begin
+        if (free_held[quarter] && (free_class_held[quarter] == class_t'(class_index))) begin
+          decrement_next[class_index] += sum_t'(1);
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      decrement <= '0;
+    end else begin
+      decrement <= decrement_next;
+    end
+  end
+
+  // SHARED PART, two cycles behind
+  // The other classes' share is taken from registers two cycles old. Admissions of the
+  // last two cycles are added back as takes, so back-to-back requests see each other,
+  // and frees show up late, which only refuses more.
+  sum_t shared_total;
+  sum_t shared_total_next;
+  sum_t [NUM_CLASSES-1:0] over_late;
+  sum_t [NUM_CLASSES-1:0] over_late_next;
+  sum_t [NUM_CLASSES-1:0] others_late;  // other classes' share minus the shared size
+  sum_t [NUM_CLASSES-1:0] others_late_next;
+
+  always_comb begin
+    shared_total_next = sum_t'(NUM_CELLS);
+    for (int class_index = 0; class_index < NUM_CLASSES; class_index++) begin
+      shared_total_next -= sum_t'(class_cfg[class_index].reserve);
+      over_late_next[class_index] = sum_t'(used[class_index]) - sum_t'(class_cfg[class_index].reserve);
+      if (over_late_next[class_index] < 0) begin
+        over_late_next[class_index] = '0;
+      end
+      others_late_next[class_index] = -shared_total;
+      for (int other = 0; other < NUM_CLASSES; other++) begin
+        if (other != class_index) begin
+          others_late_next[class_index] += over_late[other];
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      shared_total <= sum_t'(NUM_CELLS);
+      over_late <= '0;
+      others_late <= '0;
+    end else begin
+      shared_total <= shared_total_next;
+      over_late <= over_late_next;
+      others_late <= others_late_next;
+    end
+  end
+
+  // RECENT TAKES FROM THE SHARED PART
+  logic take_valid[TAKE_AGES];
+  class_t take_class[TAKE_AGES];
+  sum_t take_cells[TAKE_AGES];
+
+  // ADMISSION RULE
+  sum_t used_now;
+  sum_t beyond_reserve;  // used plus request minus reservation
+  sum_t over_now;  // used minus reservation
+  sum_t shared_check;
+  sum_t take;
+  logic within_reserve;
+  logic within_limit;
+  logic within_shared;
+  logic admit;
+  admit_status_e status;
+
+  always_comb begin
+    used_now = sum_t'(used[req_class]);
+    beyond_reserve = used_now + sum_t'(req_cells) - sum_t'(class_cfg[req_class].reserve);
+    over_now = used_now - sum_t'(class_cfg[req_class].reserve);
+    within_reserve = beyond_reserve <= 0;
+    within_limit = used_now + sum_t'(req_cells) <= sum_t'(class_cfg[req_class].limit);
+
+    shared_check = others_late[req_class] + beyond_reserve;
+    for (int age = 0; age < TAKE_AGES; age++) begin
+      if (take_valid[age] && (take_class[age] != req_class)) begin
+        shared_check += take_cells[age];
+      end
+    end
+    within_shared = shared_check <= 0;
+
+    if (within_reserve) begin
+      take = '0;
+    end else if (over_now > 0) begin
+      take = sum_t'(req_cells);
+    end else begin
+      take = beyond_reserve;
+    end
+
+    admit = req_valid && (within_reserve || (within_limit && within_shared));
+    if (within_reserve || (within_limit && within_shared)) begin
+      status = ADMIT_OK;
+    end else if (!within_limit) begin
+      status = ADMIT_CLASS_LIMIT;
+    end else begin
+      status = ADMIT_NO_ROOM;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      resp_valid  <= 1'b0;
+      resp_status <= ADMIT_OK;
+      take_valid  <= '{default: 1'b0};
+      take_class  <= '{default: '0};
+      take_cells  <= '{default: '0};
+    end else begin
+      resp_valid <= req_valid;
+      resp_status <= status;
+      take_valid[0] <= admit;
+      take_class[0] <= req_class;
+      take_cells[0] <= take;
+      for (int age = 1; age < TAKE_AGES; age++) begin
+        take_valid[age] <= take_valid[age-1];
+        take_class[age] <= take_class[age-1];
+        take_cells[age] <= take_cells[age-1];
+      end
+    end
+  end
+
+  // USED CELLS
+  // Both outcomes of the admission are summed in parallel and picked by it.
+  sum_t [NUM_CLASSES-1:0] used_kept;
+  sum_t [NUM_CLASSES-1:0] used_grown;
+
+  always_comb begin
+    for (int class_index = 0; class_index < NUM_CLASSES; class_index++) begin
+      used_kept[class_index] = sum_t'(used[class_index]) - decrement[class_index];
+      if (release_valid && (release_class == class_t'(class_index))) begin
+        used_kept[class_index] -= sum_t'(release_cells);
+      end
+      used_grown[class_index] = sum_t'(used[class_index]) - decrement[class_index]
+          + sum_t'(req_cells);
+      if (release_valid && (release_class == class_t'(class_index))) begin
+        used_grown[class_index] -= sum_t'(release_cells);
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      used <= '0;
+    end else begin
+      for (int class_index = 0; class_index < NUM_CLASSES; class_index++) begin
+        if (admit && (req_class == class_t'(class_index))) begin
+          used[class_index] <= used_grown[class_index][CELL_COUNT_W-1:0];
+        end else begin
+          used[class_index] <= used_kept[class_index][CELL_COUNT_W-1:0];
+        end
+      end
+    end
+  end
+
+endmodule
