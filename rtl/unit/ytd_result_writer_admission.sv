@@ -1,0 +1,466 @@
+// Result admission: header checks with the tracker and the sequencer, and tile geometry.
+module ytd_result_writer_admission
+  import ytd_pkg::*;
+  import ytd_result_writer_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+    // DESCRIPTOR COPY
+    input logic grant_valid,
+    /* verilator lint_off UNUSEDSIGNAL */  // the generation and the dispatch fields are not kept
+    input tag_id_t grant_tag_id,
+    input desc_t grant_desc,
+    /* verilator lint_on UNUSEDSIGNAL */
+
+    // CONFIGURATION
+    input stream_cfg_t [NUM_STREAMS-1:0]                 stream_cfg,
+    input level_cfg_t  [NUM_STREAMS-1:0][NUM_LEVELS-1:0] level_cfg,
+
+    // HEADER BEATS
+    input  logic [NUM_ACCS-1:0]                    header_request,
+    input  logic [NUM_ACCS-1:0][STREAM_DATA_W-1:0] header_data,
+    output logic [NUM_ACCS-1:0]                    header_take,
+
+    // TRACKER CHECK
+    output logic    result_check_valid,
+    input  logic    result_check_ready,
+    output tag_id_t result_check_tag_id,
+    output acc_t    result_check_acc,
+    input  logic    result_resp_valid,
+    input  logic    result_resp_ok,
+
+    // SEQUENCER CHECK
+    output logic     frame_check_valid,
+    input  logic     frame_check_ready,
+    output stream_t  frame_check_stream,
+    output frame_t   frame_check_frame,
+    input  logic     frame_resp_valid,
+    input  logic     frame_resp_ok,
+    input  context_t frame_resp_context,
+
+    // ROW ENGINES
+    output logic       [NUM_ACCS-1:0] geom_load,
+    output tile_geom_t                geom,
+    input  logic       [NUM_ACCS-1:0] geom_ready,
+    output logic       [NUM_ACCS-1:0] decide,
+    output decide_e                   decide_kind,
+    output logic                      decide_frame_ok,
+    output context_t                  decide_context,
+    output tile_idx_t                 decide_tile_index,
+
+    // EVENTS
+    output logic stale_result,
+    output logic late_result,
+    output logic queue_overflow
+);
+
+  // DESCRIPTOR COPY
+  tile_desc_t grant_copy;
+  tile_desc_t read_desc;
+  logic [$bits(tile_desc_t)-1:0] read_word;
+  logic header_read;
+  tag_t header_tag;
+
+  always_comb begin
+    grant_copy.stream = grant_desc.stream;
+    grant_copy.frame = grant_desc.frame;
+    grant_copy.level = grant_desc.level;
+    grant_copy.tile_x = grant_desc.tile_x;
+    grant_copy.tile_y = grant_desc.tile_y;
+    grant_copy.halo_left = grant_desc.halo_left;
+    grant_copy.halo_right = grant_desc.halo_right;
+    grant_copy.halo_top = grant_desc.halo_top;
+    grant_copy.halo_bottom = grant_desc.halo_bottom;
+    grant_copy.core_width = grant_desc.core_width;
+    grant_copy.core_height = grant_desc.core_height;
+    grant_copy.tile_index = grant_desc.tile_index;
+  end
+
+  ytd_ram_1r1w #(
+      .DEPTH(NUM_TAGS),
+      .WIDTH($bits(tile_desc_t))
+  ) u_desc_ram (
+      .clk       (clk),
+      .write     (grant_valid),
+      .write_addr(grant_tag_id.tag),
+      .write_data(grant_copy),
+      .read      (header_read),
+      .read_addr (header_tag),
+      .read_data (read_word)
+  );
+
+  assign read_desc = read_word;
+
+  // HEADER ARBITER
+  logic check_busy;
+  logic check_done;
+  acc_t last_port;
+  acc_t pick_port;
+  logic pick_valid;
+
+  always_comb begin
+    pick_valid = 1'b0;
+    pick_port  = '0;
+    for (int offset = 1; offset <= NUM_ACCS; offset++) begin
+      acc_t candidate;
+      candidate = acc_t'(last_port + acc_t'(offset));
+      if (!pick_valid && header_request[candidate]) begin
+        pick_valid = 1'b1;
+        pick_port  = candidate;
+      end
+    end
+  end
+
+  assign header_read = pick_valid && (!check_busy || check_done);
+  assign header_tag  = header_data[pick_port][TAG_W-1:0];
+
+  always_comb begin
+    header_take = '0;
+    header_take[pick_port] = header_read;
+  end
+
+  // CHECK REQUESTS
+  logic check_new;
+  acc_t check_port;
+  tag_id_t check_tag_id;
+  logic result_sent;
+  logic frame_sent;
+  logic result_sent_now;
+  logic frame_sent_now;
+
+  assign result_check_valid = check_busy && !result_sent;
+  assign result_check_tag_id = check_tag_id;
+  assign result_check_acc = check_port;
+  assign frame_check_valid = check_busy && !frame_sent;
+  assign frame_check_stream = read_desc.stream;
+  assign frame_check_frame = read_desc.frame;
+  assign result_sent_now = result_sent || result_check_ready;
+  assign frame_sent_now = frame_sent || frame_check_ready;
+  assign check_done = check_busy && result_sent_now && frame_sent_now;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      check_busy  <= 1'b0;
+      check_new   <= 1'b0;
+      result_sent <= 1'b0;
+      frame_sent  <= 1'b0;
+      last_port   <= acc_t'(NUM_ACCS - 1);
+    end else begin
+      check_new <= header_read;
+      if (header_read) begin
+        check_busy  <= 1'b1;
+        result_sent <= 1'b0;
+        frame_sent  <= 1'b0;
+        last_port   <= pick_port;
+      end else if (check_done) begin
+        check_busy <= 1'b0;
+      end else begin
+        result_sent <= result_sent_now;
+        frame_sent  <= frame_sent_now;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (header_read) begin
+      check_port   <= pick_port;
+      check_tag_id <= header_data[pick_port][TAG_ID_W-1:0];
+    end
+  end
+
+  // PENDING CHECKS AND ANSWERS
+  localparam int unsigned PEND_COUNT_W = $clog2(QUEUE_DEPTH) + 1;
+
+  typedef struct packed {
+    acc_t port;
+    tile_idx_t tile_index;
+  } pending_t;
+
+  typedef struct packed {
+    logic ok;
+    context_t context_id;
+  } frame_answer_t;
+
+  pending_t pending_head;
+  frame_answer_t frame_head;
+  frame_answer_t frame_answer;
+  logic pending_valid;
+  logic result_valid;
+  logic result_ok;
+  logic frame_valid;
+  logic decide_now;
+  /* verilator lint_off UNUSEDSIGNAL */  // fullness is enough here
+  logic [PEND_COUNT_W-1:0] pending_count;
+  logic [PEND_COUNT_W-1:0] result_count;
+  logic [PEND_COUNT_W-1:0] frame_count;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic pending_full;
+  logic result_full;
+  logic frame_full;
+
+  assign frame_answer = '{ok: frame_resp_ok, context_id: frame_resp_context};
+
+  ytd_result_writer_fifo #(
+      .WIDTH($bits(pending_t)),
+      .DEPTH(QUEUE_DEPTH)
+  ) u_pending (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .push     (check_done),
+      .push_data({check_port, read_desc.tile_index}),
+      .pop      (decide_now),
+      .head     (pending_head),
+      .not_empty(pending_valid),
+      .full     (pending_full),
+      .count    (pending_count)
+  );
+
+  ytd_result_writer_fifo #(
+      .WIDTH(1),
+      .DEPTH(QUEUE_DEPTH)
+  ) u_result_answers (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .push     (result_resp_valid),
+      .push_data(result_resp_ok),
+      .pop      (decide_now),
+      .head     (result_ok),
+      .not_empty(result_valid),
+      .full     (result_full),
+      .count    (result_count)
+  );
+
+  ytd_result_writer_fifo #(
+      .WIDTH($bits(frame_answer_t)),
+      .DEPTH(QUEUE_DEPTH)
+  ) u_frame_answers (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .push     (frame_resp_valid),
+      .push_data(frame_answer),
+      .pop      (decide_now),
+      .head     (frame_head),
+      .not_empty(frame_valid),
+      .full     (frame_full),
+      .count    (frame_count)
+  );
+
+  assign queue_overflow = (check_done && pending_full) || (result_resp_valid && result_full) ||
+      (frame_resp_valid && frame_full);
+
+  // DECISION
+  assign decide_now = pending_valid && result_valid && frame_valid && geom_ready[pending_head.port];
+
+  always_comb begin
+    decide = '0;
+    decide[pending_head.port] = decide_now;
+    decide_frame_ok = frame_head.ok;
+    decide_context = frame_head.context_id;
+    decide_tile_index = pending_head.tile_index;
+    if (!result_ok) begin
+      decide_kind = DECIDE_STALE;
+    end else if (!frame_head.ok) begin
+      decide_kind = DECIDE_LATE;
+    end else begin
+      decide_kind = DECIDE_START;
+    end
+  end
+
+  assign stale_result = decide_now && !result_ok;
+  assign late_result  = decide_now && result_ok && !frame_head.ok;
+
+  // GEOMETRY STAGE 1, configuration select
+  logic geom1_valid;
+  acc_t geom1_port;
+  logic [BPP_W-1:0] geom1_bpp;
+  /* verilator lint_off UNUSEDSIGNAL */  // synthesis drops the fields that the geometry does not use
+  tile_desc_t geom1_desc;
+  level_cfg_t geom1_level;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      geom1_valid <= 1'b0;
+    end else begin
+      geom1_valid <= check_new;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (check_new) begin
+      geom1_port  <= check_port;
+      geom1_desc  <= read_desc;
+      geom1_bpp   <= stream_cfg[read_desc.stream].bytes_per_pixel;
+      geom1_level <= level_cfg[read_desc.stream][read_desc.level];
+    end
+  end
+
+  // GEOMETRY STAGE 2, grid products and tile sizes
+  logic geom2_valid;
+  acc_t geom2_port;
+  logic [BPP_W-1:0] geom2_bpp;
+  logic [GRID_PIXEL_W-1:0] geom2_rows_above;
+  logic [GRID_PIXEL_W-1:0] geom2_pixels_left;
+  addr_t geom2_buffer_offset;
+  addr_t geom2_surface_base;
+  logic [STRIDE_W-1:0] geom2_stride;
+  logic [PIXEL_W-1:0] geom2_width;
+  logic [PIXEL_W-1:0] geom2_core_end;
+  logic [HALO_W-1:0] geom2_halo_left;
+  logic [ROW_COUNT_W-1:0] geom2_rows;
+  logic [ROW_COUNT_W-1:0] geom2_core_row_start;
+  logic [ROW_COUNT_W-1:0] geom2_core_row_end;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      geom2_valid <= 1'b0;
+    end else begin
+      geom2_valid <= geom1_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (geom1_valid) begin
+      geom2_port <= geom1_port;
+      geom2_bpp <= geom1_bpp;
+      geom2_rows_above <= GRID_PIXEL_W'(geom1_desc.tile_y) * GRID_PIXEL_W'(geom1_level.tile_height);
+      geom2_pixels_left <= GRID_PIXEL_W'(geom1_desc.tile_x) * GRID_PIXEL_W'(geom1_level.tile_width);
+      geom2_buffer_offset <= addr_t'(geom1_desc.frame[1:0]) * addr_t'(geom1_level.buffer_pitch);
+      geom2_surface_base <= geom1_level.surface_base;
+      geom2_stride <= geom1_level.stride;
+      geom2_width <= PIXEL_W'(geom1_desc.halo_left) + PIXEL_W'(geom1_desc.core_width) +
+          PIXEL_W'(geom1_desc.halo_right);
+      geom2_core_end <= PIXEL_W'(geom1_desc.halo_left) + PIXEL_W'(geom1_desc.core_width);
+      geom2_halo_left <= geom1_desc.halo_left;
+      geom2_rows <= ROW_COUNT_W'(geom1_desc.halo_top) + ROW_COUNT_W'(geom1_desc.core_height) +
+          ROW_COUNT_W'(geom1_desc.halo_bottom);
+      geom2_core_row_start <= ROW_COUNT_W'(geom1_desc.halo_top);
+      geom2_core_row_end <= ROW_COUNT_W'(geom1_desc.halo_top) + ROW_COUNT_W'(geom1_desc.core_height);
+    end
+  end
+
+  // GEOMETRY STAGE 3, byte scaling and split stride product
+  localparam int unsigned SPLIT = 8;
+
+  logic geom3_valid;
+  acc_t geom3_port;
+  addr_t geom3_rows_high;
+  addr_t geom3_rows_low;
+  logic [PLACE_W-1:0] geom3_place;
+  logic [ROW_BYTE_W-1:0] geom3_row_bytes;
+  logic [ROW_BYTE_W-1:0] geom3_core_start;
+  logic [ROW_BYTE_W-1:0] geom3_core_end;
+  addr_t geom3_buffer_base;
+  logic [STRIDE_W-1:0] geom3_stride;
+  logic [ROW_COUNT_W-1:0] geom3_rows;
+  logic [ROW_COUNT_W-1:0] geom3_core_row_start;
+  logic [ROW_COUNT_W-1:0] geom3_core_row_end;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      geom3_valid <= 1'b0;
+    end else begin
+      geom3_valid <= geom2_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (geom2_valid) begin
+      geom3_port <= geom2_port;
+      geom3_rows_high <= addr_t'(geom2_rows_above[GRID_PIXEL_W-1:SPLIT]) * addr_t'(geom2_stride);
+      geom3_rows_low <= addr_t'(geom2_rows_above[SPLIT-1:0]) * addr_t'(geom2_stride);
+      geom3_place <= PLACE_W'(geom2_pixels_left) * PLACE_W'(geom2_bpp);
+      geom3_row_bytes <= ROW_BYTE_W'(geom2_width) * ROW_BYTE_W'(geom2_bpp);
+      geom3_core_start <= ROW_BYTE_W'(geom2_halo_left) * ROW_BYTE_W'(geom2_bpp);
+      geom3_core_end <= ROW_BYTE_W'(geom2_core_end) * ROW_BYTE_W'(geom2_bpp);
+      geom3_buffer_base <= geom2_surface_base + geom2_buffer_offset;
+      geom3_stride <= geom2_stride;
+      geom3_rows <= geom2_rows;
+      geom3_core_row_start <= geom2_core_row_start;
+      geom3_core_row_end <= geom2_core_row_end;
+    end
+  end
+
+  // GEOMETRY STAGE 4, row offset and column offset
+  logic geom4_valid;
+  acc_t geom4_port;
+  addr_t geom4_row_offset;
+  addr_t geom4_buffer_base;
+  tile_geom_t geom4;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      geom4_valid <= 1'b0;
+    end else begin
+      geom4_valid <= geom3_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (geom3_valid) begin
+      geom4_port <= geom3_port;
+      geom4_row_offset <= (geom3_rows_high << SPLIT) + geom3_rows_low;
+      // Column offset for now, it may wrap below zero and the final sum stays right
+      geom4.row_origin <= addr_t'(geom3_place) - addr_t'(geom3_core_start);
+      geom4_buffer_base <= geom3_buffer_base;
+      geom4.stride <= geom3_stride;
+      geom4.core_start <= geom3_core_start;
+      geom4.core_end <= geom3_core_end;
+      geom4.row_beats <= ROW_BEAT_W'((geom3_row_bytes + ROW_BYTE_W'(IN_BYTES - 1)) >> $clog2(
+          IN_BYTES
+      ));
+      geom4.rows <= geom3_rows;
+      geom4.core_row_start <= geom3_core_row_start;
+      geom4.core_row_end <= geom3_core_row_end;
+    end
+  end
+
+  // GEOMETRY STAGE 5, buffer plus row offset
+  logic geom5_valid;
+  acc_t geom5_port;
+  addr_t geom5_row_base;
+  tile_geom_t geom5;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      geom5_valid <= 1'b0;
+    end else begin
+      geom5_valid <= geom4_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (geom4_valid) begin
+      geom5_port <= geom4_port;
+      geom5_row_base <= geom4_buffer_base + geom4_row_offset;
+      geom5 <= geom4;
+    end
+  end
+
+  // GEOMETRY STAGE 6, row origin
+  logic geom6_valid;
+  acc_t geom6_port;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      geom6_valid <= 1'b0;
+    end else begin
+      geom6_valid <= geom5_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (geom5_valid) begin
+      geom6_port <= geom5_port;
+      geom <= geom5;
+      geom.row_origin <= geom5_row_base + geom5.row_origin;
+    end
+  end
+
+  always_comb begin
+    geom_load = '0;
+    geom_load[geom6_port] = geom6_valid;
+  end
+
+endmodule

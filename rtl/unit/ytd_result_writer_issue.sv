@@ -1,0 +1,321 @@
+// Issue stage: arbitrates complete bursts and records, drives AW and W.
+module ytd_result_writer_issue
+  import ytd_pkg::*;
+  import ytd_result_writer_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+    input logic drain,
+
+    // PORT QUEUES AND BUFFERS
+    input  logic         [NUM_ACCS-1:0]                     queue_valid,
+    input  burst_entry_t [NUM_ACCS-1:0]                     queue_head,
+    output logic         [NUM_ACCS-1:0]                     queue_pop,
+    input  logic         [NUM_ACCS-1:0][NUM_PACKET_IDS-1:0] kill,
+    output logic         [NUM_ACCS-1:0]                     buffer_read,
+    input  out_beat_t    [NUM_ACCS-1:0]                     buffer_beat,
+
+    // RECORDS
+    input  logic                                     record_valid,
+    output logic                                     record_ready,
+    input  addr_t                                    record_addr,
+    input  logic  [RECORD_BEATS-1:0][AXI_DATA_W-1:0] record_data,
+
+    // OUTSTANDING TABLE
+    output logic         table_push,
+    output table_entry_t table_entry,
+    input  logic         table_room,
+    input  logic         token_room,
+    input  logic         burst_room,
+
+    // AXI AW AND W
+    output logic [  AXI_ID_W-1:0] m_axi_awid,
+    output logic [AXI_ADDR_W-1:0] m_axi_awaddr,
+    output logic [           7:0] m_axi_awlen,
+    output logic [           2:0] m_axi_awsize,
+    output logic [           1:0] m_axi_awburst,
+    output logic                  m_axi_awlock,
+    output logic [           3:0] m_axi_awcache,
+    output logic [           2:0] m_axi_awprot,
+    output logic [           3:0] m_axi_awqos,
+    output logic                  m_axi_awvalid,
+    input  logic                  m_axi_awready,
+    output logic [AXI_DATA_W-1:0] m_axi_wdata,
+    output logic [AXI_STRB_W-1:0] m_axi_wstrb,
+    output logic                  m_axi_wlast,
+    output logic                  m_axi_wvalid,
+    input  logic                  m_axi_wready,
+
+    output logic write_idle,
+    output logic queue_overflow
+);
+
+  localparam int unsigned JOB_QUEUE_COUNT_W = $clog2(WRITE_QUEUE_DEPTH) + 1;
+  localparam int unsigned SKID_DEPTH = 4;
+  localparam int unsigned SKID_COUNT_W = $clog2(SKID_DEPTH) + 1;
+  localparam logic [2:0] BEAT_SIZE = 3'($clog2(AXI_STRB_W));
+
+  // FIXED AW FIELDS
+  assign m_axi_awid = '0;
+  assign m_axi_awsize = BEAT_SIZE;
+  assign m_axi_awburst = 2'b01;
+  assign m_axi_awlock = 1'b0;
+  assign m_axi_awcache = 4'b0011;
+  assign m_axi_awprot = '0;
+  assign m_axi_awqos = '0;
+
+  // REQUESTS
+  logic job_room;
+  logic aw_free;
+  logic record_loaded;
+  logic [2**SOURCE_W-1:0] request;  // padded to a power of two for the round robin index
+  logic [NUM_ACCS-1:0] head_killed;
+  logic can_burst;
+
+  assign aw_free   = !m_axi_awvalid || m_axi_awready;
+  assign can_burst = !drain && burst_room && table_room && aw_free && job_room;
+
+  always_comb begin
+    for (int port = 0; port < NUM_ACCS; port++) begin
+      head_killed[port] = kill[port][queue_head[port].packet_id];
+      if (!queue_valid[port]) begin
+        request[port] = 1'b0;
+      end else if (queue_head[port].token) begin
+        request[port] = table_room && token_room;
+      end else if (head_killed[port]) begin
+        request[port] = job_room;
+      end else begin
+        request[port] = can_burst;
+      end
+    end
+    request[2**SOURCE_W-1:NUM_SOURCES] = '0;
+    request[RECORD_SOURCE] = record_valid && !record_loaded && can_burst;
+  end
+
+  // ROUND ROBIN
+  logic [SOURCE_W-1:0] last_source;
+  logic [SOURCE_W-1:0] pick;
+  logic pick_valid;
+
+  always_comb begin
+    pick_valid = 1'b0;
+    pick = '0;
+    for (int offset = 1; offset <= NUM_SOURCES; offset++) begin
+      logic [  SOURCE_W:0] sum;
+      logic [SOURCE_W-1:0] candidate;
+      sum = (SOURCE_W + 1)'(last_source) + (SOURCE_W + 1)'(offset);
+      candidate = (sum >= (SOURCE_W + 1)'(NUM_SOURCES)) ? SOURCE_W'(sum - NUM_SOURCES) : SOURCE_W'(sum);
+      if (!pick_valid && request[candidate]) begin
+        pick_valid = 1'b1;
+        pick = candidate;
+      end
+    end
+  end
+
+  // GRANT
+  logic pick_record;
+  logic pick_token;
+  logic pick_killed;
+  logic send_aw;
+  logic job_push;
+  write_job_t job_entry;
+  burst_entry_t pick_entry;
+  acc_t pick_port;
+
+  assign pick_record = pick_valid && (pick == SOURCE_W'(RECORD_SOURCE));
+  assign pick_port = acc_t'(pick);
+  assign pick_entry = queue_head[pick_port];
+  assign pick_token = pick_valid && !pick_record && pick_entry.token;
+  assign pick_killed = pick_valid && !pick_record && !pick_entry.token &&
+      kill[pick_port][pick_entry.packet_id];
+  assign send_aw = pick_valid && !pick_token && !pick_killed;
+  assign job_push = pick_valid && !pick_token;
+  assign record_ready = pick_record && rst_n;
+
+  always_comb begin
+    queue_pop = '0;
+    queue_pop[pick_port] = pick_valid && !pick_record;
+  end
+
+  always_comb begin
+    job_entry.source = pick;
+    job_entry.len = pick_record ? BEAT_LEN_W'(RECORD_BEATS - 1) : pick_entry.len;
+    job_entry.discard = pick_killed;
+  end
+
+  always_comb begin
+    table_push = pick_token || send_aw;
+    table_entry.token = pick_token;
+    table_entry.record = pick_record;
+    table_entry.port = pick_port;
+    table_entry.tile = pick_entry.tile;
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      last_source   <= SOURCE_W'(NUM_SOURCES - 1);
+      m_axi_awvalid <= 1'b0;
+    end else begin
+      if (pick_valid) begin
+        last_source <= pick;
+      end
+      if (send_aw) begin
+        m_axi_awvalid <= 1'b1;
+      end else if (m_axi_awready) begin
+        m_axi_awvalid <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (send_aw) begin
+      m_axi_awaddr <= pick_record ? record_addr : pick_entry.addr;
+      m_axi_awlen  <= 8'(job_entry.len);
+    end
+  end
+
+  // RECORD BEATS
+  logic [RECORD_BEATS-1:0][AXI_DATA_W-1:0] record_beats;
+
+  always_ff @(posedge clk) begin
+    if (pick_record) begin
+      record_beats <= record_data;
+    end
+  end
+
+  // WRITE JOBS
+  write_job_t job_head;
+  logic job_valid;
+  logic job_full;
+  logic job_pop;
+  logic [JOB_QUEUE_COUNT_W-1:0] job_count;
+
+  assign job_room = job_count < JOB_QUEUE_COUNT_W'(WRITE_QUEUE_DEPTH);
+
+  ytd_result_writer_fifo #(
+      .WIDTH($bits(write_job_t)),
+      .DEPTH(WRITE_QUEUE_DEPTH)
+  ) u_jobs (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .push     (job_push),
+      .push_data(job_entry),
+      .pop      (job_pop),
+      .head     (job_head),
+      .not_empty(job_valid),
+      .full     (job_full),
+      .count    (job_count)
+  );
+
+  // BEAT READ
+  typedef struct packed {
+    logic [SOURCE_W-1:0] source;
+    logic [BEAT_LEN_W-1:0] index;
+    logic last;
+    logic discard;
+  } beat_read_t;
+
+  typedef struct packed {
+    logic [AXI_DATA_W-1:0] data;
+    logic [AXI_STRB_W-1:0] strb;
+    logic last;
+    logic discard;
+  } skid_beat_t;
+
+  logic [BEAT_LEN_W-1:0] read_index;
+  logic read_go;
+  logic read_pending;
+  beat_read_t read_info;
+  logic [SKID_COUNT_W-1:0] skid_count;
+  logic skid_full;
+  logic skid_valid;
+  logic skid_pop;
+  skid_beat_t skid_in;
+  skid_beat_t skid_head;
+  logic record_read_done;
+
+  assign read_go = job_valid && ((skid_count + SKID_COUNT_W'(read_pending)) < SKID_COUNT_W'(SKID_DEPTH - 1));
+  assign job_pop = read_go && (read_index == job_head.len);
+  assign record_read_done = job_pop && (job_head.source == SOURCE_W'(RECORD_SOURCE));
+
+  always_comb begin
+    buffer_read = '0;
+    if (job_head.source != SOURCE_W'(RECORD_SOURCE)) begin
+      buffer_read[acc_t'(job_head.source)] = read_go;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      read_index <= '0;
+      read_pending <= 1'b0;
+      record_loaded <= 1'b0;
+    end else begin
+      read_pending <= read_go;
+      if (job_pop) begin
+        read_index <= '0;
+      end else if (read_go) begin
+        read_index <= read_index + 1'b1;
+      end
+      if (pick_record) begin
+        record_loaded <= 1'b1;
+      end else if (record_read_done) begin
+        record_loaded <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (read_go) begin
+      read_info <= '{
+          source: job_head.source,
+          index: read_index,
+          last: read_index == job_head.len,
+          discard: job_head.discard
+      };
+    end
+  end
+
+  always_comb begin
+    if (read_info.source == SOURCE_W'(RECORD_SOURCE)) begin
+      skid_in.data = '0;
+      for (int index = 0; index < RECORD_BEATS; index++) begin
+        if (read_info.index == BEAT_LEN_W'(index)) begin
+          skid_in.data = record_beats[index];
+        end
+      end
+      skid_in.strb = '1;
+    end else begin
+      skid_in.data = buffer_beat[acc_t'(read_info.source)].data;
+      skid_in.strb = buffer_beat[acc_t'(read_info.source)].strb;
+    end
+    skid_in.last = read_info.last;
+    skid_in.discard = read_info.discard;
+  end
+
+  // W OUTPUT
+  ytd_result_writer_fifo #(
+      .WIDTH($bits(skid_beat_t)),
+      .DEPTH(SKID_DEPTH)
+  ) u_skid (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .push     (read_pending),
+      .push_data(skid_in),
+      .pop      (skid_pop),
+      .head     (skid_head),
+      .not_empty(skid_valid),
+      .full     (skid_full),
+      .count    (skid_count)
+  );
+
+  assign m_axi_wvalid = skid_valid && !skid_head.discard;
+  assign m_axi_wdata = skid_head.data;
+  assign m_axi_wstrb = skid_head.strb;
+  assign m_axi_wlast = skid_head.last;
+  assign skid_pop = skid_valid && (skid_head.discard || m_axi_wready);
+
+  assign write_idle = !job_valid && !read_pending && !skid_valid && !m_axi_awvalid;
+  assign queue_overflow = (job_push && job_full) || (read_pending && skid_full);
+
+endmodule

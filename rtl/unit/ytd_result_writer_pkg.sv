@@ -1,0 +1,110 @@
+// Internal sizes and formats of the result writer.
+package ytd_result_writer_pkg;
+  import ytd_pkg::*;
+
+  // SIZES
+  localparam int unsigned IN_BYTES = STREAM_KEEP_W;
+  localparam int unsigned OUT_BYTES = AXI_STRB_W;
+  localparam int unsigned LANE_W = $clog2(OUT_BYTES);
+  localparam int unsigned PAGE_BYTES = 4096;
+  localparam int unsigned BUFFER_BEATS = 32;  // two full bursts per port
+  localparam int unsigned BUFFER_ADDR_W = $clog2(BUFFER_BEATS);
+  localparam int unsigned BUFFER_COUNT_W = BUFFER_ADDR_W + 1;
+  localparam int unsigned QUEUE_DEPTH = 8;
+  localparam int unsigned PACKET_ID_W = $clog2(
+      QUEUE_DEPTH
+  ) + 1;  // unique over the packets in a queue
+  localparam int unsigned NUM_PACKET_IDS = 2 ** PACKET_ID_W;
+  localparam int unsigned WRITE_QUEUE_DEPTH = 16;
+  localparam int unsigned TABLE_DEPTH = 2 * AXI_OUTSTANDING;  // bursts plus tile end tokens
+  localparam int unsigned TOKEN_DEPTH = 32;
+  localparam int unsigned BURST_COUNT_W = $clog2(AXI_OUTSTANDING) + 1;
+  localparam int unsigned NUM_SOURCES = NUM_ACCS + 1;  // eight ports and the records
+  localparam int unsigned SOURCE_W = $clog2(NUM_SOURCES);
+  localparam int unsigned RECORD_SOURCE = NUM_ACCS;
+
+  // WIDTHS
+  localparam int unsigned PIXEL_W = DIM_W + 2;  // halo_left + core_width + halo_right
+  localparam int unsigned ROW_BYTE_W = PIXEL_W + BPP_W;
+  localparam int unsigned ROW_BEAT_W = ROW_BYTE_W - 3;
+  localparam int unsigned ROW_COUNT_W = PIXEL_W;
+  localparam int unsigned GRID_PIXEL_W = GRID_W + DIM_W;
+  localparam int unsigned PLACE_W = GRID_PIXEL_W + BPP_W;
+  localparam int unsigned BEAT_LEN_W = $clog2(AXI_MAX_BEATS);
+
+  // ADMISSION OUTCOMES for a port
+  typedef enum logic [1:0] {
+    DECIDE_START = 2'd0,
+    DECIDE_STALE = 2'd1,
+    DECIDE_LATE  = 2'd2
+  } decide_e;
+
+  // DESCRIPTOR COPY, written at grant and read at result admission
+  typedef struct packed {
+    stream_t stream;
+    frame_t frame;
+    level_t level;
+    logic [GRID_W-1:0] tile_x;
+    logic [GRID_W-1:0] tile_y;
+    logic [HALO_W-1:0] halo_left;
+    logic [HALO_W-1:0] halo_right;
+    logic [HALO_W-1:0] halo_top;
+    logic [HALO_W-1:0] halo_bottom;
+    logic [DIM_W-1:0] core_width;
+    logic [DIM_W-1:0] core_height;
+    tile_idx_t tile_index;
+  } tile_desc_t;
+
+  // TILE GEOMETRY, loaded into a row engine at admission
+  typedef struct packed {
+    addr_t row_origin;  // destination of row byte 0 of the first core row
+    logic [STRIDE_W-1:0] stride;
+    logic [ROW_BYTE_W-1:0] core_start;  // first core byte of a row
+    logic [ROW_BYTE_W-1:0] core_end;  // first right halo byte of a row
+    logic [ROW_BEAT_W-1:0] row_beats;
+    logic [ROW_COUNT_W-1:0] rows;
+    logic [ROW_COUNT_W-1:0] core_row_start;
+    logic [ROW_COUNT_W-1:0] core_row_end;
+  } tile_geom_t;
+
+  // TILE OUTCOME carried by an end token
+  typedef struct packed {
+    tag_id_t tag_id;
+    context_t context_id;
+    tile_idx_t tile_index;
+    logic send_end;  // result.end to the tracker
+    logic send_done;  // frame.done to the sequencer
+    logic written;
+  } tile_end_t;
+
+  // PORT QUEUE ENTRY, a complete burst in the port buffer or a tile end token
+  typedef struct packed {
+    logic token;
+    logic [PACKET_ID_W-1:0] packet_id;  // to drop the bursts of an abandoned packet
+    addr_t addr;
+    logic [BEAT_LEN_W-1:0] len;
+    tile_end_t tile;
+  } burst_entry_t;
+
+  // OUTSTANDING TABLE ENTRY
+  typedef struct packed {
+    logic token;
+    logic record;
+    acc_t port;
+    tile_end_t tile;
+  } table_entry_t;
+
+  // W BEAT JOB, one per issued or dropped burst
+  typedef struct packed {
+    logic [SOURCE_W-1:0] source;
+    logic [BEAT_LEN_W-1:0] len;
+    logic discard;
+  } write_job_t;
+
+  // Result beat as written into a port buffer
+  typedef struct packed {
+    logic [AXI_DATA_W-1:0] data;
+    logic [AXI_STRB_W-1:0] strb;
+  } out_beat_t;
+
+endpackage

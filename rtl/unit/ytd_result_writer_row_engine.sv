@@ -1,0 +1,545 @@
+// Row engine of one result port: crops halos, aligns core bytes and forms bursts.
+module ytd_result_writer_row_engine
+  import ytd_pkg::*;
+  import ytd_result_writer_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+    // RESULT STREAM
+    input  logic                     tvalid,
+    output logic                     tready,
+    input  logic [STREAM_DATA_W-1:0] tdata,
+    input  logic                     tlast,
+    input  logic                     tuser,
+    input  logic                     flushing,
+    input  logic                     abandon,
+
+    // ADMISSION
+    output logic       header_request,
+    input  logic       header_take,
+    input  logic       geom_load,
+    input  tile_geom_t geom_in,
+    output logic       geom_ready,
+    input  logic       decide,
+    input  decide_e    decide_kind,
+    input  logic       decide_frame_ok,
+    input  context_t   decide_context,
+    input  tile_idx_t  decide_tile_index,
+
+    // BURST BUFFER
+    output logic                           beat_write,
+    output out_beat_t                      beat_out,
+    input  logic      [BUFFER_COUNT_W-1:0] buffer_used,
+
+    // PORT QUEUE TO THE ISSUE STAGE
+    output burst_entry_t                      queue_head,
+    output logic                              queue_valid,
+    input  logic                              queue_pop,
+    output logic         [NUM_PACKET_IDS-1:0] kill,
+
+    // EVENTS
+    output logic flush_result,
+    output logic result_error,
+    output logic result_length
+);
+
+  localparam int unsigned REM_W = ROW_BYTE_W + 1;
+  localparam int unsigned BEAT_ADDR_W = AXI_ADDR_W - LANE_W;
+  localparam int unsigned QUEUE_COUNT_W = $clog2(QUEUE_DEPTH) + 1;
+  localparam int unsigned PAGE_BEAT_W = $clog2(PAGE_BYTES) - LANE_W;
+
+  typedef enum logic [2:0] {
+    PORT_IDLE,
+    PORT_CHECK,
+    PORT_ROWS,
+    PORT_FINAL,
+    PORT_TOKEN,
+    PORT_DISCARD
+  } port_state_e;
+
+  port_state_e state;
+  tile_geom_t geom;
+  tile_end_t tile_end;
+  tag_id_t header_tag;
+  logic packet_ended;  // tlast already taken
+  logic discard_after;  // the packet continues past its token
+  logic abandon_pending;
+  logic saw_flush;
+  logic [PACKET_ID_W-1:0] packet_id;
+
+  // Row position
+  logic [ROW_COUNT_W-1:0] row;
+  logic [ROW_BEAT_W-1:0] beat;
+  logic signed [REM_W-1:0] start_rem;
+  logic signed [REM_W-1:0] end_rem;
+  addr_t row_addr;
+  addr_t beat_addr;
+
+  // Output beat being gathered
+  logic acc_open;
+  logic [BEAT_ADDR_W-1:0] acc_addr;
+  logic [AXI_DATA_W-1:0] acc_data;
+  logic [AXI_STRB_W-1:0] acc_strb;
+
+  // Burst being gathered
+  logic [BEAT_LEN_W:0] burst_beats;
+  addr_t burst_addr;
+
+  logic queue_full;
+  logic [QUEUE_COUNT_W-1:0] queue_count;
+  logic queue_push;
+  burst_entry_t queue_entry;
+
+  // ROW POSITION DECODE
+  logic core_row;  // registered, to keep the row compare off the byte path
+  logic row_last_beat;
+  logic packet_last_beat;
+  logic core_last_beat;
+  logic [IN_BYTES-1:0] core_mask;
+
+  assign row_last_beat = beat == geom.row_beats - 1'b1;
+  assign packet_last_beat = row_last_beat && (row == geom.rows - 1'b1);
+  assign core_last_beat = core_row && (end_rem > 0) && (end_rem <= REM_W'(IN_BYTES));
+
+  always_comb begin
+    for (int i = 0; i < IN_BYTES; i++) begin
+      core_mask[i] = core_row && (REM_W'(i) >= start_rem) && (REM_W'(i) < end_rem);
+    end
+  end
+
+  // BYTE ROTATION
+  logic [LANE_W-1:0] shift;
+  logic [BEAT_ADDR_W-1:0] beat_index;
+  logic [2*AXI_DATA_W-1:0] data_wide;
+  logic [2*AXI_STRB_W-1:0] mask_wide;
+  logic [AXI_DATA_W-1:0] rot_data;
+  logic [AXI_STRB_W-1:0] rot_mask;
+  logic [AXI_STRB_W-1:0] low_mask;
+  logic [AXI_STRB_W-1:0] high_mask;
+  logic [AXI_STRB_W-1:0] lanes_from_shift;
+
+  assign shift = beat_addr[LANE_W-1:0];
+  assign beat_index = beat_addr[AXI_ADDR_W-1:LANE_W];
+  assign data_wide = {{AXI_DATA_W{1'b0}}, {(AXI_DATA_W - STREAM_DATA_W) {1'b0}}, tdata} << (8 * shift);
+  assign mask_wide = {{AXI_STRB_W{1'b0}}, {(AXI_STRB_W - IN_BYTES) {1'b0}}, core_mask} << shift;
+  assign rot_data = data_wide[AXI_DATA_W-1:0] | data_wide[2*AXI_DATA_W-1:AXI_DATA_W];
+  assign rot_mask = mask_wide[AXI_STRB_W-1:0] | mask_wide[2*AXI_STRB_W-1:AXI_STRB_W];
+  assign lanes_from_shift = {AXI_STRB_W{1'b1}} << shift;
+  assign low_mask = rot_mask & lanes_from_shift;
+  assign high_mask = rot_mask & ~lanes_from_shift;
+
+  // BEAT MERGE
+  logic same_beat;
+  logic [AXI_DATA_W-1:0] merged_data;
+  logic [AXI_STRB_W-1:0] merged_strb;
+
+  assign same_beat = acc_open && (acc_addr == beat_index);
+
+  always_comb begin
+    for (int lane = 0; lane < AXI_STRB_W; lane++) begin
+      merged_data[8*lane+:8] = low_mask[lane] ? rot_data[8*lane+:8] :
+          (same_beat ? acc_data[8*lane+:8] : 8'h00);
+    end
+    merged_strb = low_mask | (same_beat ? acc_strb : '0);
+  end
+
+  // STREAM HANDSHAKE
+  logic room;
+  logic take;
+  logic early_last;
+  logic late_last;
+  logic core_take;
+
+  assign room = (buffer_used <= BUFFER_COUNT_W'(BUFFER_BEATS - 2)) &&
+      (queue_count <= QUEUE_COUNT_W'(QUEUE_DEPTH - 2));
+  assign header_request = (state == PORT_IDLE) && tvalid && !flushing;
+
+  always_comb begin
+    tready = 1'b0;
+    if (rst_n) begin
+      unique case (state)
+        PORT_IDLE: tready = header_take || flushing;
+        PORT_ROWS: tready = room && !abandon_pending;
+        PORT_DISCARD: tready = 1'b1;
+        default: tready = 1'b0;
+      endcase
+    end
+  end
+
+  assign take = tvalid && tready;
+  assign early_last = (state == PORT_ROWS) && take && tlast && !packet_last_beat;
+  assign late_last = (state == PORT_ROWS) && take && !tlast && packet_last_beat;
+  assign core_take = (state == PORT_ROWS) && take && !early_last && (core_mask != '0);
+
+  // EMIT DECISION
+  // Within a row the core bytes are contiguous, so a beat never needs more than two output
+  // beats. The second one, when it is also the row's last, is written in PORT_FINAL.
+  logic emit;
+  logic emit_final;
+  logic [BEAT_ADDR_W-1:0] emit_addr;
+  logic [AXI_DATA_W-1:0] emit_data;
+  logic [AXI_STRB_W-1:0] emit_strb;
+  logic next_open;
+  logic [BEAT_ADDR_W-1:0] next_addr;
+  logic [AXI_DATA_W-1:0] next_data;
+  logic [AXI_STRB_W-1:0] next_strb;
+  logic need_final;
+
+  always_comb begin
+    emit = 1'b0;
+    emit_final = 1'b0;
+    emit_addr = acc_addr;
+    emit_data = acc_data;
+    emit_strb = acc_strb;
+    next_open = acc_open;
+    next_addr = acc_addr;
+    next_data = acc_data;
+    next_strb = acc_strb;
+    need_final = 1'b0;
+
+    if (state == PORT_FINAL) begin
+      emit = acc_open;
+      emit_final = 1'b1;
+      next_open = 1'b0;
+    end else if (core_take) begin
+      if (acc_open && !same_beat) begin
+        emit = 1'b1;
+        next_open = low_mask != '0;
+        next_addr = beat_index;
+        next_data = merged_data;
+        next_strb = merged_strb;
+      end else if (high_mask != '0) begin
+        emit = merged_strb != '0;
+        emit_addr = beat_index;
+        emit_data = merged_data;
+        emit_strb = merged_strb;
+        next_open = 1'b1;
+        next_addr = beat_index + 1'b1;
+        next_data = rot_data;
+        next_strb = high_mask;
+      end else begin
+        next_open = 1'b1;
+        next_addr = beat_index;
+        next_data = merged_data;
+        next_strb = merged_strb;
+      end
+
+      // Close the row
+      if (core_last_beat) begin
+        if (emit) begin
+          need_final = 1'b1;
+        end else begin
+          emit = 1'b1;
+          emit_final = 1'b1;
+          emit_addr = next_addr;
+          emit_data = next_data;
+          emit_strb = next_strb;
+          next_open = 1'b0;
+        end
+      end
+    end
+  end
+
+  assign beat_write = emit;
+  assign beat_out   = '{data: emit_data, strb: emit_strb};
+
+  // BURST FORMATION
+  logic burst_open;
+  logic burst_close;
+  logic page_end;  // last beat before a 4 KB boundary
+  logic cut_close;  // early tlast or abandon closes a partial burst
+  logic [BEAT_LEN_W:0] burst_count_next;
+  addr_t burst_addr_next;
+
+  assign burst_open = burst_beats != '0;
+  assign burst_addr_next = burst_open ? burst_addr : {emit_addr, {LANE_W{1'b0}}};
+  assign burst_count_next = burst_beats + 1'b1;
+  assign page_end = emit_addr[PAGE_BEAT_W-1:0] == '1;
+  assign burst_close = emit && (emit_final || page_end ||
+      (burst_count_next == (BEAT_LEN_W + 1)'(AXI_MAX_BEATS)));
+  assign cut_close = burst_open && (early_last || (abandon_pending && (state == PORT_ROWS)));
+
+  always_comb begin
+    queue_push = 1'b0;
+    queue_entry = '0;
+    queue_entry.packet_id = packet_id;
+    if (burst_close) begin
+      queue_push = 1'b1;
+      queue_entry.addr = burst_addr_next;
+      queue_entry.len = BEAT_LEN_W'(burst_beats);
+    end else if (cut_close) begin
+      queue_push = 1'b1;
+      queue_entry.addr = burst_addr;
+      queue_entry.len = BEAT_LEN_W'(burst_beats - 1'b1);
+    end else if ((state == PORT_TOKEN) && !queue_full && !abandon_pending) begin
+      queue_push = 1'b1;
+      queue_entry.token = 1'b1;
+      queue_entry.tile = tile_end;
+    end
+  end
+
+  ytd_result_writer_fifo #(
+      .WIDTH($bits(burst_entry_t)),
+      .DEPTH(QUEUE_DEPTH)
+  ) u_queue (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .push     (queue_push),
+      .push_data(queue_entry),
+      .pop      (queue_pop),
+      .head     (queue_head),
+      .not_empty(queue_valid),
+      .full     (queue_full),
+      .count    (queue_count)
+  );
+
+  // OUTPUT BEAT AND BURST STATE
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      acc_open <= 1'b0;
+      burst_beats <= '0;
+    end else if (early_last || (abandon_pending && (state == PORT_ROWS))) begin
+      acc_open <= 1'b0;
+      burst_beats <= '0;
+    end else begin
+      acc_open <= next_open;
+      if (burst_close) begin
+        burst_beats <= '0;
+      end else if (emit) begin
+        burst_beats <= burst_count_next;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    acc_addr <= next_addr;
+    acc_data <= next_data;
+    acc_strb <= next_strb;
+    if (emit && !burst_open) begin
+      burst_addr <= burst_addr_next;
+    end
+  end
+
+  // PORT STATE
+  logic start_rows;
+  logic geom_valid;
+  logic packet_ended_row;  // the beat that led to PORT_FINAL was the packet's last
+
+  assign start_rows = decide && (decide_kind == DECIDE_START);
+  assign geom_ready = geom_valid;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      state <= PORT_IDLE;
+      packet_ended <= 1'b0;
+      packet_ended_row <= 1'b0;
+      discard_after <= 1'b0;
+      abandon_pending <= 1'b0;
+      saw_flush <= 1'b0;
+      packet_id <= '0;
+      geom_valid <= 1'b0;
+      kill <= '0;
+    end else begin
+      if (geom_load) begin
+        geom_valid <= 1'b1;
+      end
+
+      if (abandon && (state inside {PORT_CHECK, PORT_ROWS, PORT_FINAL, PORT_TOKEN})) begin
+        abandon_pending <= 1'b1;
+      end
+
+      // Kill of queued bursts ends with the packet token
+      if (queue_pop && queue_head.token) begin
+        kill[queue_head.packet_id] <= 1'b0;
+      end
+
+      unique case (state)
+        PORT_IDLE: begin
+          saw_flush <= 1'b0;
+          if (take) begin
+            packet_ended <= tlast;
+            if (header_take) begin
+              state <= PORT_CHECK;
+            end else if (!tlast) begin
+              saw_flush <= 1'b1;
+              state <= PORT_DISCARD;
+            end
+          end
+        end
+
+        PORT_CHECK: begin
+          if (decide) begin
+            geom_valid <= 1'b0;
+            abandon_pending <= 1'b0;
+            discard_after <= !packet_ended;
+            packet_id <= packet_id + 1'b1;
+            unique case (decide_kind)
+              DECIDE_START: begin
+                if (abandon_pending || abandon) begin
+                  kill[packet_id+1'b1] <= 1'b1;
+                  state <= PORT_TOKEN;
+                end else if (packet_ended) begin
+                  state <= PORT_TOKEN;
+                end else begin
+                  discard_after <= 1'b0;
+                  state <= PORT_ROWS;
+                end
+              end
+              DECIDE_STALE: begin
+                if (decide_frame_ok) begin
+                  state <= PORT_TOKEN;
+                end else begin
+                  state <= packet_ended ? PORT_IDLE : PORT_DISCARD;
+                end
+              end
+              default: state <= PORT_TOKEN;
+            endcase
+          end
+        end
+
+        PORT_ROWS: begin
+          if (abandon_pending) begin
+            abandon_pending <= 1'b0;
+            kill[packet_id] <= 1'b1;
+            discard_after <= 1'b1;
+            state <= PORT_TOKEN;
+          end else if (take) begin
+            packet_ended_row <= packet_last_beat;
+            if (early_last) begin
+              state <= PORT_TOKEN;
+            end else begin
+              if (packet_last_beat) begin
+                discard_after <= !tlast;
+              end
+              if (need_final) begin
+                state <= PORT_FINAL;
+              end else if (packet_last_beat) begin
+                state <= PORT_TOKEN;
+              end
+            end
+          end
+        end
+
+        PORT_FINAL: begin
+          state <= packet_ended_row ? PORT_TOKEN : PORT_ROWS;
+        end
+
+        PORT_TOKEN: begin
+          if (abandon_pending) begin
+            abandon_pending <= 1'b0;
+            kill[packet_id] <= 1'b1;
+            if (!packet_ended_row) begin
+              discard_after <= 1'b1;
+            end
+          end else if (!queue_full) begin
+            state <= discard_after ? PORT_DISCARD : PORT_IDLE;
+          end
+        end
+
+        PORT_DISCARD: begin
+          if (flushing) begin
+            saw_flush <= 1'b1;
+          end
+          if (take && tlast) begin
+            state <= PORT_IDLE;
+          end else if (saw_flush && !flushing) begin
+            state <= PORT_IDLE;
+          end
+        end
+
+        default: state <= PORT_IDLE;
+      endcase
+    end
+  end
+
+  // TILE OUTCOME
+  always_ff @(posedge clk) begin
+    if (state == PORT_IDLE && header_take) begin
+      header_tag <= tdata[TAG_ID_W-1:0];
+    end
+    if (decide) begin
+      tile_end.tag_id <= header_tag;
+      tile_end.context_id <= decide_context;
+      tile_end.tile_index <= decide_tile_index;
+      unique case (decide_kind)
+        DECIDE_START: begin
+          tile_end.send_end  <= 1'b1;
+          tile_end.send_done <= 1'b1;
+          tile_end.written   <= !(packet_ended || abandon_pending || abandon);
+        end
+        DECIDE_STALE: begin
+          tile_end.send_end  <= 1'b0;
+          tile_end.send_done <= 1'b1;
+          tile_end.written   <= 1'b0;
+        end
+        default: begin
+          tile_end.send_end  <= 1'b1;
+          tile_end.send_done <= 1'b0;
+          tile_end.written   <= 1'b0;
+        end
+      endcase
+    end else if (early_last || late_last || result_error ||
+                 (abandon_pending && (state inside {PORT_ROWS, PORT_TOKEN}))) begin
+      tile_end.written <= 1'b0;
+    end
+  end
+
+  // ROW COUNTERS
+  addr_t row_addr_next;
+  logic [ROW_COUNT_W-1:0] row_next;
+
+  assign row_addr_next = row_addr + addr_t'(geom.stride);
+  assign row_next = row + 1'b1;
+
+  always_ff @(posedge clk) begin
+    if (geom_load) begin
+      geom <= geom_in;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      row <= '0;
+      core_row <= 1'b0;
+      beat <= '0;
+      start_rem <= '0;
+      end_rem <= '0;
+      row_addr <= '0;
+      beat_addr <= '0;
+    end else if (state == PORT_CHECK) begin
+      row <= '0;
+      core_row <= (geom.core_row_start == '0) && (geom.core_row_end != '0);
+      beat <= '0;
+      start_rem <= REM_W'(geom.core_start);
+      end_rem <= REM_W'(geom.core_end);
+      row_addr <= geom.row_origin;
+      beat_addr <= geom.row_origin;
+    end else if (state == PORT_ROWS && take) begin
+      if (row_last_beat) begin
+        row <= row_next;
+        core_row <= (row_next >= geom.core_row_start) && (row_next < geom.core_row_end);
+        beat <= '0;
+        start_rem <= REM_W'(geom.core_start);
+        end_rem <= REM_W'(geom.core_end);
+        if (core_row) begin
+          row_addr  <= row_addr_next;
+          beat_addr <= row_addr_next;
+        end else begin
+          beat_addr <= row_addr;
+        end
+      end else begin
+        beat <= beat + 1'b1;
+        start_rem <= start_rem - REM_W'(IN_BYTES);
+        end_rem <= end_rem - REM_W'(IN_BYTES);
+        beat_addr <= beat_addr + addr_t'(IN_BYTES);
+      end
+    end
+  end
+
+  // EVENTS
+  assign flush_result  = (state == PORT_IDLE) && take && !header_take;
+  assign result_error  = (state == PORT_ROWS) && take && tlast && packet_last_beat && tuser;
+  assign result_length = early_last || late_last || (start_rows && packet_ended);
+
+endmodule
