@@ -1,0 +1,20 @@
+rtl/assert/ytd_cell_buffer_bind.sv
+rtl/assert/ytd_cell_buffer_checker.sv
+rtl/assert/ytd_dispatcher_bind.sv
+rtl/assert/ytd_dispatcher_checker.sv
+rtl/assert/ytd_egress_engine_bind.sv
+rtl/assert/ytd_egress_engine_checker.sv
+rtl/assert/ytd_frame_sequencer_bind.sv
+rtl/assert/ytd_frame_sequencer_checker.sv
+rtl/assert/ytd_ingress_port_bind.sv
+rtl/assert/ytd_ingress_port_checker.sv
+rtl/assert/ytd_queue_manager_bind.sv
+rtl/assert/ytd_queue_manager_checker.sv
+rtl/assert/ytd_regs_bind.sv
+rtl/assert/ytd_regs_checker.sv
+rtl/assert/ytd_result_writer_bind.sv
+rtl/assert/ytd_result_writer_checker.sv
+rtl/assert/ytd_scheduler_bind.sv
+rtl/assert/ytd_scheduler_checker.sv
+rtl/assert/ytd_tile_tracker_bind.sv
+rtl/assert/ytd_tile_tracker_checker.sv
