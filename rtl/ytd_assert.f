@@ -18,3 +18,5 @@ rtl/assert/ytd_scheduler_bind.sv
 rtl/assert/ytd_scheduler_checker.sv
 rtl/assert/ytd_tile_tracker_bind.sv
 rtl/assert/ytd_tile_tracker_checker.sv
+rtl/assert/ytd_top_bind.sv
+rtl/assert/ytd_top_checker.sv

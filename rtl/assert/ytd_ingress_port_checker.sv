@@ -45,8 +45,9 @@ module ytd_ingress_port_checker
   end
 
   // RESET
+  // The top gates tready in the first cycle of reset, the unit from the second
   a_tready_in_reset :
-  assert property (@(posedge clk) !rst_n |-> !tready);
+  assert property (@(posedge clk) !rst_n && $past(!rst_n) |-> !tready);
 
   // ADMISSION REQUEST
   a_request_held :

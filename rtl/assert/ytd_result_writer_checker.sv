@@ -178,7 +178,8 @@ module ytd_result_writer_checker
   assert property (@(posedge clk) disable iff (!rst_n) record_ready |-> record_valid);
 
   // RESULT PORTS
+  // The top gates res_tready in the first cycle of reset, the unit from the second
   ready_low_in_reset :
-  assert property (@(posedge clk) !rst_n |-> (res_tready == '0) && !record_ready);
+  assert property (@(posedge clk) !rst_n && $past(!rst_n) |-> (res_tready == '0) && !record_ready);
 
 endmodule

@@ -94,6 +94,29 @@ module ytd_top
 
   count_vec_t [NUM_EVENT_SOURCES-1:0] events;
 
+  // HANDSHAKES HELD LOW IN RESET
+  // The units reset on the clock, so their outputs are gated here to keep every
+  // port quiet from the first cycle in which rst_n is low.
+  logic [NUM_PORTS-1:0] unit_in_tready;
+  logic [NUM_ACCS-1:0] unit_acc_tvalid;
+  logic [NUM_ACCS-1:0] unit_res_tready;
+  logic [NUM_ACCS-1:0] unit_acc_reset_req;
+  logic unit_awvalid;
+  logic unit_wvalid;
+  logic unit_bready;
+  logic unit_pready;
+  logic unit_irq;
+
+  assign in_tready = rst_n ? unit_in_tready : '0;
+  assign acc_tvalid = rst_n ? unit_acc_tvalid : '0;
+  assign res_tready = rst_n ? unit_res_tready : '0;
+  assign acc_reset_req = rst_n ? unit_acc_reset_req : '1;
+  assign m_axi_awvalid = rst_n && unit_awvalid;
+  assign m_axi_wvalid = rst_n && unit_wvalid;
+  assign m_axi_bready = rst_n && unit_bready;
+  assign pready = rst_n && unit_pready;
+  assign irq = rst_n && unit_irq;
+
   // REGISTERS
   ytd_regs u_regs (
       .clk       (clk),
@@ -106,9 +129,9 @@ module ytd_top
       .pstrb     (pstrb),
       .pprot     (pprot),
       .prdata    (prdata),
-      .pready    (pready),
+      .pready    (unit_pready),
       .pslverr   (pslverr),
-      .irq       (irq),
+      .irq       (unit_irq),
       .cfg       (cfg),
       .status    (status),
       .acc_status(acc_status),
@@ -124,7 +147,7 @@ module ytd_top
         .rst_n  (rst_n),
         .cfg    (cfg),
         .tvalid (in_tvalid[port]),
-        .tready (in_tready[port]),
+        .tready (unit_in_tready[port]),
         .tdata  (in_tdata[port]),
         .tkeep  (in_tkeep[port]),
         .tlast  (in_tlast[port]),
@@ -172,7 +195,7 @@ module ytd_top
       .result       (result),
       .acc_error    (acc_error),
       .acc_reset    (acc_reset),
-      .acc_reset_req(acc_reset_req),
+      .acc_reset_req(unit_acc_reset_req),
       .events       (events[EVENT_TRACKER])
   );
 
@@ -196,7 +219,7 @@ module ytd_top
       .cell_rd     (cell_rd),
       .acc_status  (acc_status),
       .sent        (sent),
-      .acc_tvalid  (acc_tvalid),
+      .acc_tvalid  (unit_acc_tvalid),
       .acc_tready  (acc_tready),
       .acc_tdata   (acc_tdata),
       .acc_tkeep   (acc_tkeep),
@@ -219,7 +242,7 @@ module ytd_top
       .acc_status   (acc_status),
       .status       (status),
       .res_tvalid   (res_tvalid),
-      .res_tready   (res_tready),
+      .res_tready   (unit_res_tready),
       .res_tdata    (res_tdata),
       .res_tkeep    (res_tkeep),
       .res_tlast    (res_tlast),
@@ -233,17 +256,17 @@ module ytd_top
       .m_axi_awcache(m_axi_awcache),
       .m_axi_awprot (m_axi_awprot),
       .m_axi_awqos  (m_axi_awqos),
-      .m_axi_awvalid(m_axi_awvalid),
+      .m_axi_awvalid(unit_awvalid),
       .m_axi_awready(m_axi_awready),
       .m_axi_wdata  (m_axi_wdata),
       .m_axi_wstrb  (m_axi_wstrb),
       .m_axi_wlast  (m_axi_wlast),
-      .m_axi_wvalid (m_axi_wvalid),
+      .m_axi_wvalid (unit_wvalid),
       .m_axi_wready (m_axi_wready),
       .m_axi_bid    (m_axi_bid),
       .m_axi_bresp  (m_axi_bresp),
       .m_axi_bvalid (m_axi_bvalid),
-      .m_axi_bready (m_axi_bready),
+      .m_axi_bready (unit_bready),
       .events       (events[EVENT_WRITER])
   );
 

@@ -1,0 +1,14 @@
+// Binds the port-level checker to the top.
+bind ytd_top ytd_top_checker u_top_checker (
+    .clk          (clk),
+    .rst_n        (rst_n),
+    .in_tready    (in_tready),
+    .acc_tvalid   (acc_tvalid),
+    .res_tready   (res_tready),
+    .acc_reset_req(acc_reset_req),
+    .m_axi_awvalid(m_axi_awvalid),
+    .m_axi_wvalid (m_axi_wvalid),
+    .m_axi_bready (m_axi_bready),
+    .pready       (pready),
+    .irq          (irq)
+);
