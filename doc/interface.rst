@@ -215,8 +215,9 @@ absence on that beat, makes the tile malformed. In the late case the beats
 after it are discarded up to and including ``tlast``. A malformed tile is
 counted in ``DROP_MALFORMED``. Its written cells are freed, the reservation
 of the cells it never wrote is released at once, its tag ends, and the tile
-is missing from its frame. A header beat with ``tlast`` is a malformed tile
-when the header passes its checks, and a dropped tile otherwise.
+is missing from its frame. A header beat with ``tlast`` asks for no
+admission. It is counted in ``DROP_MALFORMED`` when the header passes its
+checks, and under the failing check otherwise.
 
 Cell buffer and classes
 -----------------------
@@ -762,7 +763,7 @@ reset only.
      - tiles dropped, frame closing or closed
    * - 10
      - ``DROP_MALFORMED``
-     - admitted tiles with a malformed payload
+     - tiles with a malformed payload, and header beats with ``tlast``
    * - 11-14
      - ``ADMIT_TILES[c]``
      - tiles admitted per class
