@@ -1,0 +1,353 @@
+"""Event-driven predictor of the fabric: it follows the traffic a testbench observes and keeps the expected state."""
+
+import logging
+from dataclasses import dataclass, field
+
+from .spec import (
+    INGRESS_MASK, NUM_ACCS, NUM_STREAMS, AccConfig, ClassConfig, Header, StreamConfig, payload_beats,
+    signed32, tile_cells, unpack_acc_header,
+)
+from .ytd_model import (
+    ADMITTED, CLOSE_COMPLETE, CLOSE_DEADLINE, CLOSED, CLOSING, MALFORMED, OPEN, ClassLedger, Counters,
+    StreamFrames, core_writes, decode_record, encode_record, header_drop, missing_bitmap,
+    RECORD_NOW_MASK, result_image,
+)
+
+# Cycles between the time base and the testbench's own cycle count
+NOW_TOLERANCE = 4
+
+# Tiles of two ports whose last beats are this far apart reach the ready list in that order
+READY_ORDER_CYCLES = 64
+
+
+@dataclass
+class Tile:
+    uid: int
+    port: int
+    header: Header
+    payload: bytes
+    header_cycle: int
+    outcome: str = None
+    cells: int = 0
+    index: int = 0
+    end_cycle: int = None
+    payload_beats_sent: int = None
+    acc: int = None
+    tag: int = None
+    generation: int = None
+    dispatch_cycle: int = None
+    result: str = None
+    final: str = None
+    image: object = None
+    writes: list = field(default_factory=list)
+
+
+class FabricModel:
+    """Expected state, checks and counters for one test."""
+
+    def __init__(self, streams=None, classes=None, accs=None, log=None):
+        self.streams = streams or [StreamConfig(enable=False) for _ in range(NUM_STREAMS)]
+        self.classes = classes or [ClassConfig() for _ in range(4)]
+        self.accs = accs or [AccConfig() for _ in range(NUM_ACCS)]
+        self.log = log or logging.getLogger("model")
+        self.frames = [StreamFrames(stream) for stream in range(NUM_STREAMS)]
+        self.ledger = ClassLedger(self.classes)
+        self.counters = Counters()
+        self.tiles = []
+        self.open_tiles = [[] for _ in range(4)]      # per port, header seen and tlast not yet
+        self.tags = {}                                # tag to the tile holding it
+        self.errors = []
+        self.records = []                             # (stream, decoded record) in arrival order
+        self.record_data = {}                         # (stream, ring index) to the record's bytes
+        self.failed_records = set()                   # (stream, ring index) of records whose B was an error
+
+    # REPORTING
+    def error(self, text):
+        self.errors.append(text)
+        if len(self.errors) <= 40:
+            self.log.error(text)
+        elif len(self.errors) == 41:
+            self.log.error("further check failures are counted, not printed")
+
+    # CONFIGURATION
+    def set_stream(self, index, config):
+        was_enabled = self.streams[index].enable
+        self.streams[index] = config
+        if config.enable and not was_enabled:
+            self.frames[index].enable()
+
+    # INGRESS
+    def ingress_header(self, port, word, payload, cycle, last=False):
+        """A header beat was taken on a port. Admission is decided here, as the fabric decides it."""
+        header = Header.unpack(word)
+        tile = Tile(len(self.tiles), port, header, payload, cycle)
+        self.tiles.append(tile)
+        self.open_tiles[port].append(tile)
+        drop = header_drop(self.streams, header)
+        if drop:
+            tile.outcome = drop
+            return tile
+
+        # A header beat with tlast asks for no admission (Malformed payload)
+        if last:
+            tile.outcome = "DROP_MALFORMED"
+            return tile
+
+        stream = self.streams[header.stream]
+        frames = self.frames[header.stream]
+        tile.cells = tile_cells(header.length)
+        tile.index = stream.tile_index(header.level, header.tile_x, header.tile_y)
+        window_drop, to_open, restart = frames.window(header.frame)
+        class_drop = self.ledger.check(header.tile_class, tile.cells)
+        tile.outcome = class_drop or window_drop or ADMITTED
+        if tile.outcome != ADMITTED:
+            return tile
+
+        frames.open(to_open, stream.expected_tiles(), cycle)
+        if restart:
+            self.counters["FRAMES_SKIPPED"] += 1
+        self.ledger.take(header.tile_class, tile.cells)
+        self.counters[f"ADMIT_TILES{header.tile_class}"] += 1
+        self.counters[f"ADMIT_CELLS{header.tile_class}"] += tile.cells
+        return tile
+
+    def ingress_end(self, port, beats, cycle):
+        """The tlast beat of a port's tile was taken, after the given number of beats."""
+        if not self.open_tiles[port]:
+            self.error(f"port {port}: tlast with no header")
+            return None
+        tile = self.open_tiles[port].pop(0)
+        tile.end_cycle = cycle
+        tile.payload_beats_sent = beats - 1
+        if tile.outcome != ADMITTED:
+            self.counters[tile.outcome] += 1
+            return tile
+        if tile.payload_beats_sent != payload_beats(tile.header.length):
+            tile.outcome = MALFORMED
+            tile.final = "missing"
+            self.counters["DROP_MALFORMED"] += 1
+            self.counters["MISSING"] += 1
+            self.ledger.release_cells(tile.header.tile_class, tile.cells)
+            self.ledger.release_tag(tile.header.tile_class)
+        return tile
+
+    # DISPATCH
+    def dispatch(self, acc, data, keep, cycle):
+        """A packet left on an accelerator port, its header beat in the given cycle."""
+        word = int.from_bytes(data[:16], "little")
+        fields = unpack_acc_header(word)
+        candidates = [tile for tile in self.tiles
+                      if tile.outcome == ADMITTED and tile.acc is None
+                      and (tile.header.pack() & INGRESS_MASK) == (word & INGRESS_MASK)]
+        if not candidates:
+            self.error(f"acc {acc}: dispatched a tile that no admitted tile matches: {fields}")
+            return None
+        tile = candidates[0]
+        header = tile.header
+        stream = self.streams[header.stream]
+        tile.acc = acc
+        tile.tag = fields["tag"]
+        tile.generation = fields["generation"]
+        tile.dispatch_cycle = cycle
+        where = f"acc {acc} tile {tile.uid} (stream {header.stream} frame {header.frame:#x} " \
+                f"level {header.level} x {header.tile_x} y {header.tile_y})"
+
+        if tile.end_cycle is None or tile.end_cycle >= cycle:
+            self.error(f"{where}: dispatched before its payload was all taken")
+        beats = payload_beats(header.length)
+        if len(data) != 16 * (1 + beats):
+            self.error(f"{where}: {len(data) // 16 - 1} payload beats, expected {beats}")
+        elif data[16:16 + header.length] != tile.payload[:header.length]:
+            self.error(f"{where}: payload differs from the ingress payload")
+        expected_keep = [1] * (16 * (1 + beats))
+        if header.length % 16:
+            for lane in range(header.length % 16, 16):
+                expected_keep[-16 + lane] = 0
+        if keep and list(keep) != expected_keep[:len(keep)]:
+            self.error(f"{where}: tkeep pattern wrong")
+
+        _, _, width, height = stream.levels[header.level].core(header.tile_x, header.tile_y)
+        if (fields["core_width"], fields["core_height"]) != (width, height):
+            self.error(f"{where}: core {fields['core_width']}x{fields['core_height']}, expected {width}x{height}")
+        if tile.tag in self.tags:
+            self.error(f"{where}: tag {tile.tag} is still held by tile {self.tags[tile.tag].uid}")
+        self.tags[tile.tag] = tile
+        if not self.accs[acc].accepts(header.model, tile.cells):
+            self.error(f"{where}: accelerator not eligible (model {header.model}, {tile.cells} cells)")
+
+        self.counters[f"DISPATCH_TILES{header.tile_class}"] += 1
+        self.counters[f"DISPATCH_CELLS{header.tile_class}"] += tile.cells
+        self.counters[f"ACC_TILES{acc}"] += 1
+        self.ledger.release_cells(header.tile_class, tile.cells)
+        return tile
+
+    def check_order(self):
+        """Tiles of one stream reach one accelerator in their ready list order.
+
+        A decision is not seen at the ports, and each accelerator queues its own decisions,
+        so tiles sent to different accelerators are not compared.
+        """
+        for stream in range(NUM_STREAMS):
+            tiles = [tile for tile in self.tiles if tile.header.stream == stream and tile.dispatch_cycle is not None]
+            for later in tiles:
+                for earlier in tiles:
+                    if earlier.uid >= later.uid:
+                        break
+                    if earlier.acc != later.acc or earlier.dispatch_cycle < later.dispatch_cycle:
+                        continue
+                    if earlier.port == later.port or earlier.end_cycle + READY_ORDER_CYCLES <= later.end_cycle:
+                        self.error(f"stream {stream} acc {later.acc}: tile {later.uid} (x {later.header.tile_x} "
+                                   f"y {later.header.tile_y} frame {later.header.frame:#x}) left at "
+                                   f"{later.dispatch_cycle}, before tile {earlier.uid} ahead of it in the ready "
+                                   f"list at {earlier.dispatch_cycle}")
+
+    # RESULTS
+    def result_image(self, tile):
+        stream = self.streams[tile.header.stream]
+        _, _, width, height = stream.levels[tile.header.level].core(tile.header.tile_x, tile.header.tile_y)
+        return result_image(tile.header, tile.payload[:tile.header.length], width, height, stream.bytes_per_pixel)
+
+    def result(self, acc, tag, generation, error=False, length_error=False):
+        """An accelerator starts a result for a tag. Returns the tile and what the fabric must do with it."""
+        tile = self.tags.get(tag)
+        if tile is None or tile.acc != acc or tile.generation != generation or tile.result is not None:
+            self.counters["STALE_RESULT"] += 1
+            return tile, "stale"
+        header = tile.header
+        state = self.frames[header.stream].frames.get(header.frame)
+        if state is None or state.status != OPEN:
+            tile.result = "late"
+            tile.final = "missing"
+            self.counters["LATE_RESULT"] += 1
+            self.counters["MISSING"] += 1
+            self._end_tag(tile)
+            return tile, "late"
+
+        stream = self.streams[header.stream]
+        tile.image = self.result_image(tile)
+        tile.writes = core_writes(stream.levels[header.level], stream, header, tile.image, header.frame)
+        if length_error:
+            tile.result = "length"
+            tile.final = "missing"
+            self.counters["RESULT_LENGTH"] += 1
+            self.counters["MISSING"] += 1
+        elif error:
+            tile.result = "error"
+            tile.final = "missing"
+            self.counters["RESULT_ERROR"] += 1
+            self.counters["MISSING"] += 1
+        else:
+            tile.result = "ok"
+            tile.final = "written"
+            self.counters["WRITTEN"] += 1
+            state.written.add(tile.index)
+            if len(state.written) == state.expected:
+                state.status = CLOSING
+        self._end_tag(tile)
+        return tile, tile.result
+
+    def write_error(self, uid):
+        """A burst of the tile had a response other than OKAY, so a tile that was to be written is missing."""
+        tile = self.tiles[uid]
+        if tile.final != "written":
+            return
+        tile.final = "missing"
+        self.counters["WRITTEN"] -= 1
+        self.counters["MISSING"] += 1
+        state = self.frames[tile.header.stream].frames.get(tile.header.frame)
+        if state is not None and state.status != CLOSED:
+            state.written.discard(tile.index)
+            state.status = OPEN
+
+    def tile_missing(self, tile):
+        """A dispatched tile that its accelerator held when it was flushed."""
+        if tile is not None and tile.final is None:
+            tile.final = "missing"
+            self.counters["MISSING"] += 1
+            self._end_tag(tile)
+
+    def flushed_queue(self, acc):
+        """Tiles that were never seen leaving went to a flushed accelerator's queue or its cut packet."""
+        tiles = [tile for tile in self.tiles
+                 if tile.outcome == ADMITTED and tile.acc is None and tile.final is None and tile.end_cycle is not None]
+        for tile in tiles:
+            tile.acc = acc
+            tile.dispatch_cycle = None
+            tile.final = "missing"
+            self.counters[f"DISPATCH_TILES{tile.header.tile_class}"] += 1
+            self.counters[f"DISPATCH_CELLS{tile.header.tile_class}"] += tile.cells
+            self.counters[f"ACC_TILES{acc}"] += 1
+            self.counters["MISSING"] += 1
+            self.ledger.release_cells(tile.header.tile_class, tile.cells)
+            self.ledger.release_tag(tile.header.tile_class)
+        return tiles
+
+    def _end_tag(self, tile):
+        if self.tags.get(tile.tag) is tile:
+            del self.tags[tile.tag]
+        self.ledger.release_tag(tile.header.tile_class)
+
+    # RECORDS
+    def record(self, stream, slot, data, cycle, last_write_cycle):
+        """A record burst's B returned. Its frame must be the stream's oldest without a record."""
+        frames = self.frames[stream]
+        pending = [frames.frames[frame] for frame in frames.held if frames.frames[frame].status != CLOSED]
+        fields = decode_record(data)
+        self.records.append((stream, fields))
+        if not pending:
+            self.error(f"stream {stream}: record for frame {fields['frame']:#x} with no frame held")
+            return None
+        state = pending[0]
+        size = 1 << self.streams[stream].ring_log2
+        if slot != frames.ring_write % size:
+            self.error(f"stream {stream}: record in slot {slot}, expected {frames.ring_write % size}")
+        reason = CLOSE_COMPLETE if len(state.written) == state.expected else CLOSE_DEADLINE
+        expected = encode_record(stream, state.frame, reason, len(state.written), state.expected,
+                                 missing_bitmap(state.expected, state.written), 0)
+        expected_word = int.from_bytes(expected[:32], "little")
+        if (fields["word"] & ~RECORD_NOW_MASK) != expected_word:
+            got = {key: value for key, value in fields.items() if key not in ("word", "bitmap")}
+            self.error(f"stream {stream}: record {got}, expected frame {state.frame:#x} reason {reason} "
+                       f"written {len(state.written)} of {state.expected}")
+        if fields["bitmap"] != int.from_bytes(expected[32:160], "little"):
+            self.error(f"stream {stream} frame {state.frame:#x}: missing bitmap differs")
+
+        now = fields["now"]
+        if signed32(now - cycle) > NOW_TOLERANCE:
+            self.error(f"stream {stream} frame {state.frame:#x}: close time {now} after the record ({cycle})")
+        if reason == CLOSE_COMPLETE and last_write_cycle is not None \
+                and signed32(now - last_write_cycle) < -NOW_TOLERANCE:
+            self.error(f"stream {stream} frame {state.frame:#x}: close time {now} before its last write "
+                       f"response ({last_write_cycle})")
+        if reason == CLOSE_DEADLINE:
+            config = self.streams[stream]
+            earliest = state.opened_after + config.budget + config.grace
+            if signed32(now - earliest) < -NOW_TOLERANCE:
+                self.error(f"stream {stream} frame {state.frame:#x}: deadline close at {now}, "
+                           f"before {earliest}")
+
+        state.status = CLOSED
+        state.reason = reason
+        state.record_index = frames.ring_write
+        self.record_data[(stream, frames.ring_write)] = data
+        frames.ring_write = (frames.ring_write + 1) & 0xFFFF
+        self.counters["RECORDS"] += 1
+        return state
+
+    def next_record_frame(self, stream):
+        frames = self.frames[stream]
+        for frame in frames.held:
+            if frames.frames[frame].status != CLOSED:
+                return frame
+        return None
+
+    def release(self, stream, ring_read):
+        return self.frames[stream].release(ring_read)
+
+    # END OF TEST
+    def unresolved(self):
+        """Admitted tiles with no outcome yet, and frames without a record."""
+        tiles = [tile for tile in self.tiles if tile.outcome == ADMITTED and tile.final is None]
+        frames = [(frames.stream, frame) for frames in self.frames for frame in frames.held
+                  if frames.frames[frame].status != CLOSED]
+        return tiles, frames

@@ -1,0 +1,170 @@
+"""Builds and runs the cocotb benches of dv/benches.txt on Verilator."""
+
+import argparse
+import re
+import sys
+import traceback
+import xml.etree.ElementTree as ElementTree
+from pathlib import Path
+
+import cocotb_tools.runner
+from cocotb_tools.runner import get_runner
+
+ROOT = Path(__file__).resolve().parent.parent
+DESIGN_LIST = ROOT / "rtl" / "ytd.f"
+ASSERT_LIST = ROOT / "rtl" / "ytd_assert.f"
+RTL_FOLDERS = ("pkg", "if", "ram", "unit", "top")
+
+# Verilator warnings are the lint target's job, so a warning here must not stop the build.
+BUILD_ARGS = ["--assert", "-Wno-fatal", "--x-assign", "unique", "--x-initial", "unique"]
+
+# The machine is shared, so the C++ build stays at two jobs.
+cocotb_tools.runner.MAX_PARALLEL_BUILD_JOBS = 2
+
+
+def read_list(path):
+    files = []
+    for line in path.read_text().splitlines():
+        line = line.split("//")[0].split("#")[0].strip()
+        if line:
+            files.append(str(ROOT / line))
+    return files
+
+
+def design_sources(design_list=DESIGN_LIST):
+    if design_list.exists():
+        files = read_list(design_list)
+        if ASSERT_LIST.exists():
+            files += read_list(ASSERT_LIST)
+        return files
+
+    # Before the file lists exist, take every RTL file in dependency order
+    files = []
+    for folder in RTL_FOLDERS:
+        files += sorted(str(path) for path in (ROOT / "rtl" / folder).glob("*.sv"))
+    return files
+
+
+def benches():
+    rows = []
+    for line in (ROOT / "dv" / "benches.txt").read_text().splitlines():
+        if line.strip() and not line.lstrip().startswith("#"):
+            name, toplevel, module, python_dir, *extra = line.split()
+            rows.append((name, toplevel, module, python_dir, extra))
+    return rows
+
+
+def test_names(python_dir, module):
+    """Tests of a module in file order, so that each runs in a simulator of its own."""
+    text = (ROOT / python_dir / f"{module}.py").read_text()
+    pattern = r"@(?:cocotb|pyuvm)\.test\([^)]*\)\s*\n(?:async def|class) (\w+)"
+    return re.findall(pattern, text)
+
+
+def merge_results(parts, results):
+    suites = ElementTree.Element("testsuites")
+    suite = ElementTree.SubElement(suites, "testsuite", name="all")
+    for part in parts:
+        if part.exists():
+            for case in ElementTree.parse(part).getroot().iter("testcase"):
+                suite.append(case)
+    ElementTree.ElementTree(suites).write(results)
+
+
+def run_bench(bench, build, testcase, seed, waves, design_list=DESIGN_LIST, reuse=False):
+    name, toplevel, module, python_dir, extra = bench
+    folder = build / name
+    folder.mkdir(parents=True, exist_ok=True)
+    exit_file = folder / "exit.code"
+    results = folder / "results.xml"
+    for stale in (exit_file, results):
+        if stale.exists():
+            stale.unlink()
+
+    runner = get_runner("verilator")
+    code = 0
+    try:
+        if reuse and (folder / "sim_build" / toplevel).exists():
+            # Keep the runner's bookkeeping but skip the compile
+            runner._execute = lambda commands, cwd: None
+        runner.build(
+            sources=design_sources(design_list) + [str(ROOT / path) for path in extra],
+            hdl_toplevel=toplevel,
+            build_dir=folder / "sim_build",
+            build_args=BUILD_ARGS + (["--trace-fst", "--trace-structs"] if waves else []),
+            waves=waves,
+            always=True,
+            log_file=None if reuse else folder / "build.log",
+        )
+        runner.__dict__.pop("_execute", None)
+        # The runner hands its own module path to the simulator's Python
+        for path in (str(ROOT / "dv"), str(ROOT / python_dir)):
+            if path not in sys.path:
+                sys.path.insert(0, path)
+        # A failed assertion stops the simulator, so every test gets a run of its own
+        parts = []
+        # Tests the pattern does not find, such as generated ones, run together in one simulator
+        for name in testcase or test_names(python_dir, module) or [None]:
+            part = folder / f"results_{name or 'all'}.xml"
+            if part.exists():
+                part.unlink()
+            parts.append(part)
+            try:
+                runner.test(
+                    test_module=module,
+                    hdl_toplevel=toplevel,
+                    build_dir=folder / "sim_build",
+                    test_dir=folder,
+                    results_xml=str(part),
+                    testcase=name,
+                    seed=seed,
+                    waves=waves,
+                    log_file=folder / f"sim_{name or 'all'}.log",
+                )
+            except SystemExit as error:
+                code = code or (error.code if isinstance(error.code, int) else 1)
+            except Exception as error:
+                print(f"{name}: {error}")
+                code = 1
+            if not part.exists() or ElementTree.parse(part).getroot().find(".//testcase") is None:
+                print(f"{name}: no result")
+                code = 1
+        merge_results(parts, results)
+    except SystemExit as error:
+        code = error.code if isinstance(error.code, int) else 1
+    except Exception:
+        traceback.print_exc()
+        code = 1
+    if not results.exists():
+        code = code or 1
+    exit_file.write_text(f"{code}\n")
+    return code
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--build", type=Path, default=ROOT / "build" / "test" / "verilator")
+    parser.add_argument("--bench", action="append", help="bench name from dv/benches.txt")
+    parser.add_argument("--test", action="append", help="test name within the bench")
+    parser.add_argument("--seed", type=int, default=1)
+    parser.add_argument("--waves", action="store_true")
+    parser.add_argument("--design", type=Path, default=DESIGN_LIST, help="design file list")
+    parser.add_argument("--reuse", action="store_true", help="run the existing build of each bench")
+    args = parser.parse_args()
+
+    selected = [bench for bench in benches() if not args.bench or bench[0] in args.bench]
+    if not selected:
+        print("no bench selected")
+        return 1
+
+    failures = 0
+    for bench in selected:
+        code = run_bench(bench, args.build.resolve(), args.test, args.seed, args.waves, args.design.resolve(),
+                         args.reuse)
+        print(f"{bench[0]}: exit {code}")
+        failures += code != 0
+    return 1 if failures else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
