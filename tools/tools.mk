@@ -12,17 +12,15 @@ POPPY_VPI = $(shell $(VENV)/bin/cocotb-config --lib-name-path vpi icarus)
 POPPY_GPI_USERS = $(shell $(VENV)/bin/cocotb-config --libpython);$(shell $(VENV)/bin/cocotb-config --pygpi-entry-point)
 POPPY_SEED ?= 1
 
+# $(1) is one line of dv/benches.txt: name, toplevel, test module, Python
+# folder and extra sources
 define poppy_bench
-	rm -rf $(BUILD)/test/sim/$(1) && mkdir -p $(BUILD)/test/sim/$(1)
-	cd $(BUILD)/test/sim/$(1) && \
-	COCOTB_TEST_MODULES=$(3) COCOTB_TOPLEVEL=$(2) COCOTB_RESULTS_FILE=results.xml \
+	rm -rf $(BUILD)/test/sim/$(word 1,$(1)) && mkdir -p $(BUILD)/test/sim/$(word 1,$(1))
+	cd $(BUILD)/test/sim/$(word 1,$(1)) && \
+	COCOTB_TEST_MODULES=$(word 3,$(1)) COCOTB_TOPLEVEL=$(word 2,$(1)) COCOTB_RESULTS_FILE=results.xml \
 	PYGPI_PYTHON_BIN=$(PYTHON) GPI_USERS="$(POPPY_GPI_USERS)" \
-	PYTHONPATH=$(ROOT)/$(4):$(ROOT)/dv \
-	YTD_SIM=poppy \
-	poppy sim --top $(2) --timescale 1ns/1ps --seed $(POPPY_SEED) \
-	  -vpi $(POPPY_VPI) $(addprefix $(ROOT)/,$(shell grep -v '^\s*#' $(ROOT)/$(DESIGN_F)) $(shell grep -v '^\s*#' $(ROOT)/$(ASSERT_F)) $(5)) \
+	PYTHONPATH=$(ROOT)/$(word 4,$(1)):$(ROOT)/dv:$(ROOT)/dv/unit \
+	poppy sim --top $(word 2,$(1)) --timescale 1ns/1ps --seed $(POPPY_SEED) \
+	  -vpi $(POPPY_VPI) $(addprefix $(ROOT)/,$(shell grep -v '^\s*#' $(ROOT)/$(DESIGN_F)) $(shell grep -v '^\s*#' $(ROOT)/$(ASSERT_F)) $(wordlist 5,99,$(1))) \
 	  > sim.log 2>&1; echo $$? > exit.code
-
 endef
-
-SIM_TESTS = $(foreach bench,$(shell grep -v '^\s*\#' dv/benches.txt | tr ' ' ':'),$(call poppy_bench,$(word 1,$(subst :, ,$(bench))),$(word 2,$(subst :, ,$(bench))),$(word 3,$(subst :, ,$(bench))),$(word 4,$(subst :, ,$(bench))),$(wordlist 5,99,$(subst :, ,$(bench)))))
