@@ -42,15 +42,27 @@ elab:
 	$(ELAB_CMD) > $(BUILD)/elab/elab.log 2>&1 || { cat $(BUILD)/elab/elab.log; exit 1; }
 	cat $(BUILD)/elab/elab.log
 
-# TEST: every cocotb bench on Verilator and on the team's simulator
-test: test-verilator test-sim
+# TEST: model self-checks, then every cocotb bench on Verilator and on the team's
+# simulator, benches side by side. A bench that crashes leaves no results and
+# fails in the summary.
+BENCHES := $(shell awk '!/^\#/ && NF { print $$1 }' dv/benches.txt)
+TEST_JOBS ?= 4
+
+test: venv
+	$(PYTHON) -m pytest -q dv/model
+	rm -rf $(BUILD)/test
+	-$(MAKE) --no-print-directory -j$(TEST_JOBS) test-verilator test-sim
 	$(PYTHON) dv/summary.py $(BUILD)/test
 
-test-verilator: venv
-	$(PYTHON) dv/run.py --build $(BUILD)/test/verilator
+test-verilator: $(BENCHES:%=verilator-%)
 
-test-sim: venv
-	$(SIM_TESTS)
+test-sim: $(BENCHES:%=sim-%)
+
+verilator-%: venv
+	$(PYTHON) dv/run.py --build $(BUILD)/test/verilator --bench $* --jobs 2
+
+sim-%: venv
+	$(call poppy_bench,$(shell awk '$$1 == "$*"' dv/benches.txt))
 
 # MODEL: protocol models of the accelerator link and the scheduler pipeline, outside CI
 MODELS := link scheduler

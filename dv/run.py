@@ -1,6 +1,7 @@
 """Builds and runs the cocotb benches of dv/benches.txt on Verilator."""
 
 import argparse
+import multiprocessing
 import re
 import sys
 import traceback
@@ -16,6 +17,7 @@ ASSERT_LIST = ROOT / "rtl" / "ytd_assert.f"
 RTL_FOLDERS = ("pkg", "if", "ram", "unit", "top")
 
 # Verilator warnings are the lint target's job, so a warning here must not stop the build.
+# Every register and memory starts from a random value drawn from the test seed.
 BUILD_ARGS = ["--assert", "-Wno-fatal", "--x-assign", "unique", "--x-initial", "unique"]
 
 # The machine is shared, so the C++ build stays at two jobs.
@@ -71,7 +73,34 @@ def merge_results(parts, results):
     ElementTree.ElementTree(suites).write(results)
 
 
-def run_bench(bench, build, testcase, seed, waves, design_list=DESIGN_LIST, reuse=False):
+BENCH_SETTINGS = {}
+
+
+def run_one(name, part):
+    """One test in a simulator of its own, with the bench settings of the forking process."""
+    settings = BENCH_SETTINGS
+    try:
+        settings["runner"].test(
+            test_module=settings["module"],
+            hdl_toplevel=settings["toplevel"],
+            build_dir=settings["folder"] / "sim_build",
+            test_dir=settings["folder"],
+            results_xml=str(part),
+            testcase=name,
+            seed=settings["seed"],
+            plusargs=["+verilator+rand+reset+2", f"+verilator+seed+{settings['seed']}"],
+            waves=settings["waves"],
+            log_file=settings["folder"] / f"sim_{name or 'all'}.log",
+        )
+    except SystemExit as error:
+        return error.code if isinstance(error.code, int) else 1
+    except Exception as error:
+        print(f"{name}: {error}")
+        return 1
+    return 0
+
+
+def run_bench(bench, build, testcase, seed, waves, design_list=DESIGN_LIST, reuse=False, jobs=1):
     name, toplevel, module, python_dir, extra = bench
     folder = build / name
     folder.mkdir(parents=True, exist_ok=True)
@@ -98,34 +127,25 @@ def run_bench(bench, build, testcase, seed, waves, design_list=DESIGN_LIST, reus
         )
         runner.__dict__.pop("_execute", None)
         # The runner hands its own module path to the simulator's Python
-        for path in (str(ROOT / "dv"), str(ROOT / python_dir)):
+        for path in (str(ROOT / "dv"), str(ROOT / "dv" / "unit"), str(ROOT / python_dir)):
             if path not in sys.path:
                 sys.path.insert(0, path)
         # A failed assertion stops the simulator, so every test gets a run of its own
-        parts = []
         # Tests the pattern does not find, such as generated ones, run together in one simulator
-        for name in testcase or test_names(python_dir, module) or [None]:
-            part = folder / f"results_{name or 'all'}.xml"
+        names = testcase or test_names(python_dir, module) or [None]
+        parts = [folder / f"results_{name or 'all'}.xml" for name in names]
+        for part in parts:
             if part.exists():
                 part.unlink()
-            parts.append(part)
-            try:
-                runner.test(
-                    test_module=module,
-                    hdl_toplevel=toplevel,
-                    build_dir=folder / "sim_build",
-                    test_dir=folder,
-                    results_xml=str(part),
-                    testcase=name,
-                    seed=seed,
-                    waves=waves,
-                    log_file=folder / f"sim_{name or 'all'}.log",
-                )
-            except SystemExit as error:
-                code = code or (error.code if isinstance(error.code, int) else 1)
-            except Exception as error:
-                print(f"{name}: {error}")
-                code = 1
+
+        # Tests run in forked workers, each with its own copy of the runner
+        BENCH_SETTINGS.update(runner=runner, module=module, toplevel=toplevel, folder=folder, seed=seed,
+                              waves=waves)
+        context = multiprocessing.get_context("fork")
+        with context.Pool(max(1, min(jobs, len(names)))) as pool:
+            codes = pool.starmap(run_one, zip(names, parts))
+        for name, part, test_code in zip(names, parts, codes):
+            code = code or test_code
             if not part.exists() or ElementTree.parse(part).getroot().find(".//testcase") is None:
                 print(f"{name}: no result")
                 code = 1
@@ -150,6 +170,7 @@ def main():
     parser.add_argument("--waves", action="store_true")
     parser.add_argument("--design", type=Path, default=DESIGN_LIST, help="design file list")
     parser.add_argument("--reuse", action="store_true", help="run the existing build of each bench")
+    parser.add_argument("--jobs", type=int, default=1, help="tests run at once")
     args = parser.parse_args()
 
     selected = [bench for bench in benches() if not args.bench or bench[0] in args.bench]
@@ -160,7 +181,7 @@ def main():
     failures = 0
     for bench in selected:
         code = run_bench(bench, args.build.resolve(), args.test, args.seed, args.waves, args.design.resolve(),
-                         args.reuse)
+                         args.reuse, args.jobs)
         print(f"{bench[0]}: exit {code}")
         failures += code != 0
     return 1 if failures else 0
