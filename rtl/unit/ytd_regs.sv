@@ -361,18 +361,14 @@ module ytd_regs
   assign write_error = !mapped || (write_q && (stream_locked || enable_refused));
   assign write_enable = access && write_q && !write_error;
 
-  always_comb begin
-    unique case (1'b1)
-      hit_q.global_hit: read_word = global_read;
-      hit_q.class_hit: read_word = class_read;
-      hit_q.acc_hit: read_word = acc_read;
-      hit_q.estimate_hit: read_word = estimate_read;
-      hit_q.counter_hit: read_word = counter_read;
-      hit_q.stream_hit: read_word = stream_read;
-      hit_q.level_hit: read_word = level_read;
-      default: read_word = '0;
-    endcase
-  end
+  // The decode is one-hot, so the read mux is an AND-OR that holds no priority
+  assign read_word = ({APB_DATA_W{hit_q.global_hit}} & global_read)
+      | ({APB_DATA_W{hit_q.class_hit}} & class_read)
+      | ({APB_DATA_W{hit_q.acc_hit}} & acc_read)
+      | ({APB_DATA_W{hit_q.estimate_hit}} & estimate_read)
+      | ({APB_DATA_W{hit_q.counter_hit}} & counter_read)
+      | ({APB_DATA_W{hit_q.stream_hit}} & stream_read)
+      | ({APB_DATA_W{hit_q.level_hit}} & level_read);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
