@@ -1,14 +1,18 @@
 Yvetot-TDF design review
 ========================
 
-The plan was reviewed before design work by reviewers who had no part in it
-and read only the requirements and the plan. They worked concrete cases
-through it and reported only faults they could show with a failing case
-(R1 to R14). A second review of the plan added six cases (S1 to S6). Every
-fault led to a change in the plan or the specification, except where the
-table gives the reason for none. A row marked not built yet has its rule
-settled and its test planned but not written. Later changes to the
-architecture get the same review.
+The plan was checked against the requirements before design work by
+working concrete cases through it, and a fault was kept only when a failing
+case showed it (R1 to R14). A second pass over the plan added six cases (S1
+to S6). Every fault led to a change in the plan or the specification, except
+where the table gives the reason for none. Later changes to the architecture
+get the same check.
+
+The last column names the tests that exist for a case, at the unit or the
+top level. Where a test shows only part of a case, the row says which part
+has no test yet. A row marked not built yet has its rule settled and its
+test planned but not written. A test that fails is listed under Known issues
+in the Yvetot-TDF test plan.
 
 .. list-table::
    :header-rows: 1
@@ -18,7 +22,7 @@ architecture get the same review.
      - Failing case
      - Severity
      - Fix
-     - Covered by
+     - Test
    * - R1
      - Frames 7 and 8 of stream 0 are open. Frame 8's tile (3,2) is
        written, then frame 7's slower tile (3,2) lands on the same bytes, so
@@ -38,7 +42,7 @@ architecture get the same review.
        pending refill loads the head file directly, and the next-tag write
        is forwarded to the refill read.
      - ``test_top.py::test_r2_enqueue_meets_dequeue``,
-       ``test_cbqm.py::test_r2_one_entry_race``
+       ``test_cbqm.py::test_one_entry_list``
    * - R3
      - An accelerator holding 16 jobs returns a job credit before its result
        starts. A 17th tile is committed with no job slot and escapes
@@ -56,7 +60,9 @@ architecture get the same review.
      - A port waits only on the empty tag pool. A tile over its class limit,
        without room, or outside its frame window is dropped whole and
        counted.
-     - ``test_top.py::test_r4_class_limit_no_stall``
+     - ``test_top.py::test_r4_class_limit_no_stall``,
+       ``test_top.py::test_class_limits_and_room``. A port held by a full
+       ring is not built yet, planned ``test_top.py::test_r4_full_ring``
    * - R5
      - The least-slack head needs 384 cells and every accelerator keeps more
        than 128 cells outstanding. Smaller tiles keep winning, and the large
@@ -74,7 +80,9 @@ architecture get the same review.
      - The job slot is held until the result is received. A flush or
        timeout of a result in progress stops its bursts, and the tag ends
        missing when the B of its last issued burst returns.
-     - not built yet, planned ``test_top.py::test_r6_flush_mid_result``
+     - ``test_writer.py::test_flush_abandon`` for the writer alone. The
+       top-level case is not built yet, planned
+       ``test_top.py::test_r6_flush_mid_result``
    * - R7
      - The timeout sweep finds tag 5 expired in the cycle a result header
        finds it dispatched. Both act, tag 5 is freed twice, and two new
@@ -94,7 +102,13 @@ architecture get the same review.
        only after ``acc_reset`` was seen high and low again. Credits read
        zero until then, ``tvalid`` drops only while ``acc_reset`` is high,
        and every accelerator starts in a flush after the fabric's reset.
-     - not built yet, planned ``test_top.py::test_r8_flush_handshake``
+     - ``test_top.py::test_flush_mid_tile`` and
+       ``test_top.py::test_error_flush_mid_tile`` flush an accelerator in
+       the middle of a packet through the reset handshake. The checks that
+       credits read zero until the reset ends, that ``tvalid`` drops only
+       under ``acc_reset`` and that an old job's result after the fabric's
+       reset is stale are not built yet, planned
+       ``test_top.py::test_r8_flush_handshake``
    * - R9
      - A 384-cell tile ends with ``tlast`` after two cells. The walker frees
        two cells and 382 stay reserved. Eleven such tiles lock the class out
@@ -103,7 +117,7 @@ architecture get the same review.
      - A malformed tile releases the reservation of the cells it never wrote
        in one step.
      - ``test_top.py::test_r9_malformed_releases``,
-       ``test_cbqm.py::test_r9_abort_release``
+       ``test_cbqm.py::test_abort_releases_reservation``
    * - R10
      - Writers on slots 0 to 3 reach one quarter in four consecutive cycles.
        A free-list head refilled in two cycles serves two of them, so
@@ -112,7 +126,7 @@ architecture get the same review.
      - Writers on slots 0, 4, 8 and 12, which reach each quarter once every
        four cycles.
      - ``test_top.py::test_r10_throughput``,
-       ``test_cbqm.py::test_r10_writer_bandwidth``
+       ``test_cbqm.py::test_bandwidth``
    * - R11
      - The late flag chained deadline minus ``now`` into a second subtract
        after a 16-to-1 estimate select, about 2.4 ns against 1.667 ns.
@@ -136,7 +150,7 @@ architecture get the same review.
        cycle at 128-byte rows.
      - minor
      - Budget corrected, and a writer test with short rows.
-     - ``test_writer.py::test_r13_short_rows``
+     - ``test_writer.py::test_short_rows_latency_bound``
    * - R14
      - A 32 x 32 grid at level 0 plus three smaller levels needs 1,360 bits
        against a 1,024-bit bitmap.
@@ -176,7 +190,10 @@ architecture get the same review.
      - The interconnect port of the write master is reset with the fabric.
        Where it cannot be, software sets ``CTRL.DRAIN`` and waits for
        ``STATUS.AXI_IDLE`` before the reset.
-     - ``test_top.py::test_s3_drain_idle``
+     - ``test_top.py::test_s3_drain_idle``,
+       ``test_top.py::test_reset_under_traffic``,
+       ``test_writer.py::test_drain_and_idle``,
+       ``test_writer.py::test_reset_mid_traffic``
    * - S4
      - The model of class 2 is loaded on no accelerator. Its tiles are
        admitted and queue up until they hold all 1,024 tags, and every port
@@ -185,8 +202,10 @@ architecture get the same review.
      - A tag reservation and a tag limit per class (``CLASS_TAGS``). A
        queued head whose frame has closed is dropped, which frees the tags
        of a class that cannot run.
-     - ``test_top.py::test_s4_tag_reservation``. Head drop at frame close
-       not built yet, planned ``test_top.py::test_s4_head_drop_at_close``
+     - ``test_top.py::test_s4_tag_reservation`` (a known issue),
+       ``test_top.py::test_class_limits_and_room``. Head drop at frame
+       close is not built yet, planned
+       ``test_top.py::test_s4_head_drop_at_close``
    * - S5
      - Class 1 has a quantum of 64 cells, sends one 384-cell tile and goes
        idle at -320. Clearing the deficit forgives the debt, so a class that

@@ -6,8 +6,8 @@ on Verilator and on the simulator, on fixed seeds, with the bound checkers
 on. Traffic is directed and random, with backpressure on every port, errors,
 and resets under traffic. Expected values come from the reference model or
 from a bench's own model, both written from the interface specification and
-never from the RTL. A new test that fails stays in the suite and goes into
-the known-issues list of the README.
+never from the RTL. A new test that fails stays in the suite and is listed
+under Known issues below.
 
 Reference model
 ---------------
@@ -39,30 +39,94 @@ result writer alone (``test_writer.py``).
      - a request one or more cycles after a release sees the cells given back
    * - ``test_cbqm.py::test_back_to_back_reservations``
      - a request every cycle walking into the limits and the shared room
-   * - ``test_cbqm.py::test_r2_one_entry_race``
-     - the dequeue of a one-entry list meeting an enqueue in the same and
-       the following cycles loses no tile and sends none twice
-   * - ``test_cbqm.py::test_r9_abort_release``
+   * - ``test_cbqm.py::test_abort_releases_reservation``
      - a malformed tile's written cells are reclaimed and the rest of its
-       reservation is released at once
+       reservation is released at once (R9)
+   * - ``test_cbqm.py::test_one_entry_list``
+     - the dequeue of a one-entry list meets an enqueue in the same cycle
+       and one and two cycles later, and every tile is read back (R2)
    * - ``test_cbqm.py::test_late_drops_and_fill``
      - dropped chains are reclaimed, then every cell of the buffer is in use
        at once
-   * - ``test_cbqm.py::test_r10_writer_bandwidth``
+   * - ``test_cbqm.py::test_bandwidth``
      - after the fresh rows are used, four writers keep 95 % of 64 bytes per
-       cycle and each reader 95 % of 16
-   * - ``test_writer.py::test_r13_short_rows``
-     - rows short enough to make the write master latency bound, checked
-       against the model's surface
+       cycle over 4,000 cycles, and the readers 95 % of 16 from the first to
+       the last word of a tile (R10)
+   * - ``test_cbqm.py::test_reset_mid_traffic``
+     - a reset in the middle of traffic, then a request in the first cycle
+       after it
+   * - ``test_writer.py::test_surfaces_random_geometry``
+     - every pixel size with random geometry and halos, every byte of every
+       surface against the model
+   * - ``test_writer.py::test_edge_tiles_odd_offsets``
+     - edge tiles without halo on rows that start at odd offsets and cross
+       4 KB boundaries
+   * - ``test_writer.py::test_result_faults``
+     - ``tuser``, short and long results, and B errors make their tiles
+       missing
+   * - ``test_writer.py::test_stale_and_late_results``
+     - stale results are refused whole and late results end missing, and
+       neither writes a byte
+   * - ``test_writer.py::test_records_interleaved``
+     - completion records between tile bursts, with a B error on some of
+       them
+   * - ``test_writer.py::test_drain_and_idle``
+     - no burst starts while the drain is set, and ``axi_idle`` rises once
+       the bursts complete
+   * - ``test_writer.py::test_flush_abandon``
+     - a flush abandons a result in progress and discards the port's beats,
+       and the port recovers
+   * - ``test_writer.py::test_short_rows_latency_bound``
+     - 128-byte rows against 300 cycles of B latency reach at least 80 % of
+       the bound set by 64 outstanding bursts (R13)
+   * - ``test_writer.py::test_reset_mid_traffic``
+     - a reset with bursts in flight, then a grant and a result in the first
+       cycles after it
 
 Top-level tests
 ---------------
+
+Every top-level test ends with the same checks against the model: every
+counter except ``RING_STALL`` and ``CAS_LOST``, every byte of every written
+tile written exactly once, the order in which tiles of a stream reach an
+accelerator, ``STREAM_STATUS`` of each enabled stream, the credits of each
+enabled accelerator back and ``STATUS.AXI_IDLE`` set. Records and bursts are checked
+as they arrive. A cycle watchdog ends a test that stalls.
 
 .. list-table::
    :header-rows: 1
 
    * - Test
      - Shows
+   * - ``test_top.py::test_registers_after_reset``
+     - reset values, read-only and write-one-to-clear registers, byte
+       strobes, unmapped addresses and ``LEVEL_BASE``
+   * - ``test_top.py::test_random_traffic``
+     - five streams on four ports and eight accelerators with random
+       geometry, levels and backpressure everywhere, and every burst shape
+   * - ``test_top.py::test_header_checks_and_malformed``
+     - each header drop reason, dropped payloads discarded up to ``tlast``,
+       and early and late ``tlast``
+   * - ``test_top.py::test_header_only_tlast``
+     - a header beat with ``tlast`` whose header passes is counted malformed
+       and asks for no admission
+   * - ``test_top.py::test_class_limits_and_room``
+     - drops at the cell limit, the shared room and the tag limit with exact
+       counts, then the dropped tiles admitted once room is back
+   * - ``test_top.py::test_result_errors_and_credits``
+     - a result with ``tuser``, a short result, stale and late results,
+       deadline closes and clamped credit returns
+   * - ``test_top.py::test_flush_mid_tile``
+     - a register flush of an accelerator while a tile is half sent, after
+       which its held, queued and cut tiles end missing
+   * - ``test_top.py::test_error_flush_mid_tile``
+     - the same flush caused by ``acc_error``, with the same outcome
+   * - ``test_top.py::test_reset_under_traffic``
+     - a fabric reset in the middle of traffic, outputs low during it, a
+       register access right after it, then clean frames
+   * - ``test_top.py::test_write_errors``
+     - ``SLVERR`` on one burst of a tile ends the tile missing, and
+       ``SLVERR`` on a record still advances the ring
    * - ``test_top.py::test_r1_surface_buffers``
      - frames of one stream in flight together write separate surface
        buffers, and a buffer is reused only after ``RING_READ`` passes
@@ -80,14 +144,17 @@ Top-level tests
    * - ``test_top.py::test_r14_tile_limit``
      - a stream whose levels hold more than 1,024 tiles cannot be enabled
    * - ``test_top.py::test_s1_window_restart``
-     - a stream more than four frames behind restarts its window and counts
-       ``FRAMES_SKIPPED``
+     - window drops (old, ahead, closed), four frames in flight across the
+       wrap, a restart after a stall and deadline closes
    * - ``test_top.py::test_s3_drain_idle``
      - with ``CTRL.DRAIN`` set no burst starts, and ``STATUS.AXI_IDLE`` comes
        only when none is outstanding
    * - ``test_top.py::test_s4_tag_reservation``
-     - a class that cannot be served stops at its tag limit, and the other
-       classes keep their reserved tags
+     - class 0, whose model only disabled accelerators run, holds every tag
+       outside the reservations of classes 1 to 3 (256 of 1,024). Its
+       further tiles are dropped in ``DROP_CLASS_LIMIT`` while tiles of
+       classes 1 to 3 are admitted, dispatched and written from all four
+       ports. Then class 0 is served.
 
 Cover points
 ------------
@@ -148,6 +215,10 @@ written yet. Their rules are settled in the interface specification.
      - ``test_top.py::test_r3_early_credit_return``
      - an accelerator returning job credits before its results gets no more
        than 16 tiles
+   * - R4
+     - ``test_top.py::test_r4_full_ring``
+     - a stream whose ring is full drops its tiles outside the window, and
+       the other streams on its port keep flowing
    * - R5
      - ``test_scheduler.py::test_r5_large_tile_holds_turn``
      - a least-slack tile larger than the current credits holds the turn
@@ -205,9 +276,9 @@ written yet. Their rules are settled in the interface specification.
      - only waits on the accelerator count, and a wait under ``TIMEOUT``
        never times out
    * - fabric reset
-     - ``test_top.py::test_reset_mid_traffic``
-     - a reset in mid-traffic, and an access on every port and register in
-       the first cycle after it ends
+     - ``test_top.py::test_reset_under_traffic``, extended
+     - an access on every port and register in the first cycle after the
+       reset ends, where the test makes one register access today
    * - link protocol
      - ``make model``
      - the Murphi models of the accelerator link and of the scheduler
@@ -216,3 +287,25 @@ written yet. Their rules are settled in the interface specification.
 Once every unit runs at the top level, CI adds ``make coverage`` (90 % of
 lines and branches, and the cover points above), ``make formal`` and
 ``make mutants``. None of these targets exists yet.
+
+Known issues
+------------
+
+- ``test_top.py::test_s4_tag_reservation`` fails. A tile dropped by the cell
+  rule, the tag rule or the shared room still takes a frame context, while
+  the interface specification (Ingress tile ports, Header checks) has
+  admission take a tag, cells and a frame context together or not at all.
+  In the test every class 0 tile of frame 1 is dropped, yet
+  ``STREAM_STATUS`` of streams 0 to 3 ends with context 1 held
+  (0x0402_0001). The counters, surfaces and records agree with the model.
+  The short case is one stream with one tile per frame. A tile of frame 0
+  is admitted and queued, and a tile of frame 1 is dropped at a tag limit
+  of 1, at a cell limit of 8 cells or for want of shared room.
+  ``STREAM_STATUS`` then shows contexts 0b0011 held where 0b0001 is
+  expected, and 0b0011 is also read, correctly, when the second tile is
+  admitted.
+- When every register starts from a random value drawn from the seed, the
+  register block stops the simulation at time 0, before reset, on a
+  ``unique case`` that finds two matches. Every top-level test fails there
+  with seed 1, and the short case above fails there with seeds 1, 2 and 3.
+  With registers starting at zero the tests get past reset.

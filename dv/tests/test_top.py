@@ -9,9 +9,9 @@ from pyuvm import uvm_root
 from env.environment import Settings, TopTest
 from env.traffic import FrameTraffic, random_stream
 from model.spec import (
-    ACC_CTRL, CLASS_WEIGHT, LEVEL_BASE, NUM_ACCS, NUM_COUNTERS, NUM_STREAMS, REG_CTRL, REG_ID, REG_IRQ_STATUS,
-    REG_NOW, REG_STATUS, REG_TIMEOUT, RING_READ, STREAM_CTRL, STREAM_STATUS, AccConfig, ClassConfig, Header, LevelConfig,
-    StreamConfig, reg_acc, reg_class, reg_counter, reg_level, reg_stream,
+    ACC_CTRL, CLASS_WEIGHT, COUNTER_NAMES, LEVEL_BASE, NUM_ACCS, NUM_COUNTERS, NUM_STREAMS, NUM_TAGS, REG_CTRL,
+    REG_ID, REG_IRQ_STATUS, REG_NOW, REG_STATUS, REG_TIMEOUT, RING_READ, STREAM_CTRL, STREAM_STATUS, AccConfig,
+    ClassConfig, Header, LevelConfig, StreamConfig, reg_acc, reg_class, reg_counter, reg_level, reg_stream,
 )
 from model.ytd_model import ADMITTED, MALFORMED
 
@@ -308,6 +308,100 @@ class ReviewR4ClassAtLimitKeepsPortFlowing(ClassTest):
             await env.send(0, tile_header(1, 2, tile_x, 0, length=1024, tile_class=1, model=5))
             await env.wait_ingress_idle()
             await env.wait_for(lambda: all(agent.idle() for agent in env.accs), step=16)
+
+
+class ReviewS4TagsHeldByBlockedClass(TopTest):
+    """Class 0 tiles of a model only disabled accelerators run take every tag the other classes leave."""
+
+    settings = Settings(seed="s4", watchdog=40_000, ingress_pause=0.1, acc_pause=0.1, memory_latency=(4, 40))
+    tag_reserve = 256
+    blocked_model = 9
+    blocked_length = 512
+    served = {1: 17, 2: 18, 3: 19}                # class to stream
+
+    def configuration(self):
+        self.tag_limit = NUM_TAGS - 3 * self.tag_reserve
+        classes = [ClassConfig(tag_limit=self.tag_limit)]
+        classes += [ClassConfig(tag_reserve=self.tag_reserve) for _ in range(3)]
+        accs = [AccConfig(affinity=0b1110, jobs=4, cells=256) for _ in range(4)]
+        accs += [AccConfig(enable=False, affinity=1 << self.blocked_model, jobs=8, cells=512) for _ in range(4)]
+        streams = [None] * NUM_STREAMS
+
+        # Class 0 streams hold 8 x 8 tiles, one stream per port
+        for port in range(4):
+            level = LevelConfig.from_frame(128, 96, 16, 12, surface=0x2_0000_0000 * (port + 1) + 0x40,
+                                           buffer_pitch=0x20000, stride=0x400)
+            streams[port] = plain_stream(port, levels=[level])
+        for tile_class, stream in self.served.items():
+            streams[stream] = plain_stream(stream, frame_width=64, frame_height=24)
+        return classes, accs, streams
+
+    def blocked_tile(self, port, frame, number):
+        return tile_header(port, frame, number % 8, number // 8, length=self.blocked_length, model=self.blocked_model)
+
+    async def expect_counters(self, expected):
+        env = self.env
+        values = dict(zip(COUNTER_NAMES, await env.regs.counters()))
+        wrong = [f"{name} {values[name]} (expected {want})" for name, want in expected.items() if values[name] != want]
+        if wrong:
+            env.model.error("counters with class 0 at its tag limit: " + ", ".join(wrong))
+
+    async def scenario(self):
+        env = self.env
+        model = env.model
+        rng = random.Random("s4-lengths")
+
+        # Class 0 fills every tag outside the reservations
+        for number in range(64):
+            for port in range(4):
+                await env.send(port, self.blocked_tile(port, 0, number))
+        await env.wait_ingress_idle()
+        blocked = [tile for tile in model.tiles if tile.header.tile_class == 0]
+        admitted = [tile for tile in blocked if tile.outcome == ADMITTED]
+        if len(admitted) != self.tag_limit or len(blocked) != self.tag_limit:
+            model.error(f"{len(admitted)} of {len(blocked)} class 0 tiles admitted, expected {self.tag_limit}")
+
+        # Classes 1 to 3 on every port, between class 0 tiles past the limit
+        served = []
+        for frame in range(2):
+            for tile_class, stream in self.served.items():
+                for level, tile_x, tile_y in model.streams[stream].tiles():
+                    served.append(tile_header(stream, frame, tile_x, tile_y, length=rng.randint(64, 2048),
+                                              tile_class=tile_class, model=tile_class))
+        over_limit = 0
+        for number, header in enumerate(served):
+            port = number % 4
+            if number % 3 == 0:
+                await env.send(port, self.blocked_tile(port, 1, number // 12))
+                over_limit += 1
+            await env.send(port, header)
+
+        await env.wait_for(lambda: sum(1 for stream, _ in model.records if stream in self.served.values()) == 6,
+                           step=32)
+        await env.wait_for(lambda: all(agent.idle() for agent in env.accs) and env.memory.idle(), step=32)
+
+        limited = [tile for tile in model.tiles if tile.outcome == "DROP_CLASS_LIMIT"]
+        if len(limited) != over_limit or any(tile.header.tile_class != 0 for tile in limited):
+            model.error(f"{len(limited)} tiles dropped at the class limit, expected the {over_limit} of class 0")
+        written = [tile for tile in model.tiles if tile.header.tile_class and tile.final == "written"]
+        if len(written) != len(served):
+            model.error(f"{len(written)} of {len(served)} class 1 to 3 tiles written while class 0 held its tags")
+        ports = {tile.port for tile in written}
+        if ports != set(range(4)):
+            model.error(f"class 1 to 3 tiles written from ports {sorted(ports)} only")
+
+        expected = {"ADMIT_TILES0": self.tag_limit, "DISPATCH_TILES0": 0, "DROP_CLASS_LIMIT": over_limit,
+                    "DROP_NO_ROOM": 0, "WRITTEN": len(served)}
+        for tile_class in self.served:
+            expected[f"ADMIT_TILES{tile_class}"] = len(served) // 3
+            expected[f"DISPATCH_TILES{tile_class}"] = len(served) // 3
+        await self.expect_counters(expected)
+
+        # Serve class 0 so that its frames close
+        for index in range(4, NUM_ACCS):
+            model.accs[index].enable = True
+            await env.regs.write(reg_acc(index, ACC_CTRL), 1)
+        await env.wait_accelerators(list(range(4, NUM_ACCS)))
 
 
 # FRAMES
@@ -862,3 +956,9 @@ async def test_r10_throughput(dut):
 async def test_r14_tile_limit(dut):
     """R14: ENABLE is refused with PSLVERR when the levels up to LAST_LEVEL hold more than 1,024 tiles."""
     await uvm_root().run_test(ReviewR14StreamOverTileLimit)
+
+
+@cocotb.test()
+async def test_s4_tag_reservation(dut):
+    """S4: class 0 holds every unreserved tag with its tiles queued, and classes 1 to 3 still flow on all four ports."""
+    await uvm_root().run_test(ReviewS4TagsHeldByBlockedClass)
