@@ -51,7 +51,7 @@ TEST_JOBS ?= 4
 test: venv
 	$(PYTHON) -m pytest -q dv/model
 	rm -rf $(BUILD)/test
-	-$(MAKE) --no-print-directory -j$(TEST_JOBS) test-verilator test-sim
+	-$(MAKE) --no-print-directory --keep-going -j$(TEST_JOBS) test-verilator test-sim
 	$(PYTHON) dv/summary.py $(BUILD)/test
 
 test-verilator: $(BENCHES:%=verilator-%)
@@ -59,7 +59,7 @@ test-verilator: $(BENCHES:%=verilator-%)
 test-sim: $(BENCHES:%=sim-%)
 
 verilator-%: venv
-	$(PYTHON) dv/run.py --build $(BUILD)/test/verilator --bench $* --jobs 2
+	-$(PYTHON) dv/run.py --build $(BUILD)/test/verilator --bench $* --jobs 2
 
 sim-%: venv
 	$(call poppy_bench,$(shell awk '$$1 == "$*"' dv/benches.txt))
