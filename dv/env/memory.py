@@ -36,9 +36,13 @@ class DelayedResponses:
             if not self.queue:
                 self.event.clear()
                 await self.event.wait()
-            due, response = self.queue[0]
+            entry = self.queue[0]
+            due, response = entry
             while self.env.cycle() < due:
                 await RisingEdge(self.env.dut.clk)
+            # A reset clears the queue while a response waits for its time
+            if not self.queue or self.queue[0] is not entry:
+                continue
             self.queue.popleft()
             await self.channel.send(response)
 
