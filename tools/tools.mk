@@ -15,8 +15,9 @@ POPPY_SEED ?= 1
 # $(1) is one line of dv/benches.txt: name, toplevel, test module, Python
 # folder and extra sources
 define poppy_bench
-	rm -rf $(BUILD)/test/sim/$(word 1,$(1)) && mkdir -p $(BUILD)/test/sim/$(word 1,$(1))
-	cd $(BUILD)/test/sim/$(word 1,$(1)) && \
+	@echo "simulator: bench $(word 1,$(1))"
+	@rm -rf $(BUILD)/test/sim/$(word 1,$(1)) && mkdir -p $(BUILD)/test/sim/$(word 1,$(1))
+	@cd $(BUILD)/test/sim/$(word 1,$(1)) && \
 	COCOTB_TEST_MODULES=$(word 3,$(1)) COCOTB_TOPLEVEL=$(word 2,$(1)) COCOTB_RESULTS_FILE=results.xml \
 	PYGPI_PYTHON_BIN=$(PYTHON) GPI_USERS="$(POPPY_GPI_USERS)" \
 	PYTHONPATH=$(ROOT)/$(word 4,$(1)):$(ROOT)/dv:$(ROOT)/dv/unit \
