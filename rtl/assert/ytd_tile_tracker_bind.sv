@@ -45,5 +45,11 @@ bind ytd_tile_tracker ytd_tile_tracker_checker u_checker (
     .stage_pop         (u_pool.take_stage),
     .stage_count       (u_pool.stage_count),
     .grant_pop         (u_state.grant_pop),
-    .grant_backlog     (grant_backlog)
+    .grant_backlog     (grant_backlog),
+    .report_push       (u_slots.push),
+    .report_pop        (u_slots.pop),
+    .report_count      (u_slots.report_count),
+    .report_valid      (report_valid),
+    .report_ready      (report_ready),
+    .report_tag        (report_tag)
 );

@@ -59,7 +59,13 @@ module ytd_tile_tracker_checker
     input logic       stage_pop,
     input logic [2:0] stage_count,
     input logic       grant_pop,
-    input logic [2:0] grant_backlog
+    input logic [2:0] grant_backlog,
+    input logic       report_push,
+    input logic       report_pop,
+    input logic [1:0] report_count,
+    input logic       report_valid,
+    input logic       report_ready,
+    input tag_t       report_tag
 );
 
   // TAGS IN USE
@@ -188,6 +194,18 @@ module ytd_tile_tracker_checker
 
   a_stage_underflow :
   assert property (@(posedge clk) disable iff (!rst_n) stage_pop |-> stage_count != '0);
+
+  a_report_room :
+  assert property (@(posedge clk) disable iff (!rst_n) report_push |-> report_count < 2'd2);
+
+  a_report_underflow :
+  assert property (@(posedge clk) disable iff (!rst_n) report_pop |-> report_count != '0);
+
+  a_report_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      report_valid && !report_ready |=> report_valid && $stable(
+      report_tag
+  ));
 
   a_grant_backlog_room :
   assert property (@(posedge clk) disable iff (!rst_n)

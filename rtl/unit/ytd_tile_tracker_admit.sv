@@ -70,6 +70,7 @@ module ytd_tile_tracker_admit
   logic g_valid;
   port_t g_port;
   desc_t g_desc;
+  estimate_t g_min_estimate;
   tag_id_t g_tag;
   logic g_tag_taken;
   admit_status_e g_tag_status;
@@ -150,14 +151,26 @@ module ytd_tile_tracker_admit
 
   // REQUEST AND TAG RULE
   class_t r_class;
+  logic [NUM_CLASSES-1:0] below_reserve;
+  logic [NUM_CLASSES-1:0] below_limit;
+  logic [NUM_CLASSES-1:0] tag_ok;
   logic r_below_reserve;
   logic r_below_limit;
   logic r_shared_room;
   admit_status_e r_tag_status;
 
+  // Every class is compared before the request's class is selected, so that the late class
+  // select only meets the final mux on the way to the counts.
+  for (genvar class_index = 0; class_index < NUM_CLASSES; class_index++) begin : g_rule
+    assign below_reserve[class_index] = used[class_index] < class_cfg[class_index].tag_reserve;
+    assign below_limit[class_index] = used[class_index] < class_cfg[class_index].tag_limit;
+    assign tag_ok[class_index] = below_reserve[class_index]
+        || (below_limit[class_index] && r_shared_room);
+  end
+
   assign r_class = r_desc.tile_class;
-  assign r_below_reserve = used[r_class] < class_cfg[r_class].tag_reserve;
-  assign r_below_limit = used[r_class] < class_cfg[r_class].tag_limit;
+  assign r_below_reserve = below_reserve[r_class];
+  assign r_below_limit = below_limit[r_class];
   assign shared_used = shared_sum + TAG_COUNT_W'(shared_step_last);
   assign r_shared_room = $signed({3'b000, shared_used}) < shared_total;
 
@@ -192,6 +205,7 @@ module ytd_tile_tracker_admit
     if (r_valid) begin
       g_port <= r_port;
       g_desc <= r_desc;
+      g_min_estimate <= min_estimate[r_desc.model];
       g_tag <= r_tag;
       g_tag_status <= r_tag_status;
       g_tag_taken <= (r_tag_status == ADMIT_OK);
@@ -246,7 +260,7 @@ module ytd_tile_tracker_admit
       o_status <= g_status;
       o_context <= window_resp_context;
       o_deadline <= window_resp_deadline;
-      o_late_time <= window_resp_deadline - TIME_W'(min_estimate[g_desc.model]);
+      o_late_time <= window_resp_deadline - TIME_W'(g_min_estimate);
     end
   end
 
@@ -288,13 +302,25 @@ module ytd_tile_tracker_admit
         ? used[class_index] - class_cfg[class_index].tag_reserve : '0;
   end
 
+  // The count less the ends is formed beside the tag rule, which only selects the final add
+  logic [NUM_CLASSES-1:0][TAG_COUNT_W-1:0] used_ended;
+
   always_comb begin
-    shared_step = '0;
+    for (int class_index = 0; class_index < NUM_CLASSES; class_index++) begin
+      used_ended[class_index] = used[class_index] - TAG_COUNT_W'(give_class[class_index])
+          - TAG_COUNT_W'(end_class[class_index]);
+    end
+  end
+
+  // Each class gives its own step, and the steps are added after
+  logic [NUM_CLASSES-1:0][3:0] class_step;
+
+  always_comb begin
     for (int class_index = 0; class_index < NUM_CLASSES; class_index++) begin
       logic above_reserve;
       logic above_reserve_plus_one;
       logic [1:0] decrements;
-      take_class[class_index] = r_valid && (r_tag_status == ADMIT_OK)
+      take_class[class_index] = r_valid && tag_ok[class_index]
           && (r_class == class_t'(class_index));
       give_class[class_index] = o_valid && !o_ok && o_tag_taken
           && (o_desc.tile_class == class_t'(class_index));
@@ -302,21 +328,29 @@ module ytd_tile_tracker_admit
       above_reserve = used[class_index] > class_cfg[class_index].tag_reserve;
       above_reserve_plus_one = used[class_index] > reserve_plus_one[class_index];
       decrements = 2'(give_class[class_index]) + 2'(end_class[class_index]);
+      class_step[class_index] = 4'sd0;
       if (take_class[class_index]) begin
-        if (decrements == 2'd0 && !r_below_reserve) begin
-          shared_step = shared_step + 4'sd1;
+        if (decrements == 2'd0 && !below_reserve[class_index]) begin
+          class_step[class_index] = 4'sd1;
         end else if (decrements == 2'd2 && above_reserve) begin
-          shared_step = shared_step - 4'sd1;
+          class_step[class_index] = -4'sd1;
         end
       end else if (decrements == 2'd1 && above_reserve) begin
-        shared_step = shared_step - 4'sd1;
+        class_step[class_index] = -4'sd1;
       end else if (decrements == 2'd2) begin
         if (above_reserve_plus_one) begin
-          shared_step = shared_step - 4'sd2;
+          class_step[class_index] = -4'sd2;
         end else if (above_reserve) begin
-          shared_step = shared_step - 4'sd1;
+          class_step[class_index] = -4'sd1;
         end
       end
+    end
+  end
+
+  always_comb begin
+    shared_step = '0;
+    for (int class_index = 0; class_index < NUM_CLASSES; class_index++) begin
+      shared_step = shared_step + $signed(class_step[class_index]);
     end
   end
 
@@ -329,8 +363,8 @@ module ytd_tile_tracker_admit
       shared_total <= '0;
     end else begin
       for (int class_index = 0; class_index < NUM_CLASSES; class_index++) begin
-        used[class_index] <= used[class_index] + TAG_COUNT_W'(take_class[class_index])
-            - TAG_COUNT_W'(give_class[class_index]) - TAG_COUNT_W'(end_class[class_index]);
+        used[class_index] <= take_class[class_index] ? used_ended[class_index] + 1'b1
+            : used_ended[class_index];
         reserve_plus_one[class_index] <= class_cfg[class_index].tag_reserve + 1'b1;
       end
       shared_step_last <= shared_step;

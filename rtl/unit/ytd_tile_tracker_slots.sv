@@ -35,6 +35,8 @@ module ytd_tile_tracker_slots
     output tag_t                  report_tag
 );
 
+  localparam int unsigned REPORT_DEPTH = 2;
+
   // SLOT TABLES
   logic [NUM_ACCS-1:0][NUM_SLOTS-1:0] occupied;
   logic [NUM_ACCS-1:0][NUM_SLOTS-1:0] doomed;  // occupied during a flush
@@ -59,14 +61,31 @@ module ytd_tile_tracker_slots
   assign allocate = commit_valid && !commit_drop && slot_free[commit_acc];
 
   // REPORT PICK
-  // A slot counts as reported once its report is loaded, so the pick never waits on the tag state
-  // port's arbiter.
+  // A slot counts as reported once its report is queued. The reports wait in a queue of two, which
+  // the pick fills while it has room, so the pick never waits on the tag state port's arbiter. The
+  // accelerator and its row of tags are taken one cycle ahead of the slot. Its candidates are looked
+  // at again when the slot is picked, because a release or the report just queued may have taken
+  // them. The tag of a candidate cannot change in between, because no commit goes to an
+  // accelerator in a flush.
   logic [NUM_ACCS-1:0][NUM_SLOTS-1:0] candidate;
   logic [NUM_ACCS-1:0] acc_candidate;
   logic [ACC_W-1:0] pointer;
   acc_t next_acc;
+  logic pick_valid;
+  acc_t pick_acc;
+  tag_t [NUM_SLOTS-1:0] pick_tags;
+  logic [NUM_SLOTS-1:0] pick_candidate;
+  logic pick_found;
   logic [JOB_SLOT_W-1:0] next_slot;
   logic load;
+  logic push;
+  logic pop;
+  logic [1:0] report_count;
+  logic report_head;
+  logic report_tail;
+  acc_t queue_acc[REPORT_DEPTH];
+  logic [JOB_SLOT_W-1:0] queue_slot[REPORT_DEPTH];
+  tag_t queue_tag[REPORT_DEPTH];
 
   always_comb begin
     for (int acc = 0; acc < NUM_ACCS; acc++) begin
@@ -84,47 +103,89 @@ module ytd_tile_tracker_slots
         next_acc = acc;
       end
     end
-    next_slot = '0;
-    for (int slot = NUM_SLOTS - 1; slot >= 0; slot--) begin
-      if (candidate[next_acc][slot]) begin
-        next_slot = JOB_SLOT_W'(slot);
-      end
-    end
   end
 
-  assign load = !report_valid || report_ready;
+  assign load = report_count < 2'(REPORT_DEPTH);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      report_valid <= 1'b0;
+      pick_valid <= 1'b0;
+      pick_acc   <= '0;
+      pointer    <= '0;
     end else if (load) begin
-      report_valid <= (acc_candidate != '0);
+      pick_valid <= (acc_candidate != '0);
+      pick_acc   <= next_acc;
+      if (acc_candidate != '0) begin
+        pointer <= next_acc + 1'b1;
+      end
     end
   end
 
   always_ff @(posedge clk) begin
     if (load) begin
-      report_acc  <= next_acc;
-      report_slot <= next_slot;
-      report_tag  <= slot_tag[next_acc][next_slot];
+      pick_tags <= slot_tag[next_acc];
     end
   end
+
+  // SLOT PICK
+  assign pick_candidate = candidate[pick_acc];
+  assign pick_found = pick_valid && (pick_candidate != '0);
+
+  always_comb begin
+    next_slot = '0;
+    for (int slot = NUM_SLOTS - 1; slot >= 0; slot--) begin
+      if (pick_candidate[slot]) begin
+        next_slot = JOB_SLOT_W'(slot);
+      end
+    end
+  end
+
+  // REPORT QUEUE
+  assign push = load && pick_found;
+  assign pop  = report_valid && report_ready;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      report_count <= '0;
+      report_head  <= 1'b0;
+      report_tail  <= 1'b0;
+    end else begin
+      report_count <= report_count + 2'(push) - 2'(pop);
+      if (push) begin
+        report_tail <= !report_tail;
+      end
+      if (pop) begin
+        report_head <= !report_head;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (push) begin
+      queue_acc[report_tail]  <= pick_acc;
+      queue_slot[report_tail] <= next_slot;
+      queue_tag[report_tail]  <= pick_tags[next_slot];
+    end
+  end
+
+  assign report_valid = report_count != '0;
+  assign report_acc   = queue_acc[report_head];
+  assign report_slot  = queue_slot[report_head];
+  assign report_tag   = queue_tag[report_head];
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       occupied <= '0;
       doomed   <= '0;
       reported <= '0;
-      pointer  <= '0;
     end else begin
       for (int acc = 0; acc < NUM_ACCS; acc++) begin
         if (flushing[acc]) begin
           doomed[acc] <= doomed[acc] | occupied[acc];
         end
       end
-      if (load && acc_candidate != '0) begin
-        reported[next_acc][next_slot] <= 1'b1;
-        pointer <= next_acc + 1'b1;
+      if (push) begin
+        reported[pick_acc][next_slot] <= 1'b1;
       end
       if (allocate) begin
         occupied[commit_acc][commit_slot] <= 1'b1;

@@ -460,29 +460,61 @@ module ytd_tile_tracker_state
     end
   end
 
+  // Loaded in every cycle, because only last_write makes them count and the write decision is late
   always_ff @(posedge clk) begin
-    if (write) begin
-      last_write_tag <= write_tag;
-      last_write_record <= write_record;
-    end
+    last_write_tag <= write_tag;
+    last_write_record <= write_record;
   end
 
   // OUTCOMES
-  assign free_valid = finish;
-  assign free_tag   = '{gen: current.gen + 1'b1, tag: b_tag};
-  assign free_class = current.tile_class;
+  // The freed tag is registered here, one cycle after the record is written, so that the RAM
+  // output does not reach the class counts of admission in the same cycle.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      free_valid <= 1'b0;
+    end else begin
+      free_valid <= finish;
+    end
+  end
 
-  // A commit that lost gives back the slot it was handed.
+  always_ff @(posedge clk) begin
+    if (finish) begin
+      free_tag   <= '{gen: current.gen + 1'b1, tag: b_tag};
+      free_class <= current.tile_class;
+    end
+  end
+
+  // A commit that lost gives back the slot it was handed. The release is registered for the same
+  // reason as the freed tag, and the slot stays occupied one cycle longer.
+  logic release_next;
+  acc_t release_acc_next;
+  logic [JOB_SLOT_W-1:0] release_slot_next;
+
   always_comb begin
-    slot_release_valid = 1'b0;
-    slot_release_acc   = current.acc;
-    slot_release_slot  = current.slot;
+    release_next      = 1'b0;
+    release_acc_next  = current.acc;
+    release_slot_next = current.slot;
     if (finish && holds_slot) begin
-      slot_release_valid = 1'b1;
+      release_next = 1'b1;
     end else if (b_valid && b_kind == EVENT_COMMIT && lost) begin
-      slot_release_valid = 1'b1;
-      slot_release_acc   = b_acc;
-      slot_release_slot  = b_slot;
+      release_next      = 1'b1;
+      release_acc_next  = b_acc;
+      release_slot_next = b_slot;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      slot_release_valid <= 1'b0;
+    end else begin
+      slot_release_valid <= release_next;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (release_next) begin
+      slot_release_acc  <= release_acc_next;
+      slot_release_slot <= release_slot_next;
     end
   end
 
