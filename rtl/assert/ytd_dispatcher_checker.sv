@@ -15,9 +15,11 @@ module ytd_dispatcher_checker
     input logic [NUM_ACCS-1:0]                   flushing,
     input logic [NUM_ACCS-1:0]                   flushing_last,
     input logic [NUM_ACCS-1:0]                   return_valid,
+    input logic [NUM_ACCS-1:0]                   cell_added_valid,
+    input logic [NUM_ACCS-1:0][CELL_COUNT_W-1:0] cell_added,
+    input logic [NUM_ACCS-1:0][CELL_COUNT_W-1:0] cell_room,
     input logic [NUM_ACCS-1:0][ JOB_COUNT_W-1:0] job_credits,
     input logic [NUM_ACCS-1:0][CELL_COUNT_W-1:0] cell_credits,
-    input logic [NUM_ACCS-1:0][CELL_COUNT_W-1:0] cell_headroom,
     input logic [NUM_ACCS-1:0][ JOB_COUNT_W-1:0] job_limit,
     input logic [NUM_ACCS-1:0][CELL_COUNT_W-1:0] cell_limit,
     input logic [NUM_ACCS-1:0]                   queue_room
@@ -56,9 +58,15 @@ module ytd_dispatcher_checker
     assert property (@(posedge clk) disable iff (!rst_n)
         !flushing_last[acc] |-> cell_credits[acc] <= cell_limit[acc]);
 
-    a_headroom :
+    a_added_in_headroom :
     assert property (@(posedge clk) disable iff (!rst_n)
-        !flushing_last[acc] |-> cell_credits[acc] + cell_headroom[acc] == cell_limit[acc]);
+        cell_added_valid[acc] && !flushing_last[acc]
+        |-> cell_added[acc] <= cell_limit[acc] - cell_credits[acc]);
+
+    a_room :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        !flushing_last[acc] |-> cell_room[acc] + (cell_added_valid[acc] ? cell_added[acc] : '0)
+        == cell_limit[acc] - cell_credits[acc]);
 
     a_zero_in_flush :
     assert property (@(posedge clk) disable iff (!rst_n)
@@ -73,7 +81,7 @@ module ytd_dispatcher_checker
 
     a_cell_take :
     assert property (@(posedge clk) disable iff (!rst_n)
-        commit_take && commit_acc == acc_t'(acc) && !return_valid[acc] && !flushing[acc]
+        commit_take && commit_acc == acc_t'(acc) && !cell_added_valid[acc] && !flushing[acc]
         && !flushing_last[acc]
         |=> cell_credits[acc] == $past(
         cell_credits[acc]

@@ -53,11 +53,12 @@ module ytd_dispatcher
   logic [NUM_ACCS-1:0][CELL_COUNT_W-1:0] return_cells;
   logic [NUM_ACCS-1:0][JOB_COUNT_W-1:0] job_credits;
   logic [NUM_ACCS-1:0][CELL_COUNT_W-1:0] cell_credits;
-  logic [NUM_ACCS-1:0][CELL_COUNT_W-1:0] cell_headroom;
   logic [NUM_ACCS-1:0][JOB_COUNT_W-1:0] job_limit;
   logic [NUM_ACCS-1:0][CELL_COUNT_W-1:0] cell_limit;
   logic [NUM_ACCS-1:0] take_credit;
   logic [NUM_ACCS-1:0] credit_clamp;
+  logic [NUM_ACCS-1:0] cell_added_valid;
+  logic [NUM_ACCS-1:0][CELL_COUNT_W-1:0] cell_added;
   logic [NUM_ACCS-1:0] flush_return;
 
   count_vec_t events_next;
@@ -193,50 +194,82 @@ module ytd_dispatcher
     end
   end
 
-  // CREDIT COUNTERS
-  // The cell counter keeps its headroom below the advertised value beside it,
-  // so that the clamp of a return is one compare of registers and the late
-  // commit inputs only meet the final add.
+  // CELL RETURN CLAMP
+  // A return is clamped one cycle before it is added to the counter. The clamp is against the
+  // room, which is the advertised value less the counter and less the clamped return still to be
+  // added, so a return never lifts the counter above the advertised value. The room is kept in a
+  // register of its own, so that the clamp is one compare of registers. The counter lags a return
+  // by one cycle.
+  logic [NUM_ACCS-1:0][CELL_COUNT_W-1:0] cell_room;
+  logic [NUM_ACCS-1:0] cell_over;
+
+  always_comb begin
+    for (int acc = 0; acc < NUM_ACCS; acc++) begin
+      cell_over[acc] = return_valid[acc] && (return_cells[acc] > cell_room[acc]);
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      job_credits   <= '0;
-      cell_credits  <= '0;
-      cell_headroom <= '0;
-      credit_clamp  <= '0;
+      cell_added_valid <= '0;
+      cell_room <= '0;
+    end else begin
+      cell_added_valid <= return_valid & ~flushing;
+      for (int acc = 0; acc < NUM_ACCS; acc++) begin
+        logic [CELL_COUNT_W-1:0] cell_return;
+        logic [CELL_COUNT_W-1:0] cell_taken;
+        cell_return = return_valid[acc] ? return_cells[acc] : '0;
+        cell_taken  = take_credit[acc] ? CELL_COUNT_W'(commit.cells) : '0;
+        if (flushing[acc] || flushing_last[acc]) begin
+          cell_room[acc] <= '0;
+        end else if (cell_over[acc]) begin
+          cell_room[acc] <= cell_taken;
+        end else begin
+          cell_room[acc] <= cell_room[acc] - cell_return + cell_taken;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int acc = 0; acc < NUM_ACCS; acc++) begin
+      cell_added[acc] <= cell_over[acc] ? cell_room[acc] : return_cells[acc];
+    end
+  end
+
+  // CREDIT COUNTERS
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      job_credits  <= '0;
+      cell_credits <= '0;
+      credit_clamp <= '0;
     end else begin
       for (int acc = 0; acc < NUM_ACCS; acc++) begin
         logic [JOB_SUM_W-1:0] job_sum;
         logic job_over;
         logic [JOB_COUNT_W-1:0] job_base;
         logic [CELL_COUNT_W-1:0] cell_return;
-        logic [CELL_COUNT_W-1:0] cell_added;
         logic [CELL_COUNT_W-1:0] cell_taken;
-        logic cell_over;
 
         job_sum = JOB_SUM_W'(job_credits[acc])
             + (return_valid[acc] ? JOB_SUM_W'(return_jobs[acc]) : '0);
         job_over = job_sum > JOB_SUM_W'(job_limit[acc]);
         job_base = job_over ? job_limit[acc] : JOB_COUNT_W'(job_sum);
 
-        cell_return = return_valid[acc] ? return_cells[acc] : '0;
-        cell_over = cell_return > cell_headroom[acc];
-        cell_added = cell_over ? cell_headroom[acc] : cell_return;
+        cell_return = cell_added_valid[acc] ? cell_added[acc] : '0;
         cell_taken = take_credit[acc] ? CELL_COUNT_W'(commit.cells) : '0;
 
         credit_clamp[acc] <= 1'b0;
         if (flushing[acc]) begin
-          job_credits[acc]   <= '0;
-          cell_credits[acc]  <= '0;
-          cell_headroom[acc] <= '0;
+          job_credits[acc]  <= '0;
+          cell_credits[acc] <= '0;
         end else if (flushing_last[acc]) begin
-          job_credits[acc]   <= job_limit[acc];
-          cell_credits[acc]  <= cell_limit[acc];
-          cell_headroom[acc] <= '0;
+          job_credits[acc]  <= job_limit[acc];
+          cell_credits[acc] <= cell_limit[acc];
         end else begin
-          job_credits[acc]   <= job_base - JOB_COUNT_W'(take_credit[acc]);
-          cell_credits[acc]  <= cell_credits[acc] + cell_added - cell_taken;
-          cell_headroom[acc] <= cell_headroom[acc] - cell_added + cell_taken;
-          credit_clamp[acc]  <= return_valid[acc] && (job_over || cell_over);
+          job_credits[acc]  <= job_base - JOB_COUNT_W'(take_credit[acc]);
+          cell_credits[acc] <= cell_credits[acc] + cell_return - cell_taken;
+          credit_clamp[acc] <= return_valid[acc] && (job_over || cell_over[acc]);
         end
       end
     end
