@@ -16,11 +16,18 @@ module ytd_regs_counters
   localparam int unsigned HALF_SOURCES = NUM_EVENT_SOURCES / 2;
   localparam int unsigned PART_W = COUNT_STEP_W + $clog2(HALF_SOURCES + 1);
   localparam int unsigned STEP_W = PART_W + 1;
+  localparam int unsigned LOW_W = COUNTER_W / 2;
+  localparam int unsigned HIGH_W = COUNTER_W - LOW_W;
 
   logic [NUM_COUNTERS-1:0][PART_W-1:0] low_sum;
   logic [NUM_COUNTERS-1:0][PART_W-1:0] high_sum;
   logic [NUM_COUNTERS-1:0][STEP_W-1:0] step;
-  logic [NUM_COUNTERS-1:0][COUNTER_W-1:0] count;
+  logic [NUM_COUNTERS-1:0][LOW_W-1:0] count_low;
+  logic [NUM_COUNTERS-1:0][HIGH_W-1:0] count_high;
+  logic [NUM_COUNTERS-1:0] carry;  // owed to count_high
+  logic [LOW_W-1:0] read_low;
+  logic [HIGH_W-1:0] read_high;
+  logic read_carry;
 
   // SUM OVER SOURCES
   always_ff @(posedge clk) begin
@@ -45,26 +52,57 @@ module ytd_regs_counters
     end
   end
 
+  if (STEP_W > LOW_W) begin : g_step_check
+    $error("a step must fit the low half of a counter");
+  end
+
   // COUNT
+  // The add is split in two halves with the carry between them registered. The
+  // count is the halves plus the carry owed, and the read adds the carry back.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      count <= '0;
+      count_low <= '0;
+      count_high <= '0;
+      carry <= '0;
     end else begin
       for (int index = 0; index < NUM_COUNTERS; index++) begin
-        count[index] <= count[index] + COUNTER_W'(step[index]);
+        {carry[index], count_low[index]} <= (LOW_W + 1)'(count_low[index])
+            + (LOW_W + 1)'(step[index]);
+        count_high[index] <= count_high[index] + HIGH_W'(carry[index]);
       end
     end
   end
 
   // READ
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      read_data <= '0;
-    end else if (read_index < COUNTER_INDEX_W'(NUM_COUNTERS)) begin
-      read_data <= count[read_index];
-    end else begin
-      read_data <= '0;
+  logic [LOW_W-1:0] select_low;
+  logic [HIGH_W-1:0] select_high;
+  logic select_carry;
+
+  always_comb begin
+    select_low   = '0;
+    select_high  = '0;
+    select_carry = 1'b0;
+    for (int index = 0; index < NUM_COUNTERS; index++) begin
+      if (read_index == COUNTER_INDEX_W'(index)) begin
+        select_low   = count_low[index];
+        select_high  = count_high[index];
+        select_carry = carry[index];
+      end
     end
   end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      read_low   <= '0;
+      read_high  <= '0;
+      read_carry <= 1'b0;
+    end else begin
+      read_low   <= select_low;
+      read_high  <= select_high;
+      read_carry <= select_carry;
+    end
+  end
+
+  assign read_data = {read_high + HIGH_W'(read_carry), read_low};
 
 endmodule
