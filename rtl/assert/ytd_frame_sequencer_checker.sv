@@ -41,7 +41,12 @@ module ytd_frame_sequencer_checker
     input logic sweep_release,
     input context_t s3_context,
     input logic rec_start,
-    input stream_t rec_pick,
+    input stream_t rec_stream,
+    input context_t rec_context,
+    input time_t rec_close_time,
+    input logic [TILE_COUNT_W-1:0] rec_written,
+    input time_t [NUM_CONTEXTS-1:0] ctx_close_time,
+    input logic [NUM_CONTEXTS-1:0][TILE_COUNT_W-1:0] ctx_written,
     input logic [$clog2(RECORD_FIFO_DEPTH):0] rec_fifo_count
 );
 
@@ -113,10 +118,15 @@ module ytd_frame_sequencer_checker
 
   // RECORDS
   assert property (@(posedge clk) disable iff (!rst_n)
-      rec_start |-> ctx_state[{rec_pick, record_frame[rec_pick][SLOT_W-1:0]}] == CTX_CLOSING &&
-      ctx_in_flight[{rec_pick, record_frame[rec_pick][SLOT_W-1:0]}] == '0 &&
-      ctx_frame[{rec_pick, record_frame[rec_pick][SLOT_W-1:0]}] == record_frame[rec_pick])
+      rec_start |-> ctx_state[{rec_stream, record_frame[rec_stream][SLOT_W-1:0]}] == CTX_CLOSING &&
+      ctx_in_flight[{rec_stream, record_frame[rec_stream][SLOT_W-1:0]}] == '0 &&
+      ctx_frame[{rec_stream, record_frame[rec_stream][SLOT_W-1:0]}] == record_frame[rec_stream])
   else $error("record started for a frame that is not the oldest closed one");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rec_start |-> rec_context == {rec_stream, record_frame[rec_stream][SLOT_W-1:0]} &&
+      rec_close_time == ctx_close_time[rec_context] && rec_written == ctx_written[rec_context])
+  else $error("record started with fields that changed after they were read");
 
   assert property (@(posedge clk) disable iff (!rst_n)
       record_valid && !record_ready |=> record_valid && $stable(

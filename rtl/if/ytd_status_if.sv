@@ -1,4 +1,4 @@
-// Status that the registers show: ring indices, interrupt sets and idle.
+// Status from the sequencer and the writer, shown by the registers and read by the scheduler.
 interface ytd_status_if;
   import ytd_pkg::*;
 
@@ -6,14 +6,18 @@ interface ytd_status_if;
   logic [NUM_STREAMS-1:0] irq_set;
   logic [NUM_STREAMS-1:0][FRAME_W-1:0] window_start;
   logic [NUM_STREAMS-1:0][CONTEXTS_PER_STREAM-1:0] context_busy;
+  logic [NUM_CONTEXTS-1:0] frame_closed;  // context closing, closed or waiting for the read index
   logic axi_idle;
 
   modport sequencer(
       output ring_write,
       output irq_set,
       output window_start,
-      output context_busy
+      output context_busy,
+      output frame_closed
   );
+
+  modport scheduler(input frame_closed);
 
   modport writer(output axi_idle);
 

@@ -25,6 +25,9 @@ module ytd_frame_sequencer
   localparam int unsigned RECORD_SHIFT = $clog2(RECORD_BYTES);
   localparam int unsigned STALL_COUNT_W = $clog2(NUM_STREAMS) + 1;
   localparam logic signed [FRAME_W-1:0] WINDOW_LAST = FRAME_W'(CONTEXTS_PER_STREAM - 1);
+  localparam int unsigned TIME_LOW_W = TIME_W / 2;
+  localparam int unsigned TIME_HIGH_W = TIME_W - TIME_LOW_W;
+  localparam int unsigned ADDR_LOW_W = AXI_ADDR_W / 2;
 
   typedef enum logic [2:0] {
     CTX_FREE = 3'd0,
@@ -205,9 +208,21 @@ module ytd_frame_sequencer
   logic     [WORD_IDX_W-1:0] d1_word;
   logic     [ BIT_IDX_W-1:0] d1_bit;
   logic                      d1_written;
+  logic                      d1_word_valid;
+  logic                      d1_forward;
+  context_t                  done_context;
+  logic     [WORD_IDX_W-1:0] done_word;
+  logic                      done_open;
 
   assign frame.done_ready = 1'b1;
   assign done_fire = frame.done_valid;
+  assign done_context = frame.done_context;
+  assign done_word = frame.done_tile_index[TILE_IDX_W-1:BIT_IDX_W];
+
+  // The word valid bit and the forward match are looked up a cycle early. An open in this cycle
+  // clears the valid bit, and a bitmap write in this cycle is taken over by the forward path.
+  assign done_open = w_open && w_stream == done_context[CONTEXT_W-1:SLOT_W] &&
+      w_open_mask[done_context[SLOT_W-1:0]];
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -216,34 +231,38 @@ module ytd_frame_sequencer
       d1_word <= '0;
       d1_bit <= '0;
       d1_written <= 1'b0;
+      d1_word_valid <= 1'b0;
     end else begin
       d1_valid <= done_fire;
-      d1_context <= frame.done_context;
-      d1_word <= frame.done_tile_index[TILE_IDX_W-1:BIT_IDX_W];
+      d1_context <= done_context;
+      d1_word <= done_word;
       d1_bit <= frame.done_tile_index[BIT_IDX_W-1:0];
       d1_written <= frame.done_written;
+      d1_word_valid <= word_valid[done_context][done_word] && !done_open;
     end
   end
 
   // TILE OUTCOME, MODIFY AND WRITE STAGE
-  logic                             forward_valid;
-  logic         [BITMAP_ADDR_W-1:0] forward_addr;
   bitmap_word_t                     forward_data;
   logic         [BITMAP_ADDR_W-1:0] d1_addr;
   bitmap_word_t                     d1_old_word;
   bitmap_word_t                     d1_mask;
   logic                             d1_set;
   logic                             d2_valid;
-  context_t                         d2_context;
+  logic                             d2_full;  // tile count reached with this tile
+  logic         [ NUM_CONTEXTS-1:0] d2_here;  // context of the tile, one-hot
+  logic                             d1_open;
 
   assign d1_addr = {d1_context, d1_word};
+  assign d1_open = w_open && w_stream == d1_context[CONTEXT_W-1:SLOT_W] &&
+      w_open_mask[d1_context[SLOT_W-1:0]];
   assign d1_mask = bitmap_word_t'(1) << d1_bit;
 
   // The RAM returns the old word when the previous cycle wrote the same address
   always_comb begin
-    if (forward_valid && forward_addr == d1_addr) begin
+    if (d1_forward) begin
       d1_old_word = forward_data;
-    end else if (word_valid[d1_context][d1_word]) begin
+    end else if (d1_word_valid) begin
       d1_old_word = ram_read_data;
     end else begin
       d1_old_word = '0;
@@ -257,48 +276,68 @@ module ytd_frame_sequencer
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      forward_valid <= 1'b0;
-      forward_addr <= '0;
+      d1_forward <= 1'b0;
       forward_data <= '0;
       d2_valid <= 1'b0;
-      d2_context <= '0;
+      d2_full <= 1'b0;
+      d2_here <= '0;
     end else begin
-      forward_valid <= d1_set;
-      forward_addr <= d1_addr;
+      d1_forward <= d1_set && d1_addr == {done_context, done_word};
       forward_data <= ram_write_data;
       d2_valid <= d1_set;
-      d2_context <= d1_context;
+      d2_full <= ctx_written[d1_context] + 1'b1 == ctx_expected[d1_context] && !d1_open;
+      for (int c = 0; c < NUM_CONTEXTS; c++) begin
+        d2_here[c] <= d1_context == context_t'(c);
+      end
     end
   end
 
   // DEADLINE AND RELEASE SWEEP
-  context_t  sweep_pointer;
-  logic      s1_valid;
-  context_t  s1_context;
-  frame_t    s1_frame;
-  time_t     s1_deadline;
-  time_t     s1_grace;
-  ring_idx_t s1_record_index;
-  ring_idx_t s1_ring_read;
-  logic      s2_valid;
-  context_t  s2_context;
-  frame_t    s2_frame;
-  time_t     s2_close_time;
-  logic      s2_passed;
-  logic      s3_valid;
-  context_t  s3_context;
-  frame_t    s3_frame;
-  logic      s3_late;
-  logic      s3_passed;
-  ring_idx_t s1_ring_distance;
-  time_t     s2_time_left;
-  stream_t   s3_stream;
-  logic      sweep_close;
-  logic      sweep_release;
+  context_t                     sweep_pointer;
+  logic                         s1_valid;
+  context_t                     s1_context;
+  frame_t                       s1_frame;
+  time_t                        s1_deadline;
+  time_t                        s1_grace;
+  ring_idx_t                    s1_record_index;
+  ring_idx_t                    s1_ring_read;
+  logic                         s2_valid;
+  context_t                     s2_context;
+  frame_t                       s2_frame;
+  /* verilator lint_off UNUSEDSIGNAL */  // only the borrow of the low half goes on
+  logic      [  TIME_LOW_W+1:0] s1_low_left;  // low half of now - deadline - grace
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic      [             1:0] s2_borrow;  // from the low half, 0, -1 or -2
+  logic      [ TIME_HIGH_W-1:0] s2_now_high;
+  logic      [ TIME_HIGH_W-1:0] s2_deadline_high;
+  logic      [ TIME_HIGH_W-1:0] s2_grace_high;
+  logic                         s2_passed;
+  logic                         s3_valid;
+  context_t                     s3_context;
+  frame_t                       s3_frame;
+  logic                         s3_frame_same;
+  logic                         s2_open;
+  logic                         s3_late;
+  logic                         s3_passed;
+  ring_idx_t                    s1_ring_distance;
+  logic      [ TIME_HIGH_W-1:0] s2_high_left;
+  stream_t                      s3_stream;
+  logic                         sweep_release;
+  logic                         s3_window_match;
+  logic      [NUM_CONTEXTS-1:0] s3_here;  // s3_context, one-hot
 
   assign s1_ring_distance = s1_ring_read - s1_record_index;
-  assign s2_time_left = cfg.now - s2_close_time;
+
+  // The frame is late once now has reached deadline + grace. The difference is taken in two
+  // halves with the borrow registered between them, and now is sampled one cycle earlier than
+  // the compare used to be, which can delay a close by one cycle.
+  assign s1_low_left = (TIME_LOW_W + 2)'(cfg.now[TIME_LOW_W-1:0])
+      - (TIME_LOW_W + 2)'(s1_deadline[TIME_LOW_W-1:0]) - (TIME_LOW_W + 2)'(s1_grace[TIME_LOW_W-1:0]);
+  assign s2_high_left = s2_now_high - s2_deadline_high - s2_grace_high
+      + {{(TIME_HIGH_W - 2) {s2_borrow[1]}}, s2_borrow};
   assign s3_stream = s3_context[CONTEXT_W-1:SLOT_W];
+  assign s2_open = w_open && w_stream == s2_context[CONTEXT_W-1:SLOT_W] &&
+      w_open_mask[s2_context[SLOT_W-1:0]];
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -313,11 +352,16 @@ module ytd_frame_sequencer
       s2_valid <= 1'b0;
       s2_context <= '0;
       s2_frame <= '0;
-      s2_close_time <= '0;
+      s2_borrow <= '0;
+      s2_now_high <= '0;
+      s2_deadline_high <= '0;
+      s2_grace_high <= '0;
       s2_passed <= 1'b0;
       s3_valid <= 1'b0;
       s3_context <= '0;
       s3_frame <= '0;
+      s3_frame_same <= 1'b0;
+      s3_here <= '0;
       s3_late <= 1'b0;
       s3_passed <= 1'b0;
     end else begin
@@ -334,28 +378,30 @@ module ytd_frame_sequencer
       s2_valid <= s1_valid;
       s2_context <= s1_context;
       s2_frame <= s1_frame;
-      s2_close_time <= s1_deadline + s1_grace;
+      s2_borrow <= s1_low_left[TIME_LOW_W+1:TIME_LOW_W];
+      s2_now_high <= cfg.now[TIME_W-1:TIME_LOW_W];
+      s2_deadline_high <= s1_deadline[TIME_W-1:TIME_LOW_W];
+      s2_grace_high <= s1_grace[TIME_W-1:TIME_LOW_W];
       s2_passed <= !s1_ring_distance[RING_IDX_W-1] && (s1_ring_distance != '0);
 
       s3_valid <= s2_valid;
       s3_context <= s2_context;
       s3_frame <= s2_frame;
-      s3_late <= !s2_time_left[TIME_W-1];
+      s3_frame_same <= ctx_frame[s2_context] == s2_frame && !s2_open;
+      for (int c = 0; c < NUM_CONTEXTS; c++) begin
+        s3_here[c] <= s2_context == context_t'(c);
+      end
+      s3_late   <= !s2_high_left[TIME_HIGH_W-1];
       s3_passed <= s2_passed;
     end
   end
 
-  // The context is checked again at the action, because the sweep reads it three cycles earlier
-  assign sweep_close = s3_valid && s3_late && ctx_state[s3_context] == CTX_OPEN &&
-      ctx_frame[s3_context] == s3_frame;
+  // The context is checked again at the action, because the sweep reads it three cycles earlier.
+  // Its frame is compared a cycle ahead, and an open in that cycle counts as another frame. The
+  // context updates test their own state against the one-hot context, without a read mux.
+  assign s3_window_match = window_start[s3_stream] == s3_frame;
   assign sweep_release = s3_valid && s3_passed && ctx_state[s3_context] == CTX_RECORDED &&
-      ctx_frame[s3_context] == s3_frame && window_start[s3_stream] == s3_frame;
-
-  // COMPLETE CLOSE
-  logic d2_complete;
-
-  assign d2_complete = d2_valid && ctx_state[d2_context] == CTX_OPEN &&
-      ctx_written[d2_context] == ctx_expected[d2_context];
+      s3_frame_same && s3_window_match;
 
   // RECORD CANDIDATES
   logic [NUM_STREAMS-1:0] record_waiting;
@@ -390,8 +436,14 @@ module ytd_frame_sequencer
   stream_t                                                 rec_choice;
   logic                                                    rec_pick_valid;
   stream_t                                                 rec_pick;
+  logic                                                    rec_fetch_valid;
+  stream_t                                                 rec_fetch_stream;
+  context_t                                                rec_fetch_context;
+  record_header_t                                          rec_fetch_header;
+  addr_t                                                   rec_fetch_base;
+  ring_idx_t                                               rec_fetch_slot;
   logic                                                    rec_start;
-  context_t                                                rec_start_context;
+  context_t                                                rec_pick_context;
   ring_idx_t                                               rec_slot_mask;
   context_t                                                rec_context;
   logic           [       WORD_IDX_W:0]                    rec_issued;
@@ -404,6 +456,7 @@ module ytd_frame_sequencer
   addr_t                                                   rec_base;
   addr_t                                                   rec_offset;
   addr_t                                                   rec_addr;
+  logic           [       ADDR_LOW_W:0]                    rec_addr_low;  // with its carry
   bitmap_word_t                                            rec_expect_mask;
   bitmap_word_t                                            rec_word;
   logic           [    RECORD_FIFO_W:0]                    rec_fifo_count;
@@ -424,21 +477,47 @@ module ytd_frame_sequencer
     end
   end
 
-  // The choice is registered. It stays valid because only this engine takes a context out of
-  // closing, and the engine is busy for more than 32 cycles after every start.
+  // The choice is registered, and the fields of its context are registered in the next cycle.
+  // Both stay valid because only this engine takes a context out of closing, and the engine is
+  // busy for more than 32 cycles after every start.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       rec_pick_valid <= 1'b0;
       rec_pick <= '0;
+      rec_pick_context <= '0;
+      rec_fetch_valid <= 1'b0;
     end else begin
-      rec_pick_valid <= rec_choice_valid && rec_state == REC_IDLE && !rec_start;
+      rec_pick_valid <= rec_choice_valid && rec_state == REC_IDLE && !rec_pick_valid &&
+          !rec_fetch_valid;
       rec_pick <= rec_choice;
+      rec_pick_context <= {rec_choice, record_frame[rec_choice][SLOT_W-1:0]};
+      rec_fetch_valid <= rec_pick_valid && rec_state == REC_IDLE;
     end
   end
 
-  assign rec_start = rec_state == REC_IDLE && rec_pick_valid;
-  assign rec_start_context = {rec_pick, record_frame[rec_pick][SLOT_W-1:0]};
+  // FIELDS OF THE PICKED CONTEXT
   assign rec_slot_mask = ring_idx_t'((17'(1) << cfg.stream_cfg[rec_pick].ring_log2) - 1'b1);
+
+  always_ff @(posedge clk) begin
+    if (rec_pick_valid) begin
+      rec_fetch_stream <= rec_pick;
+      rec_fetch_context <= rec_pick_context;
+      rec_fetch_base <= cfg.stream_cfg[rec_pick].ring_base;
+      rec_fetch_slot <= ring_issue[rec_pick] & rec_slot_mask;
+      rec_fetch_header <= '{
+          close_time: ctx_close_time[rec_pick_context],
+          expected: ctx_expected[rec_pick_context],
+          written: ctx_written[rec_pick_context],
+          reason: ctx_reason[rec_pick_context],
+          buffer: ctx_frame[rec_pick_context][SLOT_W-1:0],
+          stream: rec_pick,
+          frame: ctx_frame[rec_pick_context],
+          default: '0
+      };
+    end
+  end
+
+  assign rec_start = rec_state == REC_IDLE && rec_fetch_valid;
   assign rec_read_fire = rec_state == REC_READ && !done_fire &&
       rec_issued != (WORD_IDX_W + 1)'(WORDS_PER_FRAME);
   assign rec_fifo_full = rec_fifo_count == (RECORD_FIFO_W + 1)'(RECORD_FIFO_DEPTH);
@@ -475,12 +554,21 @@ module ytd_frame_sequencer
       rec_base <= '0;
       rec_offset <= '0;
       rec_addr <= '0;
+      rec_addr_low <= '0;
       rec_expected <= '0;
       frame.record_valid <= 1'b0;
     end else begin
       rec_data_valid <= rec_read_fire;
       rec_data_word <= rec_issued[WORD_IDX_W-1:0];
-      rec_addr <= rec_base + rec_offset;
+
+      // The address is added in two halves over two cycles, which the bitmap reads cover by far
+      rec_addr_low <= (ADDR_LOW_W + 1)'(rec_base[ADDR_LOW_W-1:0])
+          + (ADDR_LOW_W + 1)'(rec_offset[ADDR_LOW_W-1:0]);
+      rec_addr <= {
+        rec_base[AXI_ADDR_W-1:ADDR_LOW_W] + rec_offset[AXI_ADDR_W-1:ADDR_LOW_W]
+            + (AXI_ADDR_W - ADDR_LOW_W)'(rec_addr_low[ADDR_LOW_W]),
+        rec_addr_low[ADDR_LOW_W-1:0]
+      };
 
       if (rec_data_valid) begin
         rec_missing[rec_data_word] <= ~rec_word & rec_expect_mask;
@@ -491,24 +579,15 @@ module ytd_frame_sequencer
         REC_IDLE: begin
           if (rec_start) begin
             rec_state <= REC_READ;
-            rec_last_stream <= rec_pick;
-            rec_context <= rec_start_context;
+            rec_last_stream <= rec_fetch_stream;
+            rec_context <= rec_fetch_context;
             rec_issued <= '0;
             rec_received <= '0;
-            rec_expected <= ctx_expected[rec_start_context];
-            rec_base <= cfg.stream_cfg[rec_pick].ring_base;
-            rec_offset <= {(AXI_ADDR_W - RING_IDX_W)'(0), ring_issue[rec_pick] & rec_slot_mask} << RECORD_SHIFT;
-            rec_header <= '{
-                close_time: ctx_close_time[rec_start_context],
-                expected: ctx_expected[rec_start_context],
-                missing: ctx_expected[rec_start_context] - ctx_written[rec_start_context],
-                written: ctx_written[rec_start_context],
-                reason: ctx_reason[rec_start_context],
-                buffer: ctx_frame[rec_start_context][SLOT_W-1:0],
-                stream: rec_pick,
-                frame: ctx_frame[rec_start_context],
-                default: '0
-            };
+            rec_expected <= rec_fetch_header.expected;
+            rec_base <= rec_fetch_base;
+            rec_offset <= {(AXI_ADDR_W - RING_IDX_W)'(0), rec_fetch_slot} << RECORD_SHIFT;
+            rec_header <= rec_fetch_header;
+            rec_header.missing <= rec_fetch_header.expected - rec_fetch_header.written;
           end
         end
         REC_READ: begin
@@ -608,25 +687,27 @@ module ytd_frame_sequencer
         end
 
         // close
-        if (d2_complete && d2_context == context_t'(c)) begin
+        if (d2_valid && d2_full && d2_here[c] && ctx_state[c] == CTX_OPEN) begin
           ctx_state[c] <= CTX_CLOSING;
           ctx_reason[c] <= CLOSE_COMPLETE;
           ctx_close_time[c] <= cfg.now;
-        end else if (sweep_close && s3_context == context_t'(c)) begin
+        end else if (s3_valid && s3_late && s3_frame_same && s3_here[c] && ctx_state[c] == CTX_OPEN)
+        begin
           ctx_state[c] <= CTX_CLOSING;
           ctx_reason[c] <= CLOSE_DEADLINE;
           ctx_close_time[c] <= cfg.now;
         end
 
         // record and release
-        if (rec_start && rec_start_context == context_t'(c)) begin
+        if (rec_start && rec_fetch_context == context_t'(c)) begin
           ctx_state[c] <= CTX_WRITING;
           ctx_record_index[c] <= ring_issue[stream];
         end
         if (frame.record_done && done_record_context == context_t'(c)) begin
           ctx_state[c] <= CTX_RECORDED;
         end
-        if (sweep_release && s3_context == context_t'(c)) begin
+        if (s3_valid && s3_passed && s3_frame_same && s3_window_match && s3_here[c] &&
+            ctx_state[c] == CTX_RECORDED) begin
           ctx_state[c] <= CTX_FREE;
         end
       end
@@ -660,7 +741,7 @@ module ytd_frame_sequencer
           window_start[s] <= window_start[s] + 1'b1;
         end
 
-        if (rec_start && rec_pick == stream_t'(s)) begin
+        if (rec_start && rec_fetch_stream == stream_t'(s)) begin
           record_frame[s] <= record_frame[s] + 1'b1;
           ring_issue[s]   <= ring_issue[s] + 1'b1;
         end
@@ -688,6 +769,7 @@ module ytd_frame_sequencer
   for (genvar c = 0; c < NUM_CONTEXTS; c++) begin : g_busy
     assign status.context_busy[c/CONTEXTS_PER_STREAM][c%CONTEXTS_PER_STREAM] =
         ctx_state[c] != CTX_FREE;
+    assign status.frame_closed[c] = ctx_state[c] != CTX_FREE && ctx_state[c] != CTX_OPEN;
   end
 
   // EVENTS
