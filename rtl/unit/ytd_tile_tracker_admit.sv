@@ -75,6 +75,15 @@ module ytd_tile_tracker_admit
   logic g_tag_taken;
   admit_status_e g_tag_status;
 
+  logic h_valid;
+  port_t h_port;
+  desc_t h_desc;
+  estimate_t h_min_estimate;
+  tag_id_t h_tag;
+  logic h_tag_taken;
+  logic h_cells_taken;
+  admit_status_e h_class_status;
+
   logic o_valid;
   logic o_ok;
   logic o_release;
@@ -107,11 +116,12 @@ module ytd_tile_tracker_admit
     busy = '0;
     if (r_valid) busy[r_port] = 1'b1;
     if (g_valid) busy[g_port] = 1'b1;
+    if (h_valid) busy[h_port] = 1'b1;
     if (o_valid) busy[o_port] = 1'b1;
   end
 
   assign candidate = req_valid & ~busy;
-  assign in_flight = 3'(r_valid) + 3'(g_valid) + 3'(o_valid);
+  assign in_flight = 3'(r_valid) + 3'(g_valid) + 3'(h_valid) + 3'(o_valid);
 
   always_comb begin
     pick_port = '0;
@@ -189,9 +199,6 @@ module ytd_tile_tracker_admit
   assign reserve_req_valid = r_valid;
   assign reserve_req_class = r_desc.tile_class;
   assign reserve_req_cells = r_desc.cells;
-  assign window_req_valid  = r_valid;
-  assign window_req_stream = r_desc.stream;
-  assign window_req_frame  = r_desc.frame;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -212,31 +219,62 @@ module ytd_tile_tracker_admit
     end
   end
 
-  // OUTCOME
+  // CLASS OUTCOME
+  // Cell status ahead of tag status. A missing answer counts as a refusal so that nothing is
+  // granted on it.
   admit_status_e g_class_status;
-  admit_status_e g_status;
   logic g_cells_taken;
 
   assign g_cells_taken = reserve_resp_valid && (reserve_resp_status == ADMIT_OK);
 
-  // Cell status ahead of tag status, and both ahead of the window. A missing answer counts as a
-  // refusal so that nothing is granted on it.
   always_comb begin
     if (!reserve_resp_valid) begin
       g_class_status = ADMIT_NO_ROOM;
     end else begin
       g_class_status = g_cells_taken ? g_tag_status : reserve_resp_status;
     end
-    if (g_class_status != ADMIT_OK) begin
-      g_status = g_class_status;
+  end
+
+  // The frame window is asked only for a tile that holds its cells and its tag, because the
+  // answer opens frames and admission takes all three resources or none.
+  assign window_req_valid  = g_valid && (g_class_status == ADMIT_OK);
+  assign window_req_stream = g_desc.stream;
+  assign window_req_frame  = g_desc.frame;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      h_valid <= 1'b0;
+    end else begin
+      h_valid <= g_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (g_valid) begin
+      h_port <= g_port;
+      h_desc <= g_desc;
+      h_min_estimate <= g_min_estimate;
+      h_tag <= g_tag;
+      h_tag_taken <= g_tag_taken;
+      h_cells_taken <= g_cells_taken;
+      h_class_status <= g_class_status;
+    end
+  end
+
+  // WINDOW OUTCOME
+  admit_status_e h_status;
+
+  always_comb begin
+    if (h_class_status != ADMIT_OK) begin
+      h_status = h_class_status;
     end else if (!window_resp_valid) begin
-      g_status = ADMIT_FRAME_CLOSED;
+      h_status = ADMIT_FRAME_CLOSED;
     end else begin
       unique case (window_resp_status)
-        WINDOW_OK: g_status = ADMIT_OK;
-        WINDOW_OLD: g_status = ADMIT_FRAME_OLD;
-        WINDOW_AHEAD: g_status = ADMIT_FRAME_AHEAD;
-        default: g_status = ADMIT_FRAME_CLOSED;
+        WINDOW_OK: h_status = ADMIT_OK;
+        WINDOW_OLD: h_status = ADMIT_FRAME_OLD;
+        WINDOW_AHEAD: h_status = ADMIT_FRAME_AHEAD;
+        default: h_status = ADMIT_FRAME_CLOSED;
       endcase
     end
   end
@@ -245,22 +283,22 @@ module ytd_tile_tracker_admit
     if (!rst_n) begin
       o_valid <= 1'b0;
     end else begin
-      o_valid <= g_valid;
+      o_valid <= h_valid;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (g_valid) begin
-      o_ok <= (g_status == ADMIT_OK);
-      o_release <= g_cells_taken && (g_status != ADMIT_OK);
-      o_port <= g_port;
-      o_desc <= g_desc;
-      o_tag <= g_tag;
-      o_tag_taken <= g_tag_taken;
-      o_status <= g_status;
+    if (h_valid) begin
+      o_ok <= (h_status == ADMIT_OK);
+      o_release <= h_cells_taken && (h_status != ADMIT_OK);
+      o_port <= h_port;
+      o_desc <= h_desc;
+      o_tag <= h_tag;
+      o_tag_taken <= h_tag_taken;
+      o_status <= h_status;
       o_context <= window_resp_context;
       o_deadline <= window_resp_deadline;
-      o_late_time <= window_resp_deadline - TIME_W'(g_min_estimate);
+      o_late_time <= window_resp_deadline - TIME_W'(h_min_estimate);
     end
   end
 
