@@ -317,6 +317,10 @@ module ytd_frame_sequencer
   frame_t                       s3_frame;
   logic                         s3_frame_same;
   logic                         s2_open;
+  logic                         s0_open;
+  logic                         s1_open;
+  logic                         s1_stale;  // context opened since the sweep read it
+  logic                         s2_stale;
   logic                         s3_late;
   logic                         s3_passed;
   ring_idx_t                    s1_ring_distance;
@@ -336,6 +340,10 @@ module ytd_frame_sequencer
   assign s2_high_left = s2_now_high - s2_deadline_high - s2_grace_high
       + {{(TIME_HIGH_W - 2) {s2_borrow[1]}}, s2_borrow};
   assign s3_stream = s3_context[CONTEXT_W-1:SLOT_W];
+  assign s0_open = w_open && w_stream == sweep_pointer[CONTEXT_W-1:SLOT_W] &&
+      w_open_mask[sweep_pointer[SLOT_W-1:0]];
+  assign s1_open = w_open && w_stream == s1_context[CONTEXT_W-1:SLOT_W] &&
+      w_open_mask[s1_context[SLOT_W-1:0]];
   assign s2_open = w_open && w_stream == s2_context[CONTEXT_W-1:SLOT_W] &&
       w_open_mask[s2_context[SLOT_W-1:0]];
 
@@ -357,6 +365,8 @@ module ytd_frame_sequencer
       s2_deadline_high <= '0;
       s2_grace_high <= '0;
       s2_passed <= 1'b0;
+      s1_stale <= 1'b0;
+      s2_stale <= 1'b0;
       s3_valid <= 1'b0;
       s3_context <= '0;
       s3_frame <= '0;
@@ -374,6 +384,7 @@ module ytd_frame_sequencer
       s1_grace <= cfg.stream_cfg[sweep_pointer[CONTEXT_W-1:SLOT_W]].grace;
       s1_record_index <= ctx_record_index[sweep_pointer];
       s1_ring_read <= cfg.stream_cfg[sweep_pointer[CONTEXT_W-1:SLOT_W]].ring_read;
+      s1_stale <= s0_open;
 
       s2_valid <= s1_valid;
       s2_context <= s1_context;
@@ -383,11 +394,12 @@ module ytd_frame_sequencer
       s2_deadline_high <= s1_deadline[TIME_W-1:TIME_LOW_W];
       s2_grace_high <= s1_grace[TIME_W-1:TIME_LOW_W];
       s2_passed <= !s1_ring_distance[RING_IDX_W-1] && (s1_ring_distance != '0);
+      s2_stale <= s1_stale || s1_open;
 
       s3_valid <= s2_valid;
       s3_context <= s2_context;
       s3_frame <= s2_frame;
-      s3_frame_same <= ctx_frame[s2_context] == s2_frame && !s2_open;
+      s3_frame_same <= ctx_frame[s2_context] == s2_frame && !s2_open && !s2_stale;
       for (int c = 0; c < NUM_CONTEXTS; c++) begin
         s3_here[c] <= s2_context == context_t'(c);
       end
@@ -397,7 +409,8 @@ module ytd_frame_sequencer
   end
 
   // The context is checked again at the action, because the sweep reads it three cycles earlier.
-  // Its frame is compared a cycle ahead, and an open in that cycle counts as another frame. The
+  // Its frame is compared a cycle ahead, and an open at any time since the read counts as another
+  // frame, because a reopened context can hold the same frame number with a new deadline. The
   // context updates test their own state against the one-hot context, without a read mux.
   assign s3_window_match = window_start[s3_stream] == s3_frame;
   assign sweep_release = s3_valid && s3_passed && ctx_state[s3_context] == CTX_RECORDED &&
