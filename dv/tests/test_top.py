@@ -303,11 +303,13 @@ class ReviewR4ClassAtLimitKeepsPortFlowing(ClassTest):
         await env.send(0, tile_header(1, 1, 2, 0, length=1024, tile_class=1, model=5))
         await env.wait_for(lambda: all(agent.idle() for agent in env.accs) and env.memory.idle()
                            and not env.model.frames[1].held, step=32)
-        # Two of these fill the class, so each waits for the one before to leave
+        # Two of these fill the class, so each waits for the one before to be written and leave
         for tile_x in range(3):
             await env.send(0, tile_header(1, 2, tile_x, 0, length=1024, tile_class=1, model=5))
             await env.wait_ingress_idle()
-            await env.wait_for(lambda: all(agent.idle() for agent in env.accs), step=16)
+            sent = env.model.tiles[-1]
+            await env.wait_for(lambda: sent.final is not None and all(agent.idle() for agent in env.accs),
+                               step=16)
 
 
 class ReviewS4TagsHeldByBlockedClass(TopTest):
