@@ -1,6 +1,7 @@
 // Scheduler checker attached to every instance of the scheduler.
 bind ytd_scheduler ytd_scheduler_checker #(
-    .CARRY_STAGES(CARRY_STAGES)
+    .CARRY_STAGES(CARRY_STAGES),
+    .DEFICIT_W   (DEFICIT_W)
 ) u_checker (
     .clk             (clk),
     .rst_n           (rst_n),
@@ -11,6 +12,10 @@ bind ytd_scheduler ytd_scheduler_checker #(
     .flushing        (acc_status.flushing),
     .slot_free       (acc_status.slot_free),
     .acc_enable      (acc_enable),
+    .frame_closed    (status.frame_closed),
+    .late_drop       (late_drop),
+    .now             (cfg.now),
+    .drop_room       (head.drop_room),
     .commit_valid    (commit.valid),
     .commit_drop     (commit.drop),
     .commit_acc      (commit.acc),
@@ -26,5 +31,12 @@ bind ytd_scheduler ytd_scheduler_checker #(
     .leaf_stage_valid(leaf_stage_valid),
     .leaf_stage_acc  (leaf_stage_acc),
     .carry_valid     (carry_valid),
-    .carry_acc       (carry_acc)
+    .carry_acc       (carry_acc),
+    .dispatch        (dispatch),
+    .drop_go         (drop_go),
+    .deficit         (deficit),
+    .ceiling         (ceiling),
+    .quantum         (quantum),
+    .positive        (positive),
+    .grown_positive  (grown_positive)
 );

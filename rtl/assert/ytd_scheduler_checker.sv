@@ -2,19 +2,24 @@
 module ytd_scheduler_checker
   import ytd_pkg::*;
 #(
-    parameter int unsigned CARRY_STAGES = 6
+    parameter int unsigned CARRY_STAGES = 6,
+    parameter int unsigned DEFICIT_W = WEIGHT_W + 2
 ) (
     input logic clk,
     input logic rst_n,
 
     // STATE SEEN BY THE DECISION
-    input head_t [NUM_STREAMS-1:0]                   head,
-    input logic  [   NUM_ACCS-1:0][ JOB_COUNT_W-1:0] job_credits,
-    input logic  [   NUM_ACCS-1:0][CELL_COUNT_W-1:0] cell_credits,
-    input logic  [   NUM_ACCS-1:0]                   queue_room,
-    input logic  [   NUM_ACCS-1:0]                   flushing,
-    input logic  [   NUM_ACCS-1:0]                   slot_free,
-    input logic  [   NUM_ACCS-1:0]                   acc_enable,
+    input head_t [ NUM_STREAMS-1:0]                   head,
+    input logic  [    NUM_ACCS-1:0][ JOB_COUNT_W-1:0] job_credits,
+    input logic  [    NUM_ACCS-1:0][CELL_COUNT_W-1:0] cell_credits,
+    input logic  [    NUM_ACCS-1:0]                   queue_room,
+    input logic  [    NUM_ACCS-1:0]                   flushing,
+    input logic  [    NUM_ACCS-1:0]                   slot_free,
+    input logic  [    NUM_ACCS-1:0]                   acc_enable,
+    input logic  [NUM_CONTEXTS-1:0]                   frame_closed,
+    input logic  [ NUM_STREAMS-1:0]                   late_drop,
+    input time_t                                      now,
+    input logic                                       drop_room,
 
     // COMMIT
     input logic        commit_valid,
@@ -34,7 +39,16 @@ module ytd_scheduler_checker
     input logic                    leaf_stage_valid,
     input acc_t                    leaf_stage_acc,
     input logic [CARRY_STAGES-1:0] carry_valid,
-    input acc_t [CARRY_STAGES-1:0] carry_acc
+    input acc_t [CARRY_STAGES-1:0] carry_acc,
+
+    // COMMIT SOURCES AND CLASS DEFICITS
+    input logic                                  dispatch,
+    input logic                                  drop_go,
+    input logic [NUM_CLASSES-1:0][DEFICIT_W-1:0] deficit,
+    input logic [NUM_CLASSES-1:0][DEFICIT_W-1:0] ceiling,
+    input logic [NUM_CLASSES-1:0][ WEIGHT_W-1:0] quantum,
+    input logic [NUM_CLASSES-1:0]                positive,
+    input logic [NUM_CLASSES-1:0]                grown_positive
 );
 
   // STATE ONE CYCLE BEFORE THE COMMIT
@@ -65,20 +79,134 @@ module ytd_scheduler_checker
 
   a_commit_credits :
   assert property (@(posedge clk) disable iff (!rst_n)
-      commit_valid |-> job_credits_before[commit_acc] != '0
+      commit_valid && !commit_drop |-> job_credits_before[commit_acc] != '0
       && CELL_COUNT_W'(commit_cells) <= cell_credits_before[commit_acc])
   else $error("commit to accelerator %0d without credits", commit_acc);
 
   a_commit_usable :
-  assert property (@(posedge clk) disable iff (!rst_n) commit_valid |-> usable_before[commit_acc])
+  assert property (@(posedge clk) disable iff (!rst_n)
+      commit_valid && !commit_drop |-> usable_before[commit_acc])
   else $error("commit to accelerator %0d while it could not take a tile", commit_acc);
 
   a_no_repeat_stream :
   assert property (@(posedge clk) disable iff (!rst_n)
       commit_valid && commit_before |-> commit_stream != stream_before);
 
-  a_no_drop :
-  assert property (@(posedge clk) disable iff (!rst_n) commit_valid |-> !commit_drop);
+  a_one_commit :
+  assert property (@(posedge clk) disable iff (!rst_n) !(dispatch && drop_go))
+  else $error("a drop and a dispatch committed in one cycle");
+
+  a_drop_room :
+  assert property (@(posedge clk) disable iff (!rst_n) commit_valid && commit_drop |-> drop_room)
+  else $error("drop of stream %0d committed without reclaim room", commit_stream);
+
+  // DROP CAUSES
+  // A head's cause is kept for the few cycles between the head file and the drop on the bus.
+  localparam int unsigned CAUSE_DEPTH = 4;
+  localparam int unsigned AGE_W = 5;
+  localparam int unsigned DISPATCH_GRACE = 16;  // cycles a head due for a drop may still be sent
+
+  logic [NUM_STREAMS-1:0] cause;
+  logic [CAUSE_DEPTH-1:0][NUM_STREAMS-1:0] cause_history;
+  logic [NUM_STREAMS-1:0] cause_recent;
+  logic [NUM_STREAMS-1:0][AGE_W-1:0] cause_age;
+  tag_t [NUM_STREAMS-1:0] cause_tag;
+
+  always_comb begin
+    cause_recent = '0;
+    for (int stream = 0; stream < NUM_STREAMS; stream++) begin
+      cause[stream] = head[stream].valid && (frame_closed[head[stream].frame_context]
+          || (late_drop[stream] && ($signed(head[stream].late_time - now) < 0)));
+    end
+    for (int depth = 0; depth < CAUSE_DEPTH; depth++) begin
+      cause_recent |= cause_history[depth];
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      cause_history <= '0;
+      cause_age <= '0;
+    end else begin
+      cause_history <= {cause_history[CAUSE_DEPTH-2:0], cause};
+      for (int stream = 0; stream < NUM_STREAMS; stream++) begin
+        if (!cause[stream]) begin
+          cause_age[stream] <= '0;
+        end else if (cause_age[stream] != '0 && cause_tag[stream] == head[stream].tag) begin
+          cause_age[stream] <= cause_age[stream] + AGE_W'(cause_age[stream] != '1);
+        end else begin
+          cause_age[stream] <= AGE_W'(1);
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int stream = 0; stream < NUM_STREAMS; stream++) begin
+      cause_tag[stream] <= head[stream].tag;
+    end
+  end
+
+  a_drop_cause :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      commit_valid && commit_drop |-> cause_recent[commit_stream])
+  else $error("stream %0d dropped while neither late under its policy nor closed", commit_stream);
+
+  a_no_dispatch_of_drop :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      commit_valid && !commit_drop |-> 32'(cause_age[commit_stream]) <= DISPATCH_GRACE)
+  else $error("stream %0d dispatched a head due for a drop", commit_stream);
+
+  // DEFICIT BOUNDS
+  // The ceiling follows a weight write one cycle late, when the deficit is pulled down to it.
+  localparam int FLOOR = -(1 << TILE_CELLS_W);  // below any deficit less one tile
+
+  logic [NUM_CLASSES-1:0][DEFICIT_W-1:0] ceiling_before;
+  logic [NUM_CLASSES-1:0][WEIGHT_W-1:0] quantum_before;
+  logic [NUM_CLASSES-1:0] above_ceiling;
+  logic [NUM_CLASSES-1:0] below_floor;
+  logic [NUM_CLASSES-1:0] sign_true;
+  logic [NUM_CLASSES-1:0] grown_true;
+  logic started;
+
+  always_ff @(posedge clk) begin
+    ceiling_before <= ceiling;
+    quantum_before <= quantum;
+    started <= rst_n;
+  end
+
+  always_comb begin
+    for (int class_index = 0; class_index < NUM_CLASSES; class_index++) begin
+      int value;
+      value = int'($signed(deficit[class_index]));
+      sign_true[class_index] = value > 0;
+      grown_true[class_index] = value + int'(quantum[class_index]) > 0;
+      above_ceiling[class_index] = value > int'($signed(ceiling_before[class_index]));
+      below_floor[class_index] = value <= FLOOR;
+    end
+  end
+
+
+  for (genvar class_index = 0; class_index < NUM_CLASSES; class_index++) begin : g_class
+    a_deficit_ceiling :
+    assert property (@(posedge clk) disable iff (!rst_n) started |-> !above_ceiling[class_index])
+    else $error("class %0d deficit above its ceiling", class_index);
+
+    a_positive_flag :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        started |-> positive[class_index] == sign_true[class_index])
+    else $error("class %0d positive flag does not match its deficit", class_index);
+
+    a_grown_flag :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        started && quantum[class_index] == quantum_before[class_index]
+        |-> grown_positive[class_index] == grown_true[class_index])
+    else $error("class %0d flag after the quantum does not match its deficit", class_index);
+
+    a_deficit_floor :
+    assert property (@(posedge clk) disable iff (!rst_n) !below_floor[class_index])
+    else $error("class %0d deficit below one tile", class_index);
+  end
 
   // ONE DECISION PER ACCELERATOR
   logic [NUM_ACCS-1:0][3:0] in_pipeline;

@@ -205,6 +205,7 @@ module ytd_top
       .cfg       (cfg),
       .head      (head_file),
       .acc_status(acc_status),
+      .status    (status),
       .commit    (commit),
       .events    (events[EVENT_SCHEDULER])
   );

@@ -1,4 +1,4 @@
-// Scheduler: one decision per cycle for one accelerator, picked by admission order.
+// Scheduler: one decision per cycle, class by deficit round robin, least slack within the class.
 module ytd_scheduler
   import ytd_pkg::*;
 (
@@ -8,13 +8,71 @@ module ytd_scheduler
     ytd_cfg_if.unit             cfg,
     ytd_head_if.scheduler       head,
     ytd_acc_status_if.scheduler acc_status,
+    ytd_status_if.scheduler     status,
     ytd_commit_if.scheduler     commit,
 
     output count_vec_t events
 );
 
   localparam int unsigned TREE_STAGES = STREAM_W;
-  localparam int unsigned CARRY_STAGES = TREE_STAGES + 1;  // tree, then class pick
+  localparam int unsigned CARRY_STAGES = TREE_STAGES + 1;  // tree, then winner fetch
+  localparam int unsigned DEFICIT_W = WEIGHT_W + 2;
+  localparam int unsigned SURPLUS = 128;  // cells a positive deficit may hold above its quantum
+
+  typedef logic signed [DEFICIT_W-1:0] deficit_t;
+
+  // HEADS LEAVING WITH THE COMMIT ON THE BUS
+  logic [NUM_STREAMS-1:0] taken;
+
+  for (genvar stream = 0; stream < NUM_STREAMS; stream++) begin : g_taken
+    assign taken[stream] = commit.valid && (commit.stream == stream_t'(stream));
+  end
+
+  // HEAD SNAPSHOT
+  // Every decision and the drop scan read the heads from here, one cycle after the head file.
+  logic [NUM_STREAMS-1:0] late_drop;
+  logic [NUM_STREAMS-1:0] head_late;
+  logic [NUM_STREAMS-1:0] head_closed;
+  logic [NUM_STREAMS-1:0] snap_valid;
+  logic [NUM_STREAMS-1:0] drop_flag;  // late under the drop policy, or frame closing
+  logic [NUM_STREAMS-1:0] snap_late;
+  logic [NUM_STREAMS-1:0] snap_late_drop;
+  tag_t [NUM_STREAMS-1:0] snap_tag;
+  model_t [NUM_STREAMS-1:0] snap_model;
+  tile_cells_t [NUM_STREAMS-1:0] snap_cells;
+  class_t [NUM_STREAMS-1:0] snap_class;
+  logic [NUM_STREAMS-1:0][TIME_W-1:0] snap_remain;  // deadline - now
+
+  for (genvar stream = 0; stream < NUM_STREAMS; stream++) begin : g_head_state
+    assign late_drop[stream]   = cfg.stream_cfg[stream].late_drop;
+    assign head_late[stream]   = $signed(head.head[stream].late_time - cfg.now) < 0;
+    assign head_closed[stream] = status.frame_closed[head.head[stream].frame_context];
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      snap_valid <= '0;
+      drop_flag  <= '0;
+    end else begin
+      for (int stream = 0; stream < NUM_STREAMS; stream++) begin
+        snap_valid[stream] <= head.head[stream].valid && !taken[stream];
+        drop_flag[stream] <= head.head[stream].valid && !taken[stream]
+            && (head_closed[stream] || (head_late[stream] && late_drop[stream]));
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int stream = 0; stream < NUM_STREAMS; stream++) begin
+      snap_late[stream] <= head_late[stream];
+      snap_late_drop[stream] <= head_late[stream] && late_drop[stream];
+      snap_tag[stream] <= head.head[stream].tag;
+      snap_model[stream] <= head.head[stream].model;
+      snap_cells[stream] <= head.head[stream].cells;
+      snap_class[stream] <= head.head[stream].tile_class;
+      snap_remain[stream] <= head.head[stream].deadline - cfg.now;
+    end
+  end
 
   // ACCELERATOR SELECT
   logic [NUM_ACCS-1:0] ready;
@@ -62,12 +120,15 @@ module ytd_scheduler
   end
 
   // CONFIGURATION READ
+  // The estimate is selected by the head's model here, from the same head file cycle as the
+  // snapshot, so that the slack stage holds a single subtraction.
   logic read_valid;
   acc_t read_acc;
   logic mark_valid;
   acc_t mark_acc;
   logic [NUM_MODELS-1:0] mark_affinity;
   logic [CELL_COUNT_W-1:0] mark_cells;
+  estimate_t [NUM_STREAMS-1:0] mark_estimate;  // each head's model on the accelerator
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -84,14 +145,27 @@ module ytd_scheduler
     mark_acc <= read_acc;
     mark_affinity <= cfg.acc_cfg[read_acc].affinity;
     mark_cells <= cfg.acc_cfg[read_acc].cells;
+    for (int stream = 0; stream < NUM_STREAMS; stream++) begin
+      mark_estimate[stream] <= cfg.acc_cfg[read_acc].estimate[head.head[stream].model];
+    end
   end
 
-  // ELIGIBILITY AND KEY
+  // ELIGIBILITY AND SLACK
   logic leaf_stage_valid;
   acc_t leaf_stage_acc;
   logic [NUM_CLASSES-1:0][NUM_STREAMS-1:0] leaf_valid;
   logic [NUM_STREAMS-1:0][TIME_W-1:0] leaf_key;
   tag_t [NUM_STREAMS-1:0] leaf_tag;
+  logic [NUM_STREAMS-1:0][TIME_W:0] slack_wide;
+  logic [NUM_STREAMS-1:0][TIME_W-1:0] slack;
+
+  // Only the low end can overflow, because the estimate is unsigned.
+  for (genvar stream = 0; stream < NUM_STREAMS; stream++) begin : g_slack
+    assign slack_wide[stream] = {snap_remain[stream][TIME_W-1], snap_remain[stream]}
+        - (TIME_W + 1)'(mark_estimate[stream]);
+    assign slack[stream] = (slack_wide[stream][TIME_W] != slack_wide[stream][TIME_W-1])
+        ? {1'b1, {(TIME_W - 1) {1'b0}}} : slack_wide[stream][TIME_W-1:0];
+  end
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -101,10 +175,10 @@ module ytd_scheduler
       leaf_stage_valid <= mark_valid;
       for (int stream = 0; stream < NUM_STREAMS; stream++) begin
         for (int class_index = 0; class_index < NUM_CLASSES; class_index++) begin
-          leaf_valid[class_index][stream] <= mark_valid && head.head[stream].valid
-              && mark_affinity[head.head[stream].model]
-              && (CELL_COUNT_W'(head.head[stream].cells) <= mark_cells)
-              && (head.head[stream].tile_class == class_t'(class_index));
+          leaf_valid[class_index][stream] <= mark_valid && snap_valid[stream] && !drop_flag[stream]
+              && mark_affinity[snap_model[stream]]
+              && (CELL_COUNT_W'(snap_cells[stream]) <= mark_cells)
+              && (snap_class[stream] == class_t'(class_index));
         end
       end
     end
@@ -113,8 +187,8 @@ module ytd_scheduler
   always_ff @(posedge clk) begin
     leaf_stage_acc <= mark_acc;
     for (int stream = 0; stream < NUM_STREAMS; stream++) begin
-      leaf_key[stream] <= head.head[stream].admit_time - cfg.now;
-      leaf_tag[stream] <= head.head[stream].tag;
+      leaf_key[stream] <= slack[stream];
+      leaf_tag[stream] <= snap_tag[stream];
     end
   end
 
@@ -138,7 +212,7 @@ module ytd_scheduler
     );
   end
 
-  // decision and accelerator carried beside the trees and the class pick
+  // decision and accelerator carried beside the trees and the winner fetch
   logic [CARRY_STAGES-1:0] carry_valid;
   acc_t [CARRY_STAGES-1:0] carry_acc;
 
@@ -154,79 +228,256 @@ module ytd_scheduler
     carry_acc <= {carry_acc[CARRY_STAGES-2:0], leaf_stage_acc};
   end
 
+  // WINNER FETCH
+  // The tile fields of each class winner are read here, so the commit muxes registers only.
+  logic [NUM_CLASSES-1:0] class_winner;
+  logic [NUM_CLASSES-1:0] class_found;  // winner still at the head of its stream
+  stream_t [NUM_CLASSES-1:0] class_stream;
+  tag_t [NUM_CLASSES-1:0] class_tag;
+  tile_cells_t [NUM_CLASSES-1:0] class_cells;
+  cell_t [NUM_CLASSES-1:0] class_head_cell;
+  logic [NUM_CLASSES-1:0] class_late;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      class_winner <= '0;
+      class_found  <= '0;
+    end else begin
+      class_winner <= winner_valid;
+      for (int class_index = 0; class_index < NUM_CLASSES; class_index++) begin
+        class_found[class_index] <= winner_valid[class_index]
+            && head.head[winner_stream[class_index]].valid
+            && (head.head[winner_stream[class_index]].tag == winner_tag[class_index])
+            && !taken[winner_stream[class_index]] && !drop_flag[winner_stream[class_index]];
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int class_index = 0; class_index < NUM_CLASSES; class_index++) begin
+      class_stream[class_index] <= winner_stream[class_index];
+      class_tag[class_index] <= winner_tag[class_index];
+      class_cells[class_index] <= head.head[winner_stream[class_index]].cells;
+      class_head_cell[class_index] <= head.head[winner_stream[class_index]].head_cell;
+      class_late[class_index] <= snap_late[winner_stream[class_index]];
+    end
+  end
+
+  // The winner keys were only needed inside the trees
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [NUM_CLASSES-1:0][TIME_W-1:0] unused_winner_key;
+  assign unused_winner_key = winner_key;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // QUEUED CLASSES
+  // A stream keeps the class of its last head through a refill, so a backlogged class is not
+  // seen as idle for the cycles in which its head is reloaded.
+  class_t [NUM_STREAMS-1:0] stream_class;
+  logic   [NUM_CLASSES-1:0] queued_class;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      stream_class <= '0;
+      queued_class <= '0;
+    end else begin
+      queued_class <= '0;
+      for (int stream = 0; stream < NUM_STREAMS; stream++) begin
+        if (head.head[stream].valid) begin
+          stream_class[stream] <= head.head[stream].tile_class;
+        end
+        if (head.queued[stream]) begin
+          queued_class[head.head[stream].valid ? head.head[stream].tile_class
+                                               : stream_class[stream]] <= 1'b1;
+        end
+      end
+    end
+  end
+
+  // CLASS QUANTA
+  logic [NUM_CLASSES-1:0][WEIGHT_W-1:0] quantum;
+  deficit_t [NUM_CLASSES-1:0] ceiling;  // quantum + SURPLUS
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      quantum <= '0;
+      ceiling <= '0;
+    end else begin
+      for (int class_index = 0; class_index < NUM_CLASSES; class_index++) begin
+        quantum[class_index] <= cfg.class_cfg[class_index].weight;
+        ceiling[class_index] <= DEFICIT_W'(cfg.class_cfg[class_index].weight) + DEFICIT_W'(SURPLUS);
+      end
+    end
+  end
+
   // CLASS PICK
-  // Every pair of class winners is compared at once, so the pick is one comparator level deep.
-  logic [NUM_CLASSES-1:0] beats_all;
-  logic pick_found;
-  class_t pick_class;
-  stream_t pick_stream;
-  tag_t pick_tag;
+  // The deficit carries its two sign flags as state, so the round robin reads flops only and the
+  // adders run beside it on the way to the next value.
+  typedef logic signed [DEFICIT_W+1:0] wide_t;
+
+  typedef struct packed {
+    deficit_t value;
+    logic positive;
+    logic grown_positive;  // positive once the quantum is added
+  } balance_t;
+
+  function automatic balance_t balance(input wide_t value, input wide_t grown_value);
+    balance = '{
+        value: value[DEFICIT_W-1:0],
+        positive: value > 0,
+        grown_positive: grown_value > 0
+    };
+  endfunction
+
+  logic check_valid;
+  acc_t check_acc;
+  deficit_t [NUM_CLASSES-1:0] deficit;
+  logic [NUM_CLASSES-1:0] positive;
+  logic [NUM_CLASSES-1:0] grown_positive;
+  class_t last_class;
+  logic [NUM_CLASSES-1:0] found;
+  logic [NUM_CLASSES-1:0] backlog;
+  balance_t [NUM_CLASSES-1:0] cleared;
+  balance_t [NUM_CLASSES-1:0] keep;
+  balance_t [NUM_CLASSES-1:0] keep_charged;
+  balance_t [NUM_CLASSES-1:0] grown;
+  balance_t [NUM_CLASSES-1:0] grown_charged;
+  logic [NUM_CLASSES-1:0] candidates;
+  logic [NUM_CLASSES-1:0] grow;
+  logic adding;
+  logic served_found;
+  class_t served;
+  class_t candidate;
+
+  assign check_valid = carry_valid[CARRY_STAGES-1];
+  assign check_acc = carry_acc[CARRY_STAGES-1];
+  // A class whose winner was taken by an earlier commit still counts as having an eligible head, so
+  // a stale winner costs the turn and does not trigger the quantum additions.
+  assign found = check_valid ? class_winner : '0;
+  assign backlog = queued_class | found;
+
+  // Next values
+  always_comb begin
+    for (int class_index = 0; class_index < NUM_CLASSES; class_index++) begin
+      wide_t current;
+      wide_t quantity;
+      wide_t limit;
+      wide_t cells;
+      logic  above_surplus;
+      logic  above_ceiling;
+
+      current = wide_t'(deficit[class_index]);
+      quantity = wide_t'(quantum[class_index]);
+      limit = wide_t'(ceiling[class_index]);
+      cells = wide_t'(class_cells[class_index]);
+      above_surplus = current > wide_t'(SURPLUS);
+      above_ceiling = current > limit;
+
+      cleared[class_index] = positive[class_index] ? balance('0, quantity) :
+          balance(current, current + quantity);
+      keep[class_index] = above_ceiling ? balance(limit, limit + quantity) :
+          balance(current, current + quantity);
+      keep_charged[class_index] = above_ceiling ? balance(limit - cells, limit - cells + quantity) :
+          balance(current - cells, current - cells + quantity);
+      grown[class_index] = above_surplus ? balance(limit, limit + quantity) :
+          balance(current + quantity, current + quantity + quantity);
+      grown_charged[class_index] = above_surplus ? balance(limit - cells, limit - cells + quantity)
+          : balance(current + quantity - cells, current + quantity + quantity - cells);
+    end
+  end
+
+  // Round robin after the class served last
+  always_comb begin
+    adding = check_valid && ((found & positive) == '0);
+    grow = adding ? backlog : '0;
+    candidates = adding ? (found & grown_positive) : (found & positive);
+
+    served_found = 1'b0;
+    served = '0;
+    for (int offset = NUM_CLASSES; offset >= 1; offset--) begin
+      candidate = last_class + class_t'(offset);
+      if (candidates[candidate]) begin
+        served_found = 1'b1;
+        served = candidate;
+      end
+    end
+  end
+
+  // DROP SCAN
+  // Streams after the last drop are scanned first, so no stream holds the drop path.
+  logic [NUM_STREAMS-1:0] drop_after;  // streams above the last one dropped
+  logic [NUM_STREAMS-1:0] drop_upper;
+  logic drop_any;
+  stream_t drop_first;
+  stream_t drop_first_upper;
+  logic drop_pick_valid;
+  stream_t drop_pick_stream;
+  logic drop_late;
+  logic drop_go;
+
+  assign drop_upper = drop_flag & drop_after;
+  assign drop_any   = drop_flag != '0;
 
   always_comb begin
-    for (int mine = 0; mine < NUM_CLASSES; mine++) begin
-      beats_all[mine] = winner_valid[mine];
-      for (int other = 0; other < NUM_CLASSES; other++) begin
-        if (other != mine && winner_valid[other]) begin
-          if (other < mine) begin
-            beats_all[mine] &= $signed(winner_key[mine]) < $signed(winner_key[other]);
-          end else begin
-            beats_all[mine] &= $signed(winner_key[mine]) <= $signed(winner_key[other]);
-          end
-        end
+    drop_first = '0;
+    drop_first_upper = '0;
+    for (int stream = NUM_STREAMS - 1; stream >= 0; stream--) begin
+      if (drop_flag[stream]) begin
+        drop_first = stream_t'(stream);
+      end
+      if (drop_upper[stream]) begin
+        drop_first_upper = stream_t'(stream);
       end
     end
   end
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      pick_found <= 1'b0;
+      drop_pick_valid <= 1'b0;
     end else begin
-      pick_found <= (winner_valid != '0);
+      drop_pick_valid <= drop_any;
     end
   end
 
   always_ff @(posedge clk) begin
-    pick_class  <= '0;
-    pick_stream <= winner_stream[0];
-    pick_tag    <= winner_tag[0];
-    for (int class_index = NUM_CLASSES - 1; class_index >= 0; class_index--) begin
-      if (beats_all[class_index]) begin
-        pick_class  <= class_t'(class_index);
-        pick_stream <= winner_stream[class_index];
-        pick_tag    <= winner_tag[class_index];
-      end
+    drop_pick_stream <= (drop_upper != '0) ? drop_first_upper : drop_first;
+  end
+
+  // The picked stream is checked against the snapshot of this cycle, and the head must still hold
+  // the tile that the snapshot flagged. The reclaim queue may fill with the drop on the bus, so
+  // drops go out one cycle apart.
+  assign drop_late = snap_late_drop[drop_pick_stream];
+  assign drop_go = drop_pick_valid && drop_flag[drop_pick_stream]
+      && head.head[drop_pick_stream].valid
+      && (head.head[drop_pick_stream].tag == snap_tag[drop_pick_stream])
+      && !taken[drop_pick_stream] && head.drop_room && !(commit.valid && commit.drop);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      drop_after <= '0;
+    end else if (drop_go) begin
+      drop_after <= {NUM_STREAMS{1'b1}} << drop_pick_stream << 1;
     end
   end
 
   // COMMIT
-  logic check_valid;
-  acc_t check_acc;
-  logic current_valid;
-  tag_t current_tag;
-  class_t current_class;
-  tile_cells_t current_cells;
-  cell_t current_head_cell;
-  time_t current_late_time;
-  logic fits;
-  logic commit_ok;
+  logic acc_usable;
+  logic [NUM_CLASSES-1:0] class_usable;
+  logic dispatch;
 
-  assign check_valid = carry_valid[CARRY_STAGES-1];
-  assign check_acc = carry_acc[CARRY_STAGES-1];
-  assign current_valid = head.head[pick_stream].valid;
-  assign current_tag = head.head[pick_stream].tag;
-  assign current_class = head.head[pick_stream].tile_class;
-  assign current_cells = head.head[pick_stream].cells;
-  assign current_head_cell = head.head[pick_stream].head_cell;
-  assign current_late_time = head.head[pick_stream].late_time;
-  assign fits = CELL_COUNT_W'(current_cells) <= acc_status.cell_credits[check_acc];
+  assign acc_usable = (acc_status.job_credits[check_acc] != '0) && acc_status.slot_free[check_acc]
+      && !acc_status.flushing[check_acc] && acc_enable[check_acc]
+      && acc_status.queue_room[check_acc];
 
   // The head file drops a dequeued stream one cycle after its commit, so that stream is blocked here.
-  assign commit_ok = check_valid && pick_found && current_valid && (current_tag == pick_tag)
-      && (current_class == pick_class) && fits
-      && (acc_status.job_credits[check_acc] != '0) && acc_status.slot_free[check_acc]
-      && !acc_status.flushing[check_acc] && acc_enable[check_acc]
-      && acc_status.queue_room[check_acc]
-      && !(commit.valid && commit.stream == pick_stream);
+  for (genvar class_index = 0; class_index < NUM_CLASSES; class_index++) begin : g_usable
+    assign class_usable[class_index] = head.head[class_stream[class_index]].valid
+        && (head.head[class_stream[class_index]].tag == class_tag[class_index])
+        && !taken[class_stream[class_index]] && !drop_flag[class_stream[class_index]]
+        && (CELL_COUNT_W'(class_cells[class_index]) <= acc_status.cell_credits[check_acc]);
+  end
+
+  assign dispatch = served_found && class_found[served] && class_usable[served] && acc_usable
+      && !drop_go;
 
   assign finish = check_valid;
   assign finish_acc = check_acc;
@@ -234,29 +485,78 @@ module ytd_scheduler
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       commit.valid <= 1'b0;
+      commit.drop  <= 1'b0;
     end else begin
-      commit.valid <= commit_ok;
+      commit.valid <= drop_go || dispatch;
+      commit.drop  <= drop_go;
     end
   end
 
   always_ff @(posedge clk) begin
-    commit.drop <= 1'b0;
-    commit.late <= $signed(current_late_time - cfg.now) < 0;
-    commit.acc <= check_acc;
-    commit.stream <= pick_stream;
-    commit.tag <= current_tag;
-    commit.head_cell <= current_head_cell;
-    commit.cells <= current_cells;
-    commit.tile_class <= current_class;
+    if (drop_go) begin
+      commit.late <= snap_late[drop_pick_stream];
+      commit.acc <= check_acc;
+      commit.stream <= drop_pick_stream;
+      commit.tag <= snap_tag[drop_pick_stream];
+      commit.head_cell <= head.head[drop_pick_stream].head_cell;
+      commit.cells <= head.head[drop_pick_stream].cells;
+      commit.tile_class <= head.head[drop_pick_stream].tile_class;
+    end else begin
+      commit.late <= class_late[served];
+      commit.acc <= check_acc;
+      commit.stream <= class_stream[served];
+      commit.tag <= class_tag[served];
+      commit.head_cell <= class_head_cell[served];
+      commit.cells <= class_cells[served];
+      commit.tile_class <= served;
+    end
+  end
+
+  // DEFICITS
+  // Every decision without an eligible class of positive deficit adds the quanta, also one that
+  // finds no eligible head or then fails its re-validation. Small quanta would otherwise
+  // recover only on the turns of the few accelerators that can take the class.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      deficit <= '0;
+      positive <= '0;
+      grown_positive <= '0;
+      last_class <= class_t'(NUM_CLASSES - 1);
+    end else begin
+      for (int class_index = 0; class_index < NUM_CLASSES; class_index++) begin
+        balance_t next;
+        if (!backlog[class_index]) begin
+          next = cleared[class_index];
+        end else if (dispatch && (served == class_t'(class_index))) begin
+          next = grow[class_index] ? grown_charged[class_index] : keep_charged[class_index];
+        end else begin
+          next = grow[class_index] ? grown[class_index] : keep[class_index];
+        end
+        deficit[class_index] <= next.value;
+        positive[class_index] <= next.positive;
+        grown_positive[class_index] <= next.grown_positive;
+      end
+      if (dispatch) begin
+        last_class <= served;
+      end
+    end
   end
 
   // EVENTS
+  logic commit_late_drop;
+
+  always_ff @(posedge clk) begin
+    commit_late_drop <= drop_late;
+  end
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       events <= '0;
     end else begin
       events <= '0;
-      if (commit.valid) begin
+      if (commit.valid && commit.drop) begin
+        events[CNT_LATE_DROP] <= COUNT_STEP_W'(commit_late_drop);
+      end else if (commit.valid) begin
         events[CNT_DISPATCH_TILES+32'(commit.tile_class)] <= COUNT_STEP_W'(1);
         events[CNT_DISPATCH_CELLS+32'(commit.tile_class)] <= COUNT_STEP_W'(commit.cells);
         events[CNT_ACC_TILES+32'(commit.acc)] <= COUNT_STEP_W'(1);
@@ -265,13 +565,12 @@ module ytd_scheduler
     end
   end
 
-  // The late drop policy is not built yet, so a late head is always dispatched and the drop room
-  // has no reader. The pick reads each head's own valid bit, not the queued flags.
+  // The slack comes from the deadline alone
   /* verilator lint_off UNUSEDSIGNAL */
-  logic unused_drop_room;
-  logic [NUM_STREAMS-1:0] unused_queued;
-  assign unused_drop_room = head.drop_room;
-  assign unused_queued = head.queued;
+  logic [NUM_STREAMS-1:0][TIME_W-1:0] unused_admit_time;
+  for (genvar stream = 0; stream < NUM_STREAMS; stream++) begin : g_unused
+    assign unused_admit_time[stream] = head.head[stream].admit_time;
+  end
   /* verilator lint_on UNUSEDSIGNAL */
 
 endmodule
