@@ -362,10 +362,8 @@ and every tile the accelerator holds are missing, and their tags end.
 Scheduling
 ----------
 
-In the current release the scheduler takes the eligible head that was
-admitted first, and deficit-weighted round robin, least-slack selection, the
-late policy, head drops at frame close and timeouts are not built yet (the
-README lists them).
+Timeouts, described at the end of this section, are not built yet (the README
+lists them).
 
 The tiles of a stream wait in its ready list, and only the head of each list
 is considered. The scheduler makes at most one decision per cycle. A decision
@@ -414,7 +412,9 @@ Each class has a signed deficit in cells, zero after reset. Its quantum is
 - When no class with an eligible head has a positive deficit, every class
   with a tile queued gets its quantum added, and the choice is made again on
   the new deficits in the same decision. If there is still no such class,
-  the decision dispatches nothing.
+  the decision dispatches nothing. This includes a decision that finds no
+  eligible head at all. A class has a tile queued when some stream's head
+  is of that class.
 - A class with nothing queued has a positive deficit cleared to zero and
   keeps a negative one. A negative deficit recovers only through the quantum
   additions, once the class has tiles queued again.
@@ -444,7 +444,7 @@ admitted. A head is late once ``now`` is past its late time.
 - With ``LATE_DROP`` clear, a late head is dispatched like any other and
   counted in ``LATE_DISPATCH``.
 - With ``LATE_DROP`` set, a late head is dropped and counted in
-  ``LATE_DROP``.
+  ``LATE_DROP``, also when its frame has closed.
 
 Dropped heads
 ~~~~~~~~~~~~~
