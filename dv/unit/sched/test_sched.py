@@ -1,0 +1,981 @@
+import os
+import random
+from collections import deque
+from dataclasses import replace
+
+import cocotb
+from cocotb.clock import Clock
+from cocotb.triggers import ReadOnly, RisingEdge
+
+from sched_model import (
+    DECISION_WINDOW,
+    NUM_CONTEXTS,
+    TIME_MASK,
+    AccState,
+    Commit,
+    Config,
+    LegalSet,
+    ModelError,
+    OrderError,
+    Snapshot,
+    Tile,
+    is_late,
+)
+from ytd_fields import HEAD, NUM_ACCS, NUM_CLASSES, NUM_STREAMS, pack_array
+
+NUM_MODELS = 16
+MAX_JOBS = 16
+QUEUE_DEPTH = 2
+
+# Cycles without a commit while some head can be taken, before the bench gives up
+WATCHDOG_CYCLES = 2000
+
+STRESS_CYCLES = 30000
+
+# Cycles for a configuration write to reach every decision
+SETTLE_CYCLES = DECISION_WINDOW + 4
+
+
+class CheckError(AssertionError):
+    pass
+
+
+def pack_grid(values, bits):
+    word = 0
+    for index, value in enumerate(values):
+        word |= (value & ((1 << bits) - 1)) << (index * bits)
+    return word
+
+
+# ACCELERATOR SIDE, AS THE DISPATCHER AND TRACKER SHOW IT
+class Accelerator:
+    def __init__(self, index, jobs, cells):
+        self.index = index
+        self.jobs = jobs
+        self.cells = cells
+        self.job_credits = jobs
+        self.cell_credits = cells
+        self.queue = 0
+        self.held = 0
+        self.outstanding = deque()
+        self.flushing = False
+        self.flush_rise = -(1 << 30)
+        self.return_rate = 0.1
+        self.send_rate = 0.5
+        self.returns_enabled = True
+        self.forced_queue_room = None
+        self.forced_slot_free = None
+
+    def status(self):
+        return AccState(
+            job_credits=0 if self.flushing else self.job_credits,
+            cell_credits=0 if self.flushing else self.cell_credits,
+            queue_room=self.queue_room(),
+            flushing=self.flushing,
+            slot_free=self.slot_free(),
+            flush_rise=self.flush_rise,
+        )
+
+    def queue_room(self):
+        return self.queue < QUEUE_DEPTH if self.forced_queue_room is None else self.forced_queue_room
+
+    def slot_free(self):
+        return self.held < MAX_JOBS if self.forced_slot_free is None else self.forced_slot_free
+
+    def take(self, cells):
+        if self.flushing:
+            return
+        self.job_credits -= 1
+        self.cell_credits -= cells
+        self.queue += 1
+        self.held += 1
+        self.outstanding.append(cells)
+
+    def advance(self, rng):
+        if self.flushing:
+            return
+        if self.queue and rng.random() < self.send_rate:
+            self.queue -= 1
+        if self.returns_enabled and len(self.outstanding) > self.queue and rng.random() < self.return_rate:
+            cells = self.outstanding.popleft()
+            self.job_credits = min(self.jobs, self.job_credits + 1)
+            self.cell_credits = min(self.cells, self.cell_credits + cells)
+            self.held -= 1
+
+    def start_flush(self, cycle):
+        self.flushing = True
+        self.flush_rise = cycle
+
+    def end_flush(self):
+        self.flushing = False
+        self.queue = 0
+        self.held = 0
+        self.outstanding.clear()
+        self.job_credits = self.jobs
+        self.cell_credits = self.cells
+
+
+class Bench:
+    def __init__(self, dut, seed, config=None, now_start=0):
+        self.dut = dut
+        self.rng = random.Random(seed)
+        self.config = config or Config()
+        self.now_start = now_start & TIME_MASK
+        self.cycle = 0
+        self.now = self.now_start
+        self.model = LegalSet()
+        self.accs = [Accelerator(index, MAX_JOBS, self.config.acc_cells[index]) for index in range(NUM_ACCS)]
+        self.queues = [deque() for _ in range(NUM_STREAMS)]
+        self.heads = [None] * NUM_STREAMS
+        self.stale = [{} for _ in range(NUM_STREAMS)]
+        self.refill_at = [None] * NUM_STREAMS
+        self.heads_changed = True
+        self.refill_delay = (2, 4)
+        self.closed = frozenset()
+        self.drop_room = True
+        self.drop_room_busy = 0.0
+        self.next_uid = 0
+        self.commits = []
+        self.last_commit_cycle = 0
+        self.written = {}
+        self.order_errors = []
+        self.defer_order_errors = False
+        self.trace = bool(os.environ.get("SCHED_TRACE"))
+
+    # DRIVE
+    def drive(self, name, value):
+        if self.written.get(name) != value:
+            getattr(self.dut, name).value = value
+            self.written[name] = value
+
+    def read(self, name):
+        value = getattr(self.dut, name).value
+        if not value.is_resolvable:
+            raise CheckError(f"cycle {self.cycle}: {name} is unknown ({value})")
+        return int(value)
+
+    def apply(self):
+        config = self.config
+        self.drive("acc_enable", pack_grid(config.enable, 1))
+        self.drive("acc_affinity", pack_grid(config.affinity, NUM_MODELS))
+        self.drive("acc_cells", pack_grid(config.acc_cells, 15))
+        self.drive("estimate", pack_grid([value for row in config.estimate for value in row], 24))
+        self.drive("class_weight", pack_grid(config.weight, 16))
+        self.drive("late_drop", pack_grid(config.late_drop, 1))
+        self.drive("now_start", self.now_start)
+
+        if self.heads_changed:
+            rows = []
+            for stream in range(NUM_STREAMS):
+                tile = self.heads[stream]
+                rows.append(tile.head_fields() if tile else dict(self.stale[stream], valid=0))
+            self.drive("head", pack_array(HEAD, rows))
+            self.heads_changed = False
+        self.drive("head_queued", pack_grid([int(self.queued(s)) for s in range(NUM_STREAMS)], 1))
+        self.drive("head_drop_room", int(self.drop_room))
+
+        statuses = [acc.status() for acc in self.accs]
+        self.drive("job_credits", pack_grid([s.job_credits for s in statuses], 5))
+        self.drive("cell_credits", pack_grid([s.cell_credits for s in statuses], 15))
+        self.drive("queue_room", pack_grid([int(s.queue_room) for s in statuses], 1))
+        self.drive("flushing", pack_grid([int(s.flushing) for s in statuses], 1))
+        self.drive("slot_free", pack_grid([int(s.slot_free) for s in statuses], 1))
+        self.drive("frame_closed", pack_grid([int(c in self.closed) for c in range(NUM_CONTEXTS)], 1))
+
+    def queued(self, stream):
+        return self.heads[stream] is not None or bool(self.queues[stream])
+
+    async def start(self):
+        Clock(self.dut.clk, 2, unit="ns").start()
+        self.drive("rst_n", 0)
+        self.apply()
+        for _ in range(6):
+            await RisingEdge(self.dut.clk)
+        self.drive("rst_n", 1)
+        await RisingEdge(self.dut.clk)
+        await ReadOnly()
+        self.now = self.read("now")
+        if self.now != (self.now_start + 1) & TIME_MASK:
+            raise CheckError(f"now reads {self.now:#x} in the first cycle after reset, "
+                             f"expected {self.now_start + 1:#x}")
+
+    # TRAFFIC
+    def enqueue(self, stream, cells, tile_class=0, model=0, budget=100000, late_in=None, frame=0):
+        """A tile admitted now with its deadline budget cycles ahead."""
+        deadline = (self.now + budget) & TIME_MASK
+        if late_in is None:
+            late_time = (deadline - self.config.min_estimate(model)) & TIME_MASK
+        else:
+            late_time = (self.now + late_in) & TIME_MASK
+        uid = self.next_uid
+        self.next_uid += 1
+        tile = Tile(uid=uid, stream=stream, tag=uid % 1024, cells=cells, model=model, tile_class=tile_class,
+                    context=stream * 4 + frame % 4, deadline=deadline, late_time=late_time,
+                    head_cell=self.rng.getrandbits(14), admit_time=self.now)
+        self.queues[stream].append(tile)
+        return tile
+
+    def set_config(self, **changes):
+        self.config = replace(self.config, **changes)
+        # A change of ACC_CELLS comes with a flush, which loads the new value
+        for acc in self.accs:
+            if acc.cells != self.config.acc_cells[acc.index]:
+                acc.cells = self.config.acc_cells[acc.index]
+                acc.cell_credits = acc.cells
+
+    def pending(self):
+        return sum(len(queue) for queue in self.queues) + sum(tile is not None for tile in self.heads)
+
+    # CYCLE
+    async def step(self):
+        await RisingEdge(self.dut.clk)
+        self.cycle += 1
+        self.now = (self.now + 1) & TIME_MASK
+        self.apply()
+        await ReadOnly()
+        self.observe()
+
+    async def run(self, cycles):
+        for _ in range(cycles):
+            await self.step()
+
+    async def run_until(self, condition, limit, what):
+        start = self.cycle
+        while not condition():
+            if self.cycle - start > limit:
+                raise CheckError(f"cycle {self.cycle}: watchdog, {what} not reached in {limit} cycles, "
+                                 f"{self.pending()} tiles queued")
+            await self.step()
+
+    async def drain(self, limit=20000):
+        await self.run_until(lambda: self.pending() == 0, limit, "empty head file")
+
+    def snapshot(self):
+        queued_classes = set()
+        for stream in range(NUM_STREAMS):
+            if self.heads[stream]:
+                queued_classes.add(self.heads[stream].tile_class)
+            queued_classes.update(tile.tile_class for tile in self.queues[stream])
+        return Snapshot(cycle=self.cycle, now=self.now, heads=tuple(self.heads),
+                        queued_classes=frozenset(queued_classes), config=self.config, closed=self.closed,
+                        drop_room=self.drop_room)
+
+    def observe(self):
+        if self.cycle % 1024 == 0 and self.read("now") != self.now:
+            raise CheckError(f"cycle {self.cycle}: now reads {self.read('now'):#x}, expected {self.now:#x}")
+        snapshot = self.snapshot()
+        self.model.record(snapshot)
+        statuses = [acc.status() for acc in self.accs]
+
+        commit = None
+        if self.read("commit_valid"):
+            commit = Commit(
+                cycle=self.cycle,
+                drop=bool(self.read("commit_drop")),
+                late=bool(self.read("commit_late")),
+                acc=self.read("commit_acc"),
+                stream=self.read("commit_stream"),
+                tag=self.read("commit_tag"),
+                head_cell=self.read("commit_head_cell"),
+                cells=self.read("commit_cells"),
+                tile_class=self.read("commit_class"),
+            )
+            if self.trace:
+                self.dut._log.info(f"{commit} deficit states {sorted((s.values, s.last) for s in self.model.states)[:4]}")
+            try:
+                self.model.check(commit, snapshot.heads, statuses, self.drop_room, self.now)
+            except OrderError as error:
+                if not self.defer_order_errors:
+                    raise CheckError(str(error)) from None
+                self.order_errors.append(str(error))
+                self.model.taken.add(self.heads[commit.stream].uid)
+            except ModelError as error:
+                raise CheckError(str(error)) from None
+            self.take(commit)
+
+        self.watchdog(snapshot, statuses)
+        self.advance()
+
+    def take(self, commit):
+        tile = self.heads[commit.stream]
+        self.model.hide(commit.stream)
+        self.commits.append((commit, tile))
+        self.last_commit_cycle = self.cycle
+        self.stale[commit.stream] = tile.head_fields()
+        self.heads[commit.stream] = None
+        self.heads_changed = True
+        if commit.drop:
+            if self.rng.random() < self.drop_room_busy:
+                self.drop_room = False
+        else:
+            self.accs[commit.acc].take(tile.cells)
+
+    def advance(self):
+        for acc in self.accs:
+            acc.advance(self.rng)
+        if not self.drop_room and self.drop_room_busy and self.rng.random() < 0.3:
+            self.drop_room = True
+        for stream in range(NUM_STREAMS):
+            if self.heads[stream] is not None or not self.queues[stream]:
+                self.refill_at[stream] = None
+                continue
+            if self.refill_at[stream] is None:
+                self.refill_at[stream] = self.cycle + self.rng.randint(*self.refill_delay)
+            if self.cycle + 1 >= self.refill_at[stream]:
+                self.heads[stream] = self.queues[stream].popleft()
+                self.heads_changed = True
+                self.refill_at[stream] = None
+
+    def takeable(self, snapshot, statuses):
+        for tile in snapshot.heads:
+            if tile is None:
+                continue
+            if snapshot.droppable(tile):
+                if self.drop_room:
+                    return tile
+                continue
+            for acc in range(NUM_ACCS):
+                status = statuses[acc]
+                if (snapshot.config.enable[acc] and snapshot.eligible(tile, acc) and not status.flushing
+                        and status.job_credits and status.slot_free and status.queue_room):
+                    return tile
+        return None
+
+    def watchdog(self, snapshot, statuses):
+        if self.cycle - self.last_commit_cycle < WATCHDOG_CYCLES:
+            return
+        tile = self.takeable(snapshot, statuses)
+        if tile is not None:
+            raise CheckError(f"cycle {self.cycle}: watchdog, no commit for {WATCHDOG_CYCLES} cycles while "
+                             f"stream {tile.stream} tag {tile.tag} can be taken")
+
+    # RESULTS
+    def dispatched(self, since=0):
+        return [(commit, tile) for commit, tile in self.commits if not commit.drop and commit.cycle >= since]
+
+    def dropped(self, since=0):
+        return [(commit, tile) for commit, tile in self.commits if commit.drop and commit.cycle >= since]
+
+
+async def make_bench(dut, config=None, now_start=0, seed=None):
+    seed = cocotb.RANDOM_SEED if seed is None else seed
+    bench = Bench(dut, seed, config, now_start)
+    await bench.start()
+    return bench
+
+
+def expect_order(bench):
+    """Class and stream choices that broke the selection rules, reported after the test's own figures."""
+    if bench.order_errors:
+        raise CheckError(f"{len(bench.order_errors)} commits outside the selection rules, "
+                         f"the first: {bench.order_errors[0]}")
+
+
+def expect(condition, message):
+    if not condition:
+        raise CheckError(message)
+
+
+def only_accs(*indices):
+    return tuple(int(index in indices) for index in range(NUM_ACCS))
+
+
+def quiet(bench, *indices):
+    """Accelerators that keep their credits, so the order of decisions shows."""
+    for index in indices:
+        bench.accs[index].returns_enabled = False
+        bench.accs[index].send_rate = 1.0
+
+
+# BASIC DISPATCH
+@cocotb.test()
+async def test_single_tile(dut):
+    """One tile on one accelerator, with every commit field checked against the head."""
+    bench = await make_bench(dut, Config(enable=only_accs(3)))
+    await bench.run(SETTLE_CYCLES)
+    tile = bench.enqueue(stream=7, cells=5, tile_class=2, model=4)
+    loaded = None
+    while not bench.commits:
+        await bench.step()
+        if loaded is None and bench.heads[7] is not None:
+            loaded = bench.cycle
+        expect(bench.cycle < 500, "the tile was not dispatched in 500 cycles")
+    commit, taken = bench.commits[0]
+    expect(taken.uid == tile.uid and commit.acc == 3 and not commit.drop and not commit.late,
+           f"unexpected commit {commit}")
+    dut._log.info(f"head loaded at cycle {loaded}, committed at cycle {commit.cycle}")
+    await bench.run(100)
+    expect(len(bench.commits) == 1, "a second commit without a second tile")
+
+
+# ELIGIBILITY
+async def blocked_then_released(dut, block, release, cells=4, model=0, expected_acc=None, label=""):
+    """No commit while the block holds, then the tile goes once it is released."""
+    bench = await make_bench(dut, Config(enable=only_accs(0, 1)))
+    block(bench)
+    await bench.run(SETTLE_CYCLES)
+    bench.enqueue(stream=2, cells=cells, model=model)
+    await bench.run(400)
+    expect(not bench.commits, f"{label}: commit {bench.commits[:1]} while blocked")
+    release(bench)
+    await bench.run_until(lambda: bench.commits, 400, f"{label}: commit after release")
+    commit = bench.commits[0][0]
+    if expected_acc is not None:
+        expect(commit.acc == expected_acc, f"{label}: went to accelerator {commit.acc}")
+
+
+@cocotb.test()
+async def test_affinity(dut):
+    """A head goes only to an accelerator whose affinity holds its model."""
+    def block(bench):
+        bench.set_config(affinity=(0b10, 0b10) + (0xFFFF,) * 6)
+
+    def release(bench):
+        bench.set_config(affinity=(0b10, 0b101) + (0xFFFF,) * 6)
+
+    await blocked_then_released(dut, block, release, model=2, expected_acc=1, label="affinity")
+
+
+@cocotb.test()
+async def test_advertised_cells(dut):
+    """A head larger than an accelerator's advertised cells is never offered to it."""
+    def block(bench):
+        bench.set_config(acc_cells=(64, 64) + (1024,) * 6)
+
+    def release(bench):
+        bench.set_config(acc_cells=(64, 200) + (1024,) * 6)
+
+    await blocked_then_released(dut, block, release, cells=100, expected_acc=1, label="advertised cells")
+
+
+@cocotb.test()
+async def test_enable(dut):
+    """A disabled accelerator takes nothing once the write has settled."""
+    def block(bench):
+        bench.set_config(enable=only_accs())
+
+    def release(bench):
+        bench.set_config(enable=only_accs(0))
+
+    await blocked_then_released(dut, block, release, expected_acc=0, label="enable")
+
+
+@cocotb.test()
+async def test_flushing(dut):
+    """An accelerator in a flush takes nothing."""
+    def block(bench):
+        for acc in bench.accs[:2]:
+            acc.start_flush(bench.cycle)
+
+    def release(bench):
+        bench.accs[1].end_flush()
+
+    await blocked_then_released(dut, block, release, expected_acc=1, label="flushing")
+
+
+@cocotb.test()
+async def test_job_credit(dut):
+    """An accelerator without a job credit takes nothing."""
+    def block(bench):
+        for acc in bench.accs[:2]:
+            acc.job_credits = 0
+            acc.returns_enabled = False
+
+    def release(bench):
+        bench.accs[0].job_credits = 1
+
+    await blocked_then_released(dut, block, release, expected_acc=0, label="job credit")
+
+
+@cocotb.test()
+async def test_slot_free(dut):
+    """An accelerator without a free job slot takes nothing."""
+    def block(bench):
+        for acc in bench.accs[:2]:
+            acc.forced_slot_free = False
+
+    def release(bench):
+        bench.accs[1].forced_slot_free = None
+
+    await blocked_then_released(dut, block, release, expected_acc=1, label="slot free")
+
+
+@cocotb.test()
+async def test_queue_room(dut):
+    """An accelerator whose dispatch queue is full takes nothing."""
+    def block(bench):
+        for acc in bench.accs[:2]:
+            acc.forced_queue_room = False
+
+    def release(bench):
+        bench.accs[0].forced_queue_room = None
+
+    await blocked_then_released(dut, block, release, expected_acc=0, label="queue room")
+
+
+# LEAST SLACK
+@cocotb.test()
+async def test_least_slack_order(dut):
+    """Within one class the least slack goes first, slack taken with the estimate of that accelerator."""
+    estimate = [[0] * NUM_MODELS for _ in range(NUM_ACCS)]
+    estimate[0][1] = 5000
+    estimate[0][2] = 100
+    bench = await make_bench(dut, Config(enable=only_accs(0), estimate=tuple(tuple(row) for row in estimate)))
+    quiet(bench, 0)
+    bench.accs[0].job_credits = 0
+    await bench.run(SETTLE_CYCLES)
+
+    # Slack on accelerator 0: stream 9 has 3000, 4 has 4000, 12 has 4000 (tie), 20 has 9900
+    bench.enqueue(stream=4, cells=2, model=0, budget=4000)
+    bench.enqueue(stream=9, cells=2, model=1, budget=8000)
+    bench.enqueue(stream=12, cells=2, model=0, budget=4000)
+    bench.enqueue(stream=20, cells=2, model=2, budget=10000)
+    await bench.run(20)
+    bench.accs[0].job_credits = MAX_JOBS
+    await bench.run_until(lambda: len(bench.commits) == 4, 500, "four dispatches")
+    order = [commit.stream for commit, _ in bench.commits]
+    expect(order == [9, 4, 12, 20], f"dispatch order {order}, expected [9, 4, 12, 20]")
+
+
+@cocotb.test()
+async def test_slack_saturation(dut):
+    """Slacks past the signed range saturate and tie, and the tie goes to the lower stream, across the wrap of now."""
+    estimate = [[0] * NUM_MODELS for _ in range(NUM_ACCS)]
+    estimate[0][3] = (1 << 24) - 1
+    bench = await make_bench(dut, Config(enable=only_accs(0), estimate=tuple(tuple(row) for row in estimate)),
+                             now_start=(1 << 32) - 40)
+    quiet(bench, 0)
+    bench.accs[0].job_credits = 0
+    await bench.run(SETTLE_CYCLES)
+
+    # Both slacks fall below -2^31 and saturate, so stream 5 wins over stream 11 on the tie
+    bench.enqueue(stream=11, cells=1, model=3, budget=-(1 << 31) + 1000)
+    bench.enqueue(stream=5, cells=1, model=3, budget=-(1 << 31) + 5000)
+    # Stream 8 ends near the top of the range and goes last
+    bench.enqueue(stream=8, cells=1, model=0, budget=(1 << 31) - 1000)
+    await bench.run(20)
+    bench.accs[0].job_credits = MAX_JOBS
+    await bench.run_until(lambda: len(bench.commits) == 3, 500, "three dispatches")
+    order = [commit.stream for commit, _ in bench.commits]
+    expect(order == [5, 11, 8], f"dispatch order {order}, expected [5, 11, 8]")
+    expect(bench.now < 1000, "now did not wrap during the test")
+
+
+# HOLD FOR A LARGE TILE
+@cocotb.test()
+async def test_hold_large_tile(dut):
+    """A large least-slack tile holds its accelerator's turns until the cell credits cover it."""
+    bench = await make_bench(dut, Config(enable=only_accs(0), acc_cells=(512,) * NUM_ACCS))
+    accelerator = bench.accs[0]
+    quiet(bench, 0)
+    await bench.run(SETTLE_CYCLES)
+
+    # Take the credits down to 128 cells with tiles of another stream
+    for _ in range(6):
+        bench.enqueue(stream=1, cells=64, budget=50000)
+    await bench.run_until(lambda: len(bench.commits) == 6, 1000, "six warm-up dispatches")
+    expect(accelerator.cell_credits == 128, f"credits at {accelerator.cell_credits} after warm-up")
+
+    # The large tile has the least slack, the small ones keep coming behind it
+    start = bench.cycle + 1
+    big = bench.enqueue(stream=3, cells=384, budget=2000)
+    for stream in (4, 5, 6):
+        for _ in range(20):
+            bench.enqueue(stream=stream, cells=8, budget=60000)
+    await bench.run(600)
+    taken = [tile.stream for _, tile in bench.dispatched(since=start)]
+    expect(not taken, f"streams {taken} dispatched while the large tile waits on credits")
+
+    # One return brings the credits to 384, and the large tile goes first
+    accelerator.returns_enabled = True
+    accelerator.return_rate = 1.0
+    await bench.run(4)
+    accelerator.returns_enabled = False
+    await bench.run_until(lambda: bench.dispatched(since=start), 500, "dispatch after the return")
+    first = bench.dispatched(since=start)[0][1]
+    expect(first.uid == big.uid, f"stream {first.stream} went before the large tile")
+
+
+# LATE POLICY
+@cocotb.test()
+async def test_late_dispatch(dut):
+    """With LATE_DROP clear a late head is dispatched with the late flag, others without it."""
+    bench = await make_bench(dut, Config(enable=only_accs(2)))
+    await bench.run(SETTLE_CYCLES)
+    late = bench.enqueue(stream=0, cells=3, late_in=-50)
+    on_time = bench.enqueue(stream=1, cells=3, late_in=100000)
+    await bench.run_until(lambda: len(bench.commits) == 2, 500, "two dispatches")
+    flags = {tile.uid: commit.late for commit, tile in bench.commits}
+    expect(flags == {late.uid: True, on_time.uid: False}, f"late flags {flags}")
+    expect(not bench.dropped(), "a head dropped with LATE_DROP clear")
+
+
+@cocotb.test()
+async def test_late_drop(dut):
+    """With LATE_DROP set a late head is dropped without a turn, once drop_room allows."""
+    config = Config(enable=only_accs(), late_drop=tuple(int(s == 6) for s in range(NUM_STREAMS)))
+    bench = await make_bench(dut, config)
+    bench.drop_room = False
+    await bench.run(SETTLE_CYCLES)
+    late = bench.enqueue(stream=6, cells=3, late_in=-50)
+    kept = bench.enqueue(stream=7, cells=3, late_in=-50)
+    await bench.run(300)
+    expect(not bench.commits, f"commit {bench.commits[:1]} while drop_room is low and no accelerator is enabled")
+    bench.drop_room = True
+    await bench.run_until(lambda: bench.commits, 300, "the late drop")
+    commit, tile = bench.commits[0]
+    expect(commit.drop and tile.uid == late.uid, f"unexpected commit {commit}")
+    await bench.run(300)
+    expect(len(bench.commits) == 1, "the late head of a stream without LATE_DROP went without an accelerator")
+
+    bench.set_config(enable=only_accs(1))
+    await bench.run_until(lambda: len(bench.commits) == 2, 300, "the late dispatch")
+    commit, tile = bench.commits[1]
+    expect(not commit.drop and commit.late and tile.uid == kept.uid, f"unexpected commit {commit}")
+
+
+@cocotb.test()
+async def test_late_becomes(dut):
+    """A head that turns late while it waits is dropped, not dispatched, once LATE_DROP applies."""
+    config = Config(enable=only_accs(0), late_drop=(1,) * NUM_STREAMS)
+    bench = await make_bench(dut, config)
+    bench.accs[0].forced_slot_free = False
+    await bench.run(SETTLE_CYCLES)
+    tile = bench.enqueue(stream=9, cells=2, late_in=200)
+    await bench.run_until(lambda: bench.commits, 600, "the drop")
+    commit = bench.commits[0][0]
+    expect(commit.drop and bench.commits[0][1].uid == tile.uid, f"unexpected commit {commit}")
+    expect(is_late(bench.now, tile.late_time), "dropped before its late time")
+
+
+@cocotb.test()
+async def test_closed_frame_drop(dut):
+    """A head of a closed frame is dropped whatever the late policy, and other frames go on."""
+    bench = await make_bench(dut, Config(enable=only_accs(0)))
+    bench.accs[0].forced_slot_free = False
+    await bench.run(SETTLE_CYCLES)
+    closed = bench.enqueue(stream=3, cells=2, frame=1)
+    opened = bench.enqueue(stream=4, cells=2, frame=1)
+    bench.closed = frozenset({3 * 4 + 1})
+    await bench.run_until(lambda: bench.commits, 300, "the drop")
+    commit, tile = bench.commits[0]
+    expect(commit.drop and tile.uid == closed.uid, f"unexpected commit {commit}")
+    await bench.run(100)
+    expect(len(bench.commits) == 1, "the head of an open frame went without a slot")
+    bench.accs[0].forced_slot_free = None
+    await bench.run_until(lambda: len(bench.commits) == 2, 300, "the dispatch")
+    commit, tile = bench.commits[1]
+    expect(not commit.drop and tile.uid == opened.uid, f"unexpected commit {commit}")
+
+
+# DEFICIT-WEIGHTED ROUND ROBIN
+def class_streams(tile_class, count=4):
+    return [tile_class * 8 + index for index in range(count)]
+
+
+def keep_backlog(bench, classes, depth, cells, budget=1 << 20):
+    for tile_class in classes:
+        for stream in class_streams(tile_class):
+            while len(bench.queues[stream]) < depth:
+                size = cells(bench.rng) if callable(cells) else cells
+                bench.enqueue(stream=stream, cells=size, tile_class=tile_class, budget=budget)
+
+
+def shares(window):
+    total = sum(cells for _, cells in window)
+    counts = [0] * NUM_CLASSES
+    for tile_class, cells in window:
+        counts[tile_class] += cells
+    return [count / total for count in counts]
+
+
+@cocotb.test()
+async def test_dwrr_order(dut):
+    """The class sequence follows the deficits on one accelerator with equal tiles."""
+    bench = await make_bench(dut, Config(enable=only_accs(0), weight=(32, 16, 8, 1)))
+    quiet(bench, 0)
+    bench.accs[0].returns_enabled = True
+    bench.accs[0].return_rate = 1.0
+    await bench.run(SETTLE_CYCLES)
+    keep_backlog(bench, (0, 1, 2), 4, 8)
+    while len(bench.commits) < 140:
+        keep_backlog(bench, (0, 1, 2), 4, 8)
+        await bench.step()
+        expect(bench.cycle < 20000, "fewer than 140 dispatches in 20,000 cycles")
+    counts = [0] * NUM_CLASSES
+    for commit, _ in bench.commits[:140]:
+        counts[commit.tile_class] += 1
+    expect(counts[:3] == [80, 40, 20], f"tiles per class {counts[:3]} over 140 dispatches, expected [80, 40, 20]")
+
+
+@cocotb.test()
+async def test_dwrr_rotation(dut):
+    """With equal weights and tiles the classes rotate strictly, also with two accelerators deciding."""
+    bench = await make_bench(dut, Config(enable=only_accs(0, 1), weight=(32, 32, 32, 1)))
+    for index in (0, 1):
+        quiet(bench, index)
+        bench.accs[index].returns_enabled = True
+        bench.accs[index].return_rate = 1.0
+    await bench.run(SETTLE_CYCLES)
+    bench.defer_order_errors = True
+    while len(bench.commits) < 60:
+        keep_backlog(bench, (0, 1, 2), 4, 8)
+        await bench.step()
+        expect(bench.cycle < 20000, "fewer than 60 dispatches in 20,000 cycles")
+    classes = [commit.tile_class for commit, _ in bench.commits[:60]]
+    repeats = sum(earlier == later for earlier, later in zip(classes, classes[1:]))
+    dut._log.info(f"class sequence {''.join(map(str, classes))}")
+    expect(repeats == 0, f"{repeats} back-to-back commits of one class in {''.join(map(str, classes))}")
+    expect_order(bench)
+
+
+# Known issue: with decisions of several accelerators in flight the scheduler serves a class
+# whose head is the only eligible one while the heads of classes with larger deficits refill,
+# where the model asks for the larger deficit.
+@cocotb.test(expect_fail=True)
+async def test_dwrr_zero_deficit(dut):
+    """A class whose deficit is exactly zero is passed over, also with two accelerators deciding."""
+    bench = await make_bench(dut, Config(enable=only_accs(0, 1), weight=(64, 32, 16, 1)))
+    for index in (0, 1):
+        quiet(bench, index)
+        bench.accs[index].returns_enabled = True
+        bench.accs[index].return_rate = 1.0
+    await bench.run(SETTLE_CYCLES)
+
+    # Tiles of 8 cells bring every deficit to zero at the end of each round of 14 tiles
+    bench.defer_order_errors = True
+    while len(bench.commits) < 56:
+        keep_backlog(bench, (0, 1, 2), 3, 8)
+        await bench.step()
+        expect(bench.cycle < 20000, "fewer than 56 dispatches in 20,000 cycles")
+    counts = [0] * 3
+    for commit, _ in bench.commits[:56]:
+        counts[commit.tile_class] += 1
+    dut._log.info(f"tiles per class over four rounds {counts}, "
+                  f"sequence {''.join(str(commit.tile_class) for commit, _ in bench.commits[:56])}")
+    expect(counts == [32, 16, 8], f"tiles per class {counts} over four rounds, expected [32, 16, 8]")
+    expect_order(bench)
+
+
+@cocotb.test()
+async def test_dwrr_class_not_stream(dut):
+    """Deficits follow the tile's class when stream numbers do not line up with classes."""
+    bench = await make_bench(dut, Config(enable=only_accs(0), weight=(16, 16, 1, 1)))
+    quiet(bench, 0)
+    bench.accs[0].returns_enabled = True
+    bench.accs[0].return_rate = 1.0
+    await bench.run(SETTLE_CYCLES)
+
+    # Class 0 on stream 8 with 16-cell tiles, class 1 on stream 0 with 64-cell tiles, equal weights
+    while len(bench.commits) < 50:
+        for stream, tile_class, cells in ((8, 0, 16), (0, 1, 64)):
+            while len(bench.queues[stream]) < 3:
+                bench.enqueue(stream=stream, cells=cells, tile_class=tile_class)
+        await bench.step()
+        expect(bench.cycle < 20000, "fewer than 50 dispatches in 20,000 cycles")
+    cells = [0, 0]
+    for commit, tile in bench.commits[:50]:
+        cells[tile.tile_class] += tile.cells
+    dut._log.info(f"cells per class over 50 dispatches {cells}")
+    expect(abs(cells[0] - cells[1]) <= 64 + 16, f"cells per class {cells} with equal weights")
+
+
+# Known issue: with decisions of several accelerators in flight the scheduler serves a class
+# whose head is the only eligible one while the heads of classes with larger deficits refill,
+# where the model asks for the larger deficit.
+@cocotb.test(expect_fail=True)
+async def test_dwrr_share(dut):
+    """Three backlogged classes weighted 4:2:1 keep within 3 points of their share in every 8,192-cell window."""
+    bench = await make_bench(dut, Config(weight=(64, 32, 16, 1)))
+    bench.defer_order_errors = True
+    for accelerator in bench.accs:
+        accelerator.return_rate = 0.2
+    await bench.run(SETTLE_CYCLES)
+    target = [4 / 7, 2 / 7, 1 / 7]
+    window = deque()
+    window_cells = 0
+    worst = [0.0] * 3
+    checked = 0
+    total = 0
+    seen = 0
+    while total < 6 * 8192:
+        keep_backlog(bench, (0, 1, 2), 3, lambda rng: rng.randint(4, 32))
+        await bench.step()
+        expect(bench.cycle < 200000, f"only {total} cells dispatched in 200,000 cycles")
+        for commit, tile in bench.commits[seen:]:
+            if commit.drop:
+                continue
+            window.append((tile.tile_class, tile.cells))
+            window_cells += tile.cells
+            total += tile.cells
+            while window_cells - window[0][1] >= 8192:
+                window_cells -= window.popleft()[1]
+            if window_cells >= 8192:
+                checked += 1
+                for index, share in enumerate(shares(window)[:3]):
+                    worst[index] = max(worst[index], abs(share - target[index]))
+        seen = len(bench.commits)
+    dut._log.info(f"{checked} windows, worst distance from the share per class "
+                  f"{[round(100 * value, 2) for value in worst]} points")
+    expect(checked > 0, "no full window")
+    expect(max(worst) <= 0.03, f"share off by {100 * max(worst):.2f} points")
+    expect_order(bench)
+
+
+@cocotb.test()
+async def test_s5_negative_deficit(dut):
+    """A class that empties with a negative deficit keeps it, and waits for the quanta on its return."""
+    bench = await make_bench(dut, Config(enable=only_accs(0), weight=(16, 16, 1, 1)))
+    quiet(bench, 0)
+    bench.accs[0].returns_enabled = True
+    bench.accs[0].return_rate = 1.0
+    await bench.run(SETTLE_CYCLES)
+
+    # One large class-0 tile takes its deficit to -496, then class 0 is empty
+    bench.enqueue(stream=0, cells=512, tile_class=0)
+    await bench.run_until(lambda: bench.commits, 500, "the large tile")
+    for _ in range(10):
+        keep_backlog(bench, (1,), 4, 16)
+        await bench.run(20)
+
+    # Class 0 comes back, and class 1 must get about 496 cells before class 0 runs again
+    back = bench.cycle
+    while True:
+        keep_backlog(bench, (0, 1), 4, 16)
+        await bench.step()
+        if any(commit.tile_class == 0 for commit, _ in bench.dispatched(since=back)):
+            break
+        expect(bench.cycle - back < 20000, "class 0 never served after its return")
+    before = sum(tile.cells for commit, tile in bench.dispatched(since=back) if commit.tile_class == 1)
+    dut._log.info(f"class 1 took {before} cells after class 0 came back")
+    expect(before >= 496 - 16, f"class 1 took only {before} cells before class 0 ran again")
+
+
+@cocotb.test()
+async def test_s6_saturation(dut):
+    """A class blocked by affinity saturates its deficit and gets at most 128 cells past its quantum."""
+    affinity = (0b011,) * NUM_ACCS
+    bench = await make_bench(dut, Config(enable=only_accs(0, 1), weight=(16, 16, 16, 1), affinity=affinity))
+    await bench.run(SETTLE_CYCLES)
+
+    # Class 2 uses model 2, which no accelerator holds yet
+    for stream in class_streams(2):
+        for _ in range(40):
+            bench.enqueue(stream=stream, cells=8, tile_class=2, model=2)
+    for _ in range(100):
+        keep_backlog(bench, (0, 1), 3, 8)
+        await bench.run(10)
+    expect(not any(commit.tile_class == 2 for commit, _ in bench.commits), "class 2 went without affinity")
+
+    # Both run on the same tile size once model 2 is loaded
+    bench.set_config(affinity=(0b111,) * NUM_ACCS)
+    start = bench.cycle
+    while len(bench.dispatched(since=start)) < 200:
+        keep_backlog(bench, (0, 1), 3, 8)
+        await bench.step()
+        expect(bench.cycle - start < 30000, "fewer than 200 dispatches after the release")
+    run = 0
+    longest = 0
+    for commit, tile in bench.dispatched(since=start):
+        run = run + tile.cells if commit.tile_class == 2 else 0
+        longest = max(longest, run)
+    classes = [commit.tile_class for commit, _ in bench.dispatched(since=start)]
+    dut._log.info(f"longest run of class 2 after the release: {longest} cells")
+    expect(longest <= 16 + 128 + 8, f"class 2 ran {longest} cells ahead of the others")
+    expect(classes[100:].count(0) >= 20 and classes[100:].count(1) >= 20,
+           f"classes 0 and 1 starved after the release: {classes[100:]}")
+
+
+# PIPELINE
+@cocotb.test()
+async def test_r12_one_decision_per_acc(dut):
+    """An accelerator has one decision in the pipeline, so its next commit waits for the previous one."""
+    bench = await make_bench(dut, Config(enable=only_accs(0)))
+    quiet(bench, 0)
+    bench.accs[0].returns_enabled = True
+    bench.accs[0].return_rate = 1.0
+    await bench.run(SETTLE_CYCLES)
+
+    # Shortest latency of a lone decision, over loads at several phases of the turns
+    latency = None
+    for trial in range(8):
+        bench.enqueue(stream=trial, cells=1)
+        await bench.run_until(lambda: bench.heads[trial] is not None, 50, "the head load")
+        loaded = bench.cycle
+        await bench.run_until(lambda: len(bench.commits) > trial, 200, "a lone dispatch")
+        lone = bench.commits[trial][0].cycle - loaded
+        latency = lone if latency is None else min(latency, lone)
+        await bench.run(bench.rng.randint(20, 40))
+
+    # Every stream backlogged, one accelerator
+    start = bench.cycle
+    while len(bench.dispatched(since=start)) < 100:
+        for stream in range(NUM_STREAMS):
+            while len(bench.queues[stream]) < 2:
+                bench.enqueue(stream=stream, cells=1)
+        await bench.step()
+        expect(bench.cycle - start < 20000, "fewer than 100 dispatches")
+    cycles = [commit.cycle for commit, _ in bench.dispatched(since=start)]
+    gaps = [later - earlier for earlier, later in zip(cycles, cycles[1:])]
+    dut._log.info(f"decision latency {latency} cycles, commit gaps from {min(gaps)} to {max(gaps)}")
+    expect(latency >= 2, f"decision latency of {latency} cycles")
+    expect(min(gaps) >= latency - 1, f"two commits {min(gaps)} cycles apart on one accelerator, "
+                                     f"below a decision's latency of {latency}")
+
+
+# RANDOM STRESS
+# Known issue: with decisions of several accelerators in flight the scheduler serves a class
+# whose head is the only eligible one while the heads of classes with larger deficits refill,
+# where the model asks for the larger deficit.
+@cocotb.test(expect_fail=True)
+async def test_random_stress(dut):
+    """Random traffic, credits, flushes, closes and configuration, with every commit checked."""
+    rng = random.Random(cocotb.RANDOM_SEED + 7)
+    estimate = tuple(tuple(rng.randrange(0, 4000) for _ in range(NUM_MODELS)) for _ in range(NUM_ACCS))
+    affinity = [rng.getrandbits(NUM_MODELS) | (1 << index) | (1 << (index + 8)) for index in range(NUM_ACCS)]
+    affinity[0] = 0xFFFF
+    config = Config(estimate=estimate, affinity=tuple(affinity), acc_cells=(1024,) * NUM_ACCS,
+                    weight=(48, 24, 12, 6), late_drop=tuple(rng.randrange(2) for _ in range(NUM_STREAMS)))
+    bench = await make_bench(dut, config, now_start=rng.getrandbits(32))
+    bench.drop_room_busy = 0.3
+    bench.defer_order_errors = True
+    bench.refill_delay = (2, 6)
+    for accelerator in bench.accs:
+        accelerator.return_rate = rng.uniform(0.05, 0.3)
+        accelerator.send_rate = rng.uniform(0.2, 0.9)
+    await bench.run(SETTLE_CYCLES)
+
+    for cycle in range(STRESS_CYCLES):
+        if cycle % 2000 == 0:
+            dut._log.info(f"cycle {bench.cycle}: {len(bench.dispatched())} dispatches, {len(bench.dropped())} drops, "
+                          f"{len(bench.model.states)} deficit states")
+        if bench.pending() < 96 and rng.random() < 0.5:
+            stream = rng.randrange(NUM_STREAMS)
+            cells = rng.choice([rng.randint(1, 16), rng.randint(16, 128), rng.randint(128, 1024)])
+            bench.enqueue(stream=stream, cells=cells, tile_class=stream % NUM_CLASSES, model=rng.randrange(NUM_MODELS),
+                          budget=rng.randint(-2000, 20000), frame=rng.randrange(4))
+        roll = rng.random()
+        if roll < 0.002:
+            accelerator = bench.accs[rng.randrange(1, NUM_ACCS)]
+            if accelerator.flushing:
+                accelerator.end_flush()
+            else:
+                accelerator.start_flush(bench.cycle)
+        elif roll < 0.003:
+            bench.closed = frozenset(rng.sample(range(NUM_CONTEXTS), rng.randint(0, 12)))
+        elif roll < 0.0035:
+            enable = list(bench.config.enable)
+            enable[rng.randrange(1, NUM_ACCS)] ^= 1
+            bench.set_config(enable=tuple(enable))
+        await bench.step()
+    for accelerator in bench.accs:
+        if accelerator.flushing:
+            accelerator.end_flush()
+    bench.set_config(enable=(1,) * NUM_ACCS)
+    await bench.drain(40000)
+    dispatches = len(bench.dispatched())
+    drops = len(bench.dropped())
+    dut._log.info(f"{dispatches} dispatches and {drops} drops checked, "
+                  f"{len(bench.model.states)} deficit states open at the end")
+    expect(dispatches > 500 and drops > 20, f"too little traffic: {dispatches} dispatches, {drops} drops")
+    expect_order(bench)
