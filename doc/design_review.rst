@@ -70,8 +70,7 @@ in the Yvetot-TDF test plan.
      - target missed
      - Eligibility uses the advertised cell credits. A winner that does not
        fit the current credits holds that accelerator's turn.
-     - not built yet, planned
-       ``test_scheduler.py::test_r5_large_tile_holds_turn``
+     - ``test_sched.py::test_hold_large_tile``
    * - R6
      - A result is half received when its accelerator is reset. Its job slot
        was freed at result start, so the flush skips it. The tag never ends,
@@ -133,8 +132,8 @@ in the Yvetot-TDF test plan.
      - timing
      - The head file holds the late time (deadline minus the model's
        smallest estimate), so the late flag is one compare.
-     - not built yet, planned ``test_scheduler.py::test_r11_late_flag`` and
-       the late-flag path in ``make synth``
+     - ``test_sched.py::test_late_becomes``, ``test_sched.py::test_late_drop``
+       and the scheduler's paths in ``make synth``
    * - R12
      - Nine pipeline stages against an eight-cycle accelerator turn. The
        next decision reads credits from before the previous commit, and half
@@ -142,8 +141,7 @@ in the Yvetot-TDF test plan.
      - minor
      - An accelerator with a decision in the pipeline has no turn until that
        decision commits.
-     - not built yet, planned
-       ``test_scheduler.py::test_r12_one_decision_in_flight``
+     - ``test_sched.py::test_r12_one_decision_per_acc``
    * - R13
      - The writer budget assumed 512-byte bursts. With 64 outstanding, rows
        under about 150 bytes are latency bound, for example 27 bytes per
@@ -202,9 +200,10 @@ in the Yvetot-TDF test plan.
      - A tag reservation and a tag limit per class (``CLASS_TAGS``). A
        queued head whose frame has closed is dropped, which frees the tags
        of a class that cannot run.
-     - ``test_top.py::test_s4_tag_reservation`` (a known issue),
-       ``test_top.py::test_class_limits_and_room``. Head drop at frame
-       close is not built yet, planned
+     - ``test_top.py::test_s4_tag_reservation``,
+       ``test_top.py::test_class_limits_and_room``,
+       ``test_sched.py::test_closed_frame_drop``. The top-level case of a
+       head dropped at frame close is planned,
        ``test_top.py::test_s4_head_drop_at_close``
    * - S5
      - Class 1 has a quantum of 64 cells, sends one 384-cell tile and goes
@@ -213,8 +212,7 @@ in the Yvetot-TDF test plan.
      - target missed
      - An idle class keeps a negative deficit, which recovers through the
        quantum additions. Only a positive deficit is cleared.
-     - rule settled, not built yet, planned
-       ``test_scheduler.py::test_s5_debt_kept``
+     - ``test_sched.py::test_s5_negative_deficit``
    * - S6
      - The model of class 0 is loaded on no accelerator for 10,000 decisions
        while its tiles stay queued, and its deficit grows at every quantum
@@ -224,5 +222,4 @@ in the Yvetot-TDF test plan.
      - target missed
      - A positive deficit saturates at ``CLASS_WEIGHT`` plus 128 cells, at
        most 1.6 percentage points of an 8,192-cell window.
-     - rule settled, not built yet, planned
-       ``test_scheduler.py::test_s6_deficit_bound``
+     - ``test_sched.py::test_s6_saturation``
