@@ -340,13 +340,25 @@ module ytd_result_writer_admission
     end
   end
 
-  // GEOMETRY STAGE 3, byte scaling and split stride product
-  localparam int unsigned SPLIT = 8;
+  // GEOMETRY STAGE 3, byte scaling and row offset as partial products
+  // The row offset (rows above times stride) and the row origin after it are kept as a
+  // sum word and a carry word until stage 6, so no stage holds more than one carry chain.
+  // The partial products are reduced in two interleaved chains of carry-save adders.
+  function automatic addr_t save_sum(addr_t first, addr_t second, addr_t third);
+    return first ^ second ^ third;
+  endfunction
+
+  function automatic addr_t save_carry(addr_t first, addr_t second, addr_t third);
+    return ((first & second) | (first & third) | (second & third)) << 1;
+  endfunction
 
   logic geom3_valid;
   acc_t geom3_port;
-  addr_t geom3_rows_high;
-  addr_t geom3_rows_low;
+  addr_t geom3_rows_sum;
+  addr_t geom3_rows_carry;
+  addr_t rows_sum;
+  addr_t rows_carry;
+
   logic [PLACE_W-1:0] geom3_place;
   logic [ROW_BYTE_W-1:0] geom3_row_bytes;
   logic [ROW_BYTE_W-1:0] geom3_core_start;
@@ -356,6 +368,29 @@ module ytd_result_writer_admission
   logic [ROW_COUNT_W-1:0] geom3_rows;
   logic [ROW_COUNT_W-1:0] geom3_core_row_start;
   logic [ROW_COUNT_W-1:0] geom3_core_row_end;
+
+  always_comb begin
+    addr_t [1:0] chain_sum;
+    addr_t [1:0] chain_carry;
+    chain_sum   = '0;
+    chain_carry = '0;
+    for (int row_bit = 0; row_bit < GRID_PIXEL_W; row_bit++) begin
+      addr_t term;
+      addr_t last_sum;
+      addr_t last_carry;
+      term = geom2_rows_above[row_bit] ? (addr_t'(geom2_stride) << row_bit) : '0;
+      last_sum = chain_sum[row_bit%2];
+      last_carry = chain_carry[row_bit%2];
+      chain_sum[row_bit%2] = save_sum(last_sum, last_carry, term);
+      chain_carry[row_bit%2] = save_carry(last_sum, last_carry, term);
+    end
+    rows_sum = save_sum(chain_sum[0], chain_carry[0], chain_sum[1]);
+    rows_carry = save_carry(chain_sum[0], chain_carry[0], chain_sum[1]);
+    {rows_sum, rows_carry} = {
+      save_sum(rows_sum, rows_carry, chain_carry[1]),
+      save_carry(rows_sum, rows_carry, chain_carry[1])
+    };
+  end
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -368,8 +403,8 @@ module ytd_result_writer_admission
   always_ff @(posedge clk) begin
     if (geom2_valid) begin
       geom3_port <= geom2_port;
-      geom3_rows_high <= addr_t'(geom2_rows_above[GRID_PIXEL_W-1:SPLIT]) * addr_t'(geom2_stride);
-      geom3_rows_low <= addr_t'(geom2_rows_above[SPLIT-1:0]) * addr_t'(geom2_stride);
+      geom3_rows_sum <= rows_sum;
+      geom3_rows_carry <= rows_carry;
       geom3_place <= PLACE_W'(geom2_pixels_left) * PLACE_W'(geom2_bpp);
       geom3_row_bytes <= ROW_BYTE_W'(geom2_width) * ROW_BYTE_W'(geom2_bpp);
       geom3_core_start <= ROW_BYTE_W'(geom2_halo_left) * ROW_BYTE_W'(geom2_bpp);
@@ -382,10 +417,11 @@ module ytd_result_writer_admission
     end
   end
 
-  // GEOMETRY STAGE 4, row offset and column offset
+  // GEOMETRY STAGE 4, column offset
   logic geom4_valid;
   acc_t geom4_port;
-  addr_t geom4_row_offset;
+  addr_t geom4_offset_sum;
+  addr_t geom4_offset_carry;
   addr_t geom4_buffer_base;
   tile_geom_t geom4;
 
@@ -400,7 +436,8 @@ module ytd_result_writer_admission
   always_ff @(posedge clk) begin
     if (geom3_valid) begin
       geom4_port <= geom3_port;
-      geom4_row_offset <= (geom3_rows_high << SPLIT) + geom3_rows_low;
+      geom4_offset_sum <= geom3_rows_sum;
+      geom4_offset_carry <= geom3_rows_carry;
       // Column offset for now, it may wrap below zero and the final sum stays right
       geom4.row_origin <= addr_t'(geom3_place) - addr_t'(geom3_core_start);
       geom4_buffer_base <= geom3_buffer_base;
@@ -416,11 +453,17 @@ module ytd_result_writer_admission
     end
   end
 
-  // GEOMETRY STAGE 5, buffer plus row offset
+  // GEOMETRY STAGE 5, buffer base and column offset added in carry-save form
   logic geom5_valid;
   acc_t geom5_port;
-  addr_t geom5_row_base;
+  addr_t geom5_origin_sum;
+  addr_t geom5_origin_carry;
   tile_geom_t geom5;
+  addr_t geom4_partial_sum;
+  addr_t geom4_partial_carry;
+
+  assign geom4_partial_sum   = save_sum(geom4_offset_sum, geom4_offset_carry, geom4_buffer_base);
+  assign geom4_partial_carry = save_carry(geom4_offset_sum, geom4_offset_carry, geom4_buffer_base);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -433,14 +476,23 @@ module ytd_result_writer_admission
   always_ff @(posedge clk) begin
     if (geom4_valid) begin
       geom5_port <= geom4_port;
-      geom5_row_base <= geom4_buffer_base + geom4_row_offset;
+      geom5_origin_sum <= save_sum(geom4_partial_sum, geom4_partial_carry, geom4.row_origin);
+      geom5_origin_carry <= save_carry(geom4_partial_sum, geom4_partial_carry, geom4.row_origin);
       geom5 <= geom4;
     end
   end
 
-  // GEOMETRY STAGE 6, row origin
+  // GEOMETRY STAGE 6, row origin low half
+  localparam int unsigned ORIGIN_LOW_W = AXI_ADDR_W / 2;
+  localparam int unsigned ORIGIN_HIGH_W = AXI_ADDR_W - ORIGIN_LOW_W;
+
   logic geom6_valid;
   acc_t geom6_port;
+  tile_geom_t geom6;
+  logic [ORIGIN_LOW_W-1:0] geom6_origin_low;
+  logic geom6_carry;
+  logic [ORIGIN_HIGH_W-1:0] geom6_sum_high;
+  logic [ORIGIN_HIGH_W-1:0] geom6_carry_high;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -453,14 +505,39 @@ module ytd_result_writer_admission
   always_ff @(posedge clk) begin
     if (geom5_valid) begin
       geom6_port <= geom5_port;
-      geom <= geom5;
-      geom.row_origin <= geom5_row_base + geom5.row_origin;
+      geom6 <= geom5;
+      {geom6_carry, geom6_origin_low} <= (ORIGIN_LOW_W + 1)'(geom5_origin_sum[ORIGIN_LOW_W-1:0]) +
+          (ORIGIN_LOW_W + 1)'(geom5_origin_carry[ORIGIN_LOW_W-1:0]);
+      geom6_sum_high <= geom5_origin_sum[AXI_ADDR_W-1:ORIGIN_LOW_W];
+      geom6_carry_high <= geom5_origin_carry[AXI_ADDR_W-1:ORIGIN_LOW_W];
+    end
+  end
+
+  // GEOMETRY STAGE 7, row origin high half
+  logic geom7_valid;
+  acc_t geom7_port;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      geom7_valid <= 1'b0;
+    end else begin
+      geom7_valid <= geom6_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (geom6_valid) begin
+      geom7_port <= geom6_port;
+      geom <= geom6;
+      geom.row_origin <= {
+        geom6_sum_high + geom6_carry_high + ORIGIN_HIGH_W'(geom6_carry), geom6_origin_low
+      };
     end
   end
 
   always_comb begin
     geom_load = '0;
-    geom_load[geom6_port] = geom6_valid;
+    geom_load[geom7_port] = geom7_valid;
   end
 
 endmodule

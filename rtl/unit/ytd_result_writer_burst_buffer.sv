@@ -15,6 +15,9 @@ module ytd_result_writer_burst_buffer
   logic [BUFFER_ADDR_W-1:0] write_ptr;
   logic [BUFFER_ADDR_W-1:0] read_ptr;
   logic [$bits(out_beat_t)-1:0] read_word;
+  logic ram_write;
+  logic [BUFFER_ADDR_W-1:0] ram_write_addr;
+  out_beat_t ram_write_beat;
 
   // POINTERS
   always_ff @(posedge clk) begin
@@ -33,15 +36,34 @@ module ytd_result_writer_burst_buffer
     end
   end
 
+  // WRITE REGISTER
+  // The beat is registered once more before the RAM to keep the byte rotation off the
+  // macro pins. Its burst passes the port queue and the issue stage first, so the beat
+  // is read at least one cycle after this late write.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      ram_write <= 1'b0;
+    end else begin
+      ram_write <= write;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (write) begin
+      ram_write_addr <= write_ptr;
+      ram_write_beat <= write_beat;
+    end
+  end
+
   // BEAT STORAGE
   ytd_ram_1r1w #(
       .DEPTH(BUFFER_BEATS),
       .WIDTH($bits(out_beat_t))
   ) u_ram (
       .clk       (clk),
-      .write     (write),
-      .write_addr(write_ptr),
-      .write_data(write_beat),
+      .write     (ram_write),
+      .write_addr(ram_write_addr),
+      .write_data(ram_write_beat),
       .read      (read),
       .read_addr (read_ptr),
       .read_data (read_word)

@@ -1,8 +1,9 @@
 // Small register FIFO of the result writer queues.
 module ytd_result_writer_fifo #(
-    parameter  int unsigned WIDTH   = 8,
-    parameter  int unsigned DEPTH   = 8,
-    localparam int unsigned ADDR_W  = $clog2(DEPTH),
+    parameter int unsigned WIDTH = 8,
+    parameter int unsigned DEPTH = 8,
+    parameter bit HEAD_REGISTERED = 1'b0,  // head from its own register, not the array
+    localparam int unsigned ADDR_W = $clog2(DEPTH),
     localparam int unsigned COUNT_W = ADDR_W + 1
 ) (
     input  logic               clk,
@@ -20,7 +21,6 @@ module ytd_result_writer_fifo #(
   logic [ADDR_W-1:0] write_ptr;
   logic [ADDR_W-1:0] read_ptr;
 
-  assign head = entries[read_ptr];
   assign not_empty = count != '0;
   assign full = count == COUNT_W'(DEPTH);
 
@@ -46,6 +46,29 @@ module ytd_result_writer_fifo #(
     if (push) begin
       entries[write_ptr] <= push_data;
     end
+  end
+
+  // HEAD
+  if (HEAD_REGISTERED) begin : g_head_register
+    logic [ADDR_W-1:0] next_ptr;
+    logic [ WIDTH-1:0] head_q;
+    logic [ WIDTH-1:0] next_head;
+
+    // The entry behind the head is picked from the pointers alone, so a late pop only
+    // selects between it and the held head.
+    assign next_ptr = (read_ptr == ADDR_W'(DEPTH - 1)) ? '0 : read_ptr + 1'b1;
+    assign next_head = (count == COUNT_W'(1)) ? push_data : entries[next_ptr];
+    assign head = head_q;
+
+    always_ff @(posedge clk) begin
+      if (pop) begin
+        head_q <= next_head;
+      end else if (!not_empty && push) begin
+        head_q <= push_data;
+      end
+    end
+  end else begin : g_head_array
+    assign head = entries[read_ptr];
   end
 
 endmodule

@@ -73,7 +73,7 @@ module ytd_result_writer_issue
   logic can_burst;
 
   assign aw_free   = !m_axi_awvalid || m_axi_awready;
-  assign can_burst = !drain && burst_room && table_room && aw_free && job_room;
+  assign can_burst = !drain && burst_room && table_room && job_room;
 
   always_comb begin
     for (int port = 0; port < NUM_ACCS; port++) begin
@@ -113,9 +113,13 @@ module ytd_result_writer_issue
   end
 
   // GRANT
+  // The round robin picks without looking at AW, and a burst pick waits for a free AW
+  // register. This keeps AWREADY, which arrives late, off the arbiter.
   logic pick_record;
   logic pick_token;
   logic pick_killed;
+  logic pick_burst;
+  logic grant;
   logic send_aw;
   logic job_push;
   write_job_t job_entry;
@@ -128,13 +132,15 @@ module ytd_result_writer_issue
   assign pick_token = pick_valid && !pick_record && pick_entry.token;
   assign pick_killed = pick_valid && !pick_record && !pick_entry.token &&
       kill[pick_port][pick_entry.packet_id];
-  assign send_aw = pick_valid && !pick_token && !pick_killed;
-  assign job_push = pick_valid && !pick_token;
-  assign record_ready = pick_record && rst_n;
+  assign pick_burst = pick_valid && !pick_token && !pick_killed;
+  assign grant = pick_valid && (aw_free || !pick_burst);
+  assign send_aw = pick_burst && aw_free;
+  assign job_push = grant && !pick_token;
+  assign record_ready = pick_record && aw_free && rst_n;
 
   always_comb begin
     queue_pop = '0;
-    queue_pop[pick_port] = pick_valid && !pick_record;
+    queue_pop[pick_port] = grant && !pick_record;
   end
 
   always_comb begin
@@ -156,7 +162,7 @@ module ytd_result_writer_issue
       last_source   <= SOURCE_W'(NUM_SOURCES - 1);
       m_axi_awvalid <= 1'b0;
     end else begin
-      if (pick_valid) begin
+      if (grant) begin
         last_source <= pick;
       end
       if (send_aw) begin
@@ -175,6 +181,8 @@ module ytd_result_writer_issue
   end
 
   // RECORD BEATS
+  // Loaded on every record pick, granted or not. The record stays presented until it
+  // is taken, and no older record is still being read once a record can be picked.
   logic [RECORD_BEATS-1:0][AXI_DATA_W-1:0] record_beats;
 
   always_ff @(posedge clk) begin
@@ -257,7 +265,7 @@ module ytd_result_writer_issue
       end else if (read_go) begin
         read_index <= read_index + 1'b1;
       end
-      if (pick_record) begin
+      if (record_ready) begin
         record_loaded <= 1'b1;
       end else if (record_read_done) begin
         record_loaded <= 1'b0;

@@ -52,6 +52,8 @@ module ytd_result_writer_outstanding
     acc_t port;
   } slot_t;
 
+  logic push_held;
+  table_entry_t entry_held;
   slot_t slot_in;
   slot_t head;
   logic head_valid;
@@ -64,11 +66,25 @@ module ytd_result_writer_outstanding
   logic [TOKEN_COUNT_W-1:0] tile_count;
   logic retire;
 
-  assign slot_in = '{
-          token: table_entry.token,
-          record: table_entry.record,
-          port: table_entry.port
-      };
+  // ISSUE REGISTER
+  // Pushes enter the table one cycle late to keep the issue arbiter off it. The room
+  // outputs count the held push. A burst's B follows its last W beat, which leaves at
+  // least three cycles after the push, so its entry is always in place in time.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      push_held <= 1'b0;
+    end else begin
+      push_held <= table_push;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (table_push) begin
+      entry_held <= table_entry;
+    end
+  end
+
+  assign slot_in = '{token: entry_held.token, record: entry_held.record, port: entry_held.port};
 
   ytd_result_writer_fifo #(
       .WIDTH($bits(slot_t)),
@@ -76,7 +92,7 @@ module ytd_result_writer_outstanding
   ) u_table (
       .clk      (clk),
       .rst_n    (rst_n),
-      .push     (table_push),
+      .push     (push_held),
       .push_data(slot_in),
       .pop      (table_pop),
       .head     (head),
@@ -91,8 +107,8 @@ module ytd_result_writer_outstanding
   ) u_tiles (
       .clk      (clk),
       .rst_n    (rst_n),
-      .push     (table_push && table_entry.token),
-      .push_data(table_entry.tile),
+      .push     (push_held && entry_held.token),
+      .push_data(entry_held.tile),
       .pop      (retire),
       .head     (head_tile),
       .not_empty(tile_valid),
@@ -100,10 +116,19 @@ module ytd_result_writer_outstanding
       .count    (tile_count)
   );
 
-  assign table_room = table_count < TABLE_COUNT_W'(TABLE_DEPTH);
-  assign token_room = tile_count < TOKEN_COUNT_W'(TOKEN_DEPTH);
-  assign burst_room = bursts_outstanding < BURST_COUNT_W'(AXI_OUTSTANDING);
-  assign table_overflow = (table_push && table_full) || (table_push && table_entry.token && tile_full) ||
+  // ROOM, counting the held push
+  logic held_token;
+  logic held_burst;
+
+  assign held_token = push_held && entry_held.token;
+  assign held_burst = push_held && !entry_held.token;
+  assign table_room = push_held ? (table_count < TABLE_COUNT_W'(TABLE_DEPTH - 1)) :
+      (table_count < TABLE_COUNT_W'(TABLE_DEPTH));
+  assign token_room = held_token ? (tile_count < TOKEN_COUNT_W'(TOKEN_DEPTH - 1)) :
+      (tile_count < TOKEN_COUNT_W'(TOKEN_DEPTH));
+  assign burst_room = held_burst ? (bursts_outstanding < BURST_COUNT_W'(AXI_OUTSTANDING - 1)) :
+      (bursts_outstanding < BURST_COUNT_W'(AXI_OUTSTANDING));
+  assign table_overflow = (push_held && table_full) || (held_token && tile_full) ||
       (retire && !tile_valid);
 
   // B RESPONSES
@@ -137,8 +162,8 @@ module ytd_result_writer_outstanding
       record_error <= 1'b0;
       write_error <= 1'b0;
     end else begin
-      bursts_outstanding <= bursts_outstanding +
-          BURST_COUNT_W'(table_push && !table_entry.token) - BURST_COUNT_W'(response);
+      bursts_outstanding <= bursts_outstanding + BURST_COUNT_W'(held_burst) -
+          BURST_COUNT_W'(response);
 
       record_done <= response && head.record;
       record_error <= response && head.record && response_error;

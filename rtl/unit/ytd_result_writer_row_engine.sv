@@ -86,10 +86,14 @@ module ytd_result_writer_row_engine
   logic [BEAT_LEN_W:0] burst_beats;
   addr_t burst_addr;
 
-  logic queue_full;
+  logic queue_full;  // counts the held push
   logic [QUEUE_COUNT_W-1:0] queue_count;
+  logic [QUEUE_COUNT_W-1:0] queue_stored;
+  logic stored_full;
   logic queue_push;
   burst_entry_t queue_entry;
+  logic push_held;
+  burst_entry_t entry_held;
 
   // ROW POSITION DECODE
   logic core_row;  // registered, to keep the row compare off the byte path
@@ -109,9 +113,15 @@ module ytd_result_writer_row_engine
   end
 
   // BYTE ROTATION
+  // The rotate amount is also held in copies beside beat_addr, one for the masks and one
+  // per group of lanes for the data, to spread the fan-out of its low bits.
+  localparam int unsigned LANE_GROUP = 8;
+  localparam int unsigned LANE_GROUPS = AXI_STRB_W / LANE_GROUP;
+
   logic [LANE_W-1:0] shift;
+  logic [LANE_W-1:0] shift_next;
+  logic [LANE_GROUPS-1:0][LANE_W-1:0] data_shift;
   logic [BEAT_ADDR_W-1:0] beat_index;
-  logic [2*AXI_DATA_W-1:0] data_wide;
   logic [2*AXI_STRB_W-1:0] mask_wide;
   logic [AXI_DATA_W-1:0] rot_data;
   logic [AXI_STRB_W-1:0] rot_mask;
@@ -119,11 +129,21 @@ module ytd_result_writer_row_engine
   logic [AXI_STRB_W-1:0] high_mask;
   logic [AXI_STRB_W-1:0] lanes_from_shift;
 
-  assign shift = beat_addr[LANE_W-1:0];
   assign beat_index = beat_addr[AXI_ADDR_W-1:LANE_W];
-  assign data_wide = {{AXI_DATA_W{1'b0}}, {(AXI_DATA_W - STREAM_DATA_W) {1'b0}}, tdata} << (8 * shift);
-  assign mask_wide = {{AXI_STRB_W{1'b0}}, {(AXI_STRB_W - IN_BYTES) {1'b0}}, core_mask} << shift;
-  assign rot_data = data_wide[AXI_DATA_W-1:0] | data_wide[2*AXI_DATA_W-1:AXI_DATA_W];
+  assign mask_wide  = {{AXI_STRB_W{1'b0}}, {(AXI_STRB_W - IN_BYTES) {1'b0}}, core_mask} << shift;
+
+  always_comb begin
+    for (int lane = 0; lane < AXI_STRB_W; lane++) begin
+      logic [LANE_W-1:0] source;
+      source = LANE_W'(lane) - data_shift[lane/LANE_GROUP];
+      rot_data[8*lane+:8] = 8'h00;
+      for (int in_byte = 0; in_byte < IN_BYTES; in_byte++) begin
+        if (source == LANE_W'(in_byte)) begin
+          rot_data[8*lane+:8] = tdata[8*in_byte+:8];
+        end
+      end
+    end
+  end
   assign rot_mask = mask_wide[AXI_STRB_W-1:0] | mask_wide[2*AXI_STRB_W-1:AXI_STRB_W];
   assign lanes_from_shift = {AXI_STRB_W{1'b1}} << shift;
   assign low_mask = rot_mask & lanes_from_shift;
@@ -279,19 +299,40 @@ module ytd_result_writer_row_engine
     end
   end
 
+  // The entry is registered before the queue to keep the emit decision off the queue
+  // storage. The issue stage sees the burst one cycle later, and the room and full checks
+  // count the held entry.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      push_held <= 1'b0;
+    end else begin
+      push_held <= queue_push;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (queue_push) begin
+      entry_held <= queue_entry;
+    end
+  end
+
+  assign queue_count = queue_stored + QUEUE_COUNT_W'(push_held);
+  assign queue_full  = stored_full || (push_held && (queue_stored == QUEUE_COUNT_W'(QUEUE_DEPTH - 1)));
+
   ytd_result_writer_fifo #(
       .WIDTH($bits(burst_entry_t)),
-      .DEPTH(QUEUE_DEPTH)
+      .DEPTH(QUEUE_DEPTH),
+      .HEAD_REGISTERED(1'b1)
   ) u_queue (
       .clk      (clk),
       .rst_n    (rst_n),
-      .push     (queue_push),
-      .push_data(queue_entry),
+      .push     (push_held),
+      .push_data(entry_held),
       .pop      (queue_pop),
       .head     (queue_head),
       .not_empty(queue_valid),
-      .full     (queue_full),
-      .count    (queue_count)
+      .full     (stored_full),
+      .count    (queue_stored)
   );
 
   // OUTPUT BEAT AND BURST STATE
@@ -498,6 +539,19 @@ module ytd_result_writer_row_engine
     end
   end
 
+  // Low bits of the next beat_addr, for the rotate copies
+  always_comb begin
+    if (state == PORT_CHECK) begin
+      shift_next = geom.row_origin[LANE_W-1:0];
+    end else if (!row_last_beat) begin
+      shift_next = shift + LANE_W'(IN_BYTES);
+    end else if (core_row) begin
+      shift_next = row_addr_next[LANE_W-1:0];
+    end else begin
+      shift_next = row_addr[LANE_W-1:0];
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       row <= '0;
@@ -507,7 +561,11 @@ module ytd_result_writer_row_engine
       end_rem <= '0;
       row_addr <= '0;
       beat_addr <= '0;
+      shift <= '0;
+      data_shift <= '0;
     end else if (state == PORT_CHECK) begin
+      shift <= shift_next;
+      data_shift <= {LANE_GROUPS{shift_next}};
       row <= '0;
       core_row <= (geom.core_row_start == '0) && (geom.core_row_end != '0);
       beat <= '0;
@@ -516,6 +574,8 @@ module ytd_result_writer_row_engine
       row_addr <= geom.row_origin;
       beat_addr <= geom.row_origin;
     end else if (state == PORT_ROWS && take) begin
+      shift <= shift_next;
+      data_shift <= {LANE_GROUPS{shift_next}};
       if (row_last_beat) begin
         row <= row_next;
         core_row <= (row_next >= geom.core_row_start) && (row_next < geom.core_row_end);
