@@ -115,9 +115,11 @@ module ytd_queue_manager_accounting
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
+      // Reset to what classes that hold no cell give, so the shared part is open from the
+      // first cycle
       shared_total <= sum_t'(NUM_CELLS);
       over_late <= '0;
-      others_late <= '0;
+      others_late <= '{default: -sum_t'(NUM_CELLS)};
     end else begin
       shared_total <= shared_total_next;
       over_late <= over_late_next;
@@ -129,12 +131,43 @@ module ytd_queue_manager_accounting
   logic take_valid[TAKE_AGES];
   class_t take_class[TAKE_AGES];
   sum_t take_cells[TAKE_AGES];
+  sum_t last_cells;  // cells of the admission one cycle ago
+
+  // ROOM PER CLASS
+  // The request arrives late in its cycle, so the rule is checked as compares of it
+  // against rooms, the largest request that passes each part. The rooms are registered
+  // one admission behind and only the previous cycle's admission is taken off at the
+  // check. A configuration write reaches the rooms one cycle after the used counts.
+  sum_t [NUM_CLASSES-1:0] reserve_behind;  // reserve - used, without the last admission
+  sum_t [NUM_CLASSES-1:0] limit_behind;
+  sum_t [NUM_CLASSES-1:0] shared_behind;  // also less others_late and the takes before it
+  sum_t [NUM_CLASSES-1:0] last_own;
+  sum_t [NUM_CLASSES-1:0] last_shared;
+  sum_t [NUM_CLASSES-1:0] reserve_room;
+  sum_t [NUM_CLASSES-1:0] limit_room;
+  sum_t [NUM_CLASSES-1:0] shared_room;
+
+  always_comb begin
+    for (int class_index = 0; class_index < NUM_CLASSES; class_index++) begin
+      last_own[class_index] = '0;
+      last_shared[class_index] = '0;
+      if (take_valid[0]) begin
+        if (take_class[0] == class_t'(class_index)) begin
+          last_own[class_index] = last_cells;
+          last_shared[class_index] = last_cells;
+        end else begin
+          last_shared[class_index] = take_cells[0];
+        end
+      end
+      reserve_room[class_index] = reserve_behind[class_index] - last_own[class_index];
+      limit_room[class_index]   = limit_behind[class_index] - last_own[class_index];
+      shared_room[class_index]  = shared_behind[class_index] - last_shared[class_index];
+    end
+  end
 
   // ADMISSION RULE
-  sum_t used_now;
-  sum_t beyond_reserve;  // used plus request minus reservation
-  sum_t over_now;  // used minus reservation
-  sum_t shared_check;
+  sum_t request;
+  sum_t request_reserve_room;
   sum_t take;
   logic within_reserve;
   logic within_limit;
@@ -143,26 +176,18 @@ module ytd_queue_manager_accounting
   admit_status_e status;
 
   always_comb begin
-    used_now = sum_t'(used[req_class]);
-    beyond_reserve = used_now + sum_t'(req_cells) - sum_t'(class_cfg[req_class].reserve);
-    over_now = used_now - sum_t'(class_cfg[req_class].reserve);
-    within_reserve = beyond_reserve <= 0;
-    within_limit = used_now + sum_t'(req_cells) <= sum_t'(class_cfg[req_class].limit);
-
-    shared_check = others_late[req_class] + beyond_reserve;
-    for (int age = 0; age < TAKE_AGES; age++) begin
-      if (take_valid[age] && (take_class[age] != req_class)) begin
-        shared_check += take_cells[age];
-      end
-    end
-    within_shared = shared_check <= 0;
+    request = sum_t'(req_cells);
+    request_reserve_room = reserve_room[req_class];
+    within_reserve = request <= request_reserve_room;
+    within_limit = request <= limit_room[req_class];
+    within_shared = request <= shared_room[req_class];
 
     if (within_reserve) begin
       take = '0;
-    end else if (over_now > 0) begin
-      take = sum_t'(req_cells);
+    end else if (request_reserve_room < 0) begin
+      take = request;
     end else begin
-      take = beyond_reserve;
+      take = request - request_reserve_room;
     end
 
     admit = req_valid && (within_reserve || (within_limit && within_shared));
@@ -182,12 +207,14 @@ module ytd_queue_manager_accounting
       take_valid  <= '{default: 1'b0};
       take_class  <= '{default: '0};
       take_cells  <= '{default: '0};
+      last_cells  <= '0;
     end else begin
       resp_valid <= req_valid;
       resp_status <= status;
       take_valid[0] <= admit;
       take_class[0] <= req_class;
       take_cells[0] <= take;
+      last_cells <= request;
       for (int age = 1; age < TAKE_AGES; age++) begin
         take_valid[age] <= take_valid[age-1];
         take_class[age] <= take_class[age-1];
@@ -225,6 +252,46 @@ module ytd_queue_manager_accounting
         end else begin
           used[class_index] <= used_kept[class_index][CELL_COUNT_W-1:0];
         end
+      end
+    end
+  end
+
+  // ROOMS ONE ADMISSION BEHIND
+  // others_late lags the used counts by two cycles. The two registered takes and this
+  // cycle's admission, taken off at the next check, cover what it misses. Each room is
+  // written as one sum so that synthesis can build it as a single adder tree.
+  sum_t [NUM_CLASSES-1:0] released;
+  sum_t [NUM_CLASSES-1:0][TAKE_AGES-1:0] take_other;
+
+  always_comb begin
+    for (int class_index = 0; class_index < NUM_CLASSES; class_index++) begin
+      released[class_index] = '0;
+      if (release_valid && (release_class == class_t'(class_index))) begin
+        released[class_index] = sum_t'(release_cells);
+      end
+      for (int age = 0; age < TAKE_AGES; age++) begin
+        take_other[class_index][age] = '0;
+        if (take_valid[age] && (take_class[age] != class_t'(class_index))) begin
+          take_other[class_index][age] = take_cells[age];
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int class_index = 0; class_index < NUM_CLASSES; class_index++) begin
+      if (!rst_n) begin
+        reserve_behind[class_index] <= sum_t'(class_cfg[class_index].reserve);
+        limit_behind[class_index]   <= sum_t'(class_cfg[class_index].limit);
+        shared_behind[class_index]  <= sum_t'(class_cfg[class_index].reserve) + sum_t'(NUM_CELLS);
+      end else begin
+        reserve_behind[class_index] <= sum_t'(class_cfg[class_index].reserve) +
+            decrement[class_index] + released[class_index] - sum_t'(used[class_index]);
+        limit_behind[class_index] <= sum_t'(class_cfg[class_index].limit) +
+            decrement[class_index] + released[class_index] - sum_t'(used[class_index]);
+        shared_behind[class_index] <= sum_t'(class_cfg[class_index].reserve) +
+            decrement[class_index] + released[class_index] - sum_t'(used[class_index]) -
+            others_late[class_index] - take_other[class_index][0] - take_other[class_index][1];
       end
     end
   end
