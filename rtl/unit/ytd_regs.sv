@@ -222,7 +222,6 @@ module ytd_regs
   assign setup  = psel && !penable && !access_q && !pready;
   assign access = access_q && psel && penable;
 
-  // The first mux level is registered at the setup edge to halve the read path
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       access_q <= 1'b0;
@@ -231,69 +230,69 @@ module ytd_regs
       wdata_q <= '0;
       strb_q <= '0;
       hit_q <= '0;
-      global_read <= '0;
-      class_read <= '0;
-      acc_read <= '0;
-      estimate_read <= '0;
-      stream_read <= '0;
-      level_read <= '0;
     end else begin
       access_q <= setup;
       if (setup) begin
-        automatic stream_t stream = paddr[10:6];
-        automatic stream_t level_stream = paddr[12:8];
-        automatic level_t level = paddr[7:6];
-        automatic class_t class_index = paddr[5:4];
-        automatic acc_t acc = paddr[7:5];
-        automatic acc_t estimate_acc = paddr[8:6];
-        automatic model_t estimate_model = paddr[5:2];
-
         write_q <= pwrite;
         addr_q  <= paddr[12:2];
         wdata_q <= pwdata;
         strb_q  <= pstrb;
         hit_q   <= decode(paddr);
-
-        unique case (paddr[4:2])
-          GLOBAL_ID: global_read <= BLOCK_ID;
-          GLOBAL_CTRL: global_read <= word_t'(global_q.drain);
-          GLOBAL_STATUS: global_read <= word_t'(status.axi_idle);
-          GLOBAL_TIMEOUT: global_read <= global_q.timeout;
-          GLOBAL_IRQ_STATUS: global_read <= word_t'(irq_status);
-          GLOBAL_IRQ_ENABLE: global_read <= word_t'(irq_enable);
-          default: global_read <= now;
-        endcase
-
-        class_read <= class_word(class_q[class_index], paddr[3:2]);
-
-        case (paddr[4:2])
-          ACC_CTRL: acc_read <= word_t'(acc_q[acc].enable);
-          ACC_AFFINITY: acc_read <= word_t'(acc_q[acc].affinity);
-          ACC_JOBS: acc_read <= word_t'(acc_q[acc].jobs);
-          ACC_CELLS: acc_read <= word_t'(acc_q[acc].cells);
-          default: begin
-            acc_read <= '0;
-            acc_read[JOB_COUNT_W-1:0] <= acc_status.job_credits[acc];
-            acc_read[8] <= acc_status.flushing[acc];
-            acc_read[16+:CELL_COUNT_W] <= acc_status.cell_credits[acc];
-          end
-        endcase
-
-        estimate_read <= word_t'(acc_q[estimate_acc].estimate[estimate_model]);
-
-        stream_read <= stream_word(
-            stream_q[stream],
-            paddr[5:2],
-            status.ring_write[stream],
-            status.window_start[stream],
-            status.context_busy[stream],
-            expected_tiles[stream]
-        );
-
-        level_read <= level_word(
-            level_q[level_stream][level], paddr[4:2], TILE_COUNT_W'(level_base[level_stream][level])
-        );
       end
+    end
+  end
+
+  // The first mux level is registered at the setup edge to halve the read path. These words
+  // have no reset, which would be one more input on that path, and are only used under hit_q.
+  always_ff @(posedge clk) begin
+    if (setup) begin
+      automatic stream_t stream = paddr[10:6];
+      automatic stream_t level_stream = paddr[12:8];
+      automatic level_t level = paddr[7:6];
+      automatic class_t class_index = paddr[5:4];
+      automatic acc_t acc = paddr[7:5];
+      automatic acc_t estimate_acc = paddr[8:6];
+      automatic model_t estimate_model = paddr[5:2];
+
+      unique case (paddr[4:2])
+        GLOBAL_ID: global_read <= BLOCK_ID;
+        GLOBAL_CTRL: global_read <= word_t'(global_q.drain);
+        GLOBAL_STATUS: global_read <= word_t'(status.axi_idle);
+        GLOBAL_TIMEOUT: global_read <= global_q.timeout;
+        GLOBAL_IRQ_STATUS: global_read <= word_t'(irq_status);
+        GLOBAL_IRQ_ENABLE: global_read <= word_t'(irq_enable);
+        default: global_read <= now;
+      endcase
+
+      class_read <= class_word(class_q[class_index], paddr[3:2]);
+
+      case (paddr[4:2])
+        ACC_CTRL: acc_read <= word_t'(acc_q[acc].enable);
+        ACC_AFFINITY: acc_read <= word_t'(acc_q[acc].affinity);
+        ACC_JOBS: acc_read <= word_t'(acc_q[acc].jobs);
+        ACC_CELLS: acc_read <= word_t'(acc_q[acc].cells);
+        default: begin
+          acc_read <= '0;
+          acc_read[JOB_COUNT_W-1:0] <= acc_status.job_credits[acc];
+          acc_read[8] <= acc_status.flushing[acc];
+          acc_read[16+:CELL_COUNT_W] <= acc_status.cell_credits[acc];
+        end
+      endcase
+
+      estimate_read <= word_t'(acc_q[estimate_acc].estimate[estimate_model]);
+
+      stream_read <= stream_word(
+          stream_q[stream],
+          paddr[5:2],
+          status.ring_write[stream],
+          status.window_start[stream],
+          status.context_busy[stream],
+          expected_tiles[stream]
+      );
+
+      level_read <= level_word(
+          level_q[level_stream][level], paddr[4:2], TILE_COUNT_W'(level_base[level_stream][level])
+      );
     end
   end
 
@@ -570,10 +569,17 @@ module ytd_regs
     return (second < first) ? second : first;
   endfunction
 
-  always_comb begin
-    for (int a = 0; a < NUM_ACCS; a++) begin
-      for (int m = 0; m < NUM_MODELS; m++) begin
-        estimate_offered[a][m] = acc_q[a].enable ? acc_q[a].estimate[m] : '1;
+  // The offered estimates are registered before the first compare to keep the ENABLE
+  // fan-out off it. The tree then takes four cycles, well inside the 16 that an ESTIMATE or
+  // ENABLE write may take.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      estimate_offered <= '1;
+    end else begin
+      for (int a = 0; a < NUM_ACCS; a++) begin
+        for (int m = 0; m < NUM_MODELS; m++) begin
+          estimate_offered[a][m] <= acc_q[a].enable ? acc_q[a].estimate[m] : '1;
+        end
       end
     end
   end
