@@ -439,7 +439,8 @@ Late tiles
 
 A tile's late time is its deadline minus the smallest ``ESTIMATE`` of its
 model over the accelerators whose ``ENABLE`` is set, taken when the tile is
-admitted. A head is late once ``now`` is past its late time.
+admitted, or the deadline itself while no accelerator is enabled. A head is
+late once ``now`` is past its late time.
 
 - With ``LATE_DROP`` clear, a late head is dispatched like any other and
   counted in ``LATE_DISPATCH``.

@@ -564,6 +564,15 @@ module ytd_regs
   estimate_t [NUM_ACCS/2-1:0][NUM_MODELS-1:0] min_pair;
   estimate_t [NUM_ACCS/4-1:0][NUM_MODELS-1:0] min_quad;
   estimate_t [NUM_MODELS-1:0] min_all;
+  logic [2:0] any_enabled;  // an accelerator enabled, beside the tree stages
+  logic acc_enable_any;
+
+  always_comb begin
+    acc_enable_any = 1'b0;
+    for (int a = 0; a < NUM_ACCS; a++) begin
+      acc_enable_any |= acc_q[a].enable;
+    end
+  end
 
   function automatic estimate_t smaller(estimate_t first, estimate_t second);
     return (second < first) ? second : first;
@@ -584,11 +593,22 @@ module ytd_regs
     end
   end
 
+  // With no accelerator enabled the smallest estimate reads zero, so that tiles admitted then
+  // are not late at once.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      any_enabled <= '0;
+    end else begin
+      any_enabled[0]   <= acc_enable_any;
+      any_enabled[2:1] <= any_enabled[1:0];
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       min_pair <= '1;
       min_quad <= '1;
-      min_all  <= '1;
+      min_all  <= '0;
     end else begin
       for (int m = 0; m < NUM_MODELS; m++) begin
         for (int a = 0; a < NUM_ACCS / 2; a++) begin
@@ -597,7 +617,7 @@ module ytd_regs
         for (int a = 0; a < NUM_ACCS / 4; a++) begin
           min_quad[a][m] <= smaller(min_pair[2*a][m], min_pair[2*a+1][m]);
         end
-        min_all[m] <= smaller(min_quad[0][m], min_quad[1][m]);
+        min_all[m] <= any_enabled[2] ? smaller(min_quad[0][m], min_quad[1][m]) : '0;
       end
     end
   end
