@@ -15,7 +15,7 @@ SLANG ?= slang
 include tools/tools.mk
 include syn/synth.mk
 
-.PHONY: all lint elab test test-verilator test-sim model venv clean
+.PHONY: all lint elab test test-verilator test-sim model mutants venv clean
 
 all: lint elab test
 
@@ -76,6 +76,11 @@ model:
 	  tail -4 $(BUILD)/model/$$name.log; \
 	  grep -q "No error found" $(BUILD)/model/$$name.log || { echo "model $$name failed"; exit 1; }; \
 	done
+
+# MUTANTS: each row of dv/mutants/table.csv applied to a copy of the RTL and run
+# against its test, outside CI until every survivor is answered
+mutants: venv
+	$(PYTHON) dv/mutants/run.py --jobs 3
 
 clean:
 	rm -rf $(BUILD)
