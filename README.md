@@ -92,6 +92,7 @@ step, with versions, is in `tools/README.rst`. The Python packages are in
 | Sharing, 4:2:1 at 150% load | every class within 3 points per 8,192-cell window | worst window 17.5 points off (known issue) | `make test` (`test_sharing_weights`) |
 | Synthesis, ASAP7 slow corner, 1,667 ps | no negative slack | -159.4 ps worst slack, 666,049 cells and 466 macros (known issue) | `make synth` |
 | Protocol models | no error | no error (12.2 million and 1.2 million states) | `make model` |
+| Mutants, first draw of 30 | every mutant killed, at most two waived | 14 killed, 15 survived, 1 invalid (its line occurs twice) | `make mutants` |
 
 The throughput, deadline and sharing figures are printed by their tests in
 the `make test` run on Verilator.
@@ -132,6 +133,9 @@ the `make test` run on Verilator.
 
 - Timeouts, and a timed-out result handled like a flush (the rules are in
   the interface specification).
-- Line and branch coverage, formal proofs, and the mutant runs in CI (the
-  table of the first draw is in `dv/mutants/`).
+- Line and branch coverage, formal proofs, and the mutants' share of CI.
+  The 15 survivors of the first draw have no new test or equivalence proof
+  yet. Four are caught by other existing tests than the one the table
+  names, four need a new test, and seven look equivalent by reasoning
+  alone.
 - Layout, equivalence checks and a gate-level test.
