@@ -15,6 +15,7 @@ class ClassAccounts:
         self.reserve = list(reserve)
         self.limit = list(limit)
         self.used = [0] * NUM_CLASSES
+        self.on_give_back = None
 
     def shared_cells(self):
         return NUM_CELLS - sum(self.reserve)
@@ -42,6 +43,8 @@ class ClassAccounts:
 
     def give_back(self, tile_class, cells):
         self.used[tile_class] -= cells
+        if self.on_give_back is not None:
+            self.on_give_back(tile_class, cells)
         if self.used[tile_class] < 0:
             raise AssertionError(f"class {tile_class} gave back more cells than it held")
 

@@ -79,6 +79,9 @@ class Bench:
         self.dut = dut
         self.rng = random.Random(seed)
         self.accounts = ClassAccounts(reserve, limit)
+        self.recent_releases = deque(maxlen=256)
+        self.accounts.on_give_back = (
+            lambda tile_class, cells: self.recent_releases.append((self.cycle, tile_class, cells)))
         self.ready = ReadyLists()
         self.ports = [Port(index) for index in range(NUM_PORTS)]
         self.readers = [Reader(index, 12) for index in range(NUM_ACCS)]
@@ -370,7 +373,8 @@ class Bench:
                 # Under traffic the model frees read cells later than the buffer does, so only
                 # a refusal that the model would admit is an error there
                 if (status != due.expected and self.check_answers
-                        and (self.strict or status != ADMIT_OK)):
+                        and (self.strict or status != ADMIT_OK)
+                        and not self.refusal_in_margin(due, status)):
                     self.error(f"reservation of {due.cells} cells in class {due.tile_class}: "
                                f"got {STATUS_NAMES.get(status, status)}, model "
                                f"{STATUS_NAMES[due.expected]} (used {self.accounts.used}, "
@@ -378,7 +382,8 @@ class Bench:
                 if status == ADMIT_OK and due.expected != ADMIT_OK:
                     self.accounts.used[due.tile_class] += due.cells
                 if status != ADMIT_OK and due.expected == ADMIT_OK:
-                    self.accounts.give_back(due.tile_class, due.cells)
+                    # The model's own admission taken back: no cells left the buffer
+                    self.accounts.used[due.tile_class] -= due.cells
                 due.status = status
                 if status == ADMIT_OK and due.port is not None:
                     self.grant = due
@@ -433,6 +438,25 @@ class Bench:
                 tile = port.aborts.popleft()
                 self.accounts.give_back(tile.tile_class, tile.cells - tile.written)
                 self.reclaim(tile)
+
+    def refusal_in_margin(self, due, status):
+        # The specification (Concurrent requests) lets an admission see a class's count before
+        # or after a release, within the cells of tiles being read out and the cells given back
+        # in the last 16 cycles. A refusal is accepted when those cells, counted as still held,
+        # would make the model refuse too.
+        if self.strict or status == ADMIT_OK:
+            return False
+        held = list(self.accounts.used)
+        held[due.tile_class] -= due.cells
+        for reader in self.readers:
+            if reader.tile is not None:
+                held[reader.tile.tile_class] += reader.tile.cells
+        for cycle, tile_class, cells in self.recent_releases:
+            if self.cycle - cycle <= 16:
+                held[tile_class] += cells
+        trial = ClassAccounts(self.accounts.reserve, self.accounts.limit)
+        trial.used = held
+        return trial.decide(due.tile_class, due.cells) != ADMIT_OK
 
     def reclaim(self, tile):
         for cell in tile.cell_ids:
