@@ -18,7 +18,7 @@ define poppy_bench
 	@echo "simulator: bench $(word 1,$(1))"
 	@rm -rf $(BUILD)/test/sim/$(word 1,$(1)) && mkdir -p $(BUILD)/test/sim/$(word 1,$(1))
 	@cd $(BUILD)/test/sim/$(word 1,$(1)) && \
-	COCOTB_TEST_MODULES=$(word 3,$(1)) COCOTB_TOPLEVEL=$(word 2,$(1)) COCOTB_RESULTS_FILE=results.xml \
+	COCOTB_RANDOM_SEED=$(POPPY_SEED) COCOTB_TEST_MODULES=$(word 3,$(1)) COCOTB_TOPLEVEL=$(word 2,$(1)) COCOTB_RESULTS_FILE=results.xml \
 	PYGPI_PYTHON_BIN=$(PYTHON) GPI_USERS="$(POPPY_GPI_USERS)" \
 	PYTHONPATH=$(ROOT)/$(word 4,$(1)):$(ROOT)/dv:$(ROOT)/dv/unit \
 	poppy sim --top $(word 2,$(1)) --timescale 1ns/1ps --seed $(POPPY_SEED) \
