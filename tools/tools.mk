@@ -25,3 +25,7 @@ define poppy_bench
 	  -vpi $(POPPY_VPI) $(addprefix $(ROOT)/,$(shell grep -v '^\s*#' $(ROOT)/$(DESIGN_F)) $(shell grep -v '^\s*#' $(ROOT)/$(ASSERT_F)) $(wordlist 5,99,$(1))) \
 	  > sim.log 2>&1; echo $$? > exit.code
 endef
+
+# EQUIVALENCE: gatesyn writes the original unit as the reference and
+# synthesizes the mutated copy, and eqcheck proves the two equal
+MUTANT_EQUIV = sh $(ROOT)/tools/mutant_equiv.sh
