@@ -15,7 +15,7 @@ SLANG ?= slang
 include tools/tools.mk
 include syn/synth.mk
 
-.PHONY: all lint elab test test-verilator test-sim model mutants venv clean
+.PHONY: all lint elab test test-verilator test-sim model mutants mutants-ci mutants-prove venv clean
 
 all: lint elab test
 
@@ -53,6 +53,7 @@ test: venv
 	rm -rf $(BUILD)/test
 	-$(MAKE) --no-print-directory --keep-going -j$(TEST_JOBS) test-verilator test-sim
 	$(PYTHON) dv/summary.py $(BUILD)/test
+	$(MAKE) --no-print-directory mutants-ci
 
 test-verilator: $(BENCHES:%=verilator-%)
 
@@ -78,9 +79,22 @@ model:
 	done
 
 # MUTANTS: each row of dv/mutants/table.csv applied to a copy of the RTL and run
-# against its test, outside CI until every survivor is answered
+# against its test
 mutants: venv
 	$(PYTHON) dv/mutants/run.py --jobs 3
+
+# CI share: every mutant of the units whose survivors are all answered in
+# dv/mutants/survivors.csv, each against the test that kills it
+MUTANT_CI_UNITS := cell_buffer,egress_engine,frame_sequencer,queue_manager,regs,result_writer,scheduler,tile_tracker
+
+mutants-ci: venv
+	$(PYTHON) dv/mutants/run.py --resolved --units $(MUTANT_CI_UNITS) --jobs $(TEST_JOBS) \
+	  --build $(BUILD)/mutants-ci --results $(BUILD)/mutants-ci/results.csv
+
+# Proofs of the survivors marked proved-equivalent, and control mutants that
+# must come out different, outside CI for their run time
+mutants-prove: venv
+	$(PYTHON) dv/mutants/prove.py --checker "$(MUTANT_EQUIV)" --build $(BUILD)/mutants-prove
 
 clean:
 	rm -rf $(BUILD)

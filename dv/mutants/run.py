@@ -15,6 +15,7 @@ from pathlib import Path
 ROOT = Path(__file__).resolve().parent.parent.parent
 HERE = Path(__file__).resolve().parent
 TABLE = HERE / "table.csv"
+SURVIVORS = HERE / "survivors.csv"
 RESULTS = HERE / "results.csv"
 RESULT_COLUMNS = ["id", "result", "reason", "test", "rtl", "seconds"]
 DESIGN_LIST = ROOT / "rtl" / "ytd.f"
@@ -31,6 +32,14 @@ def bench_toplevels():
             name, toplevel, *_ = line.split()
             toplevels[name] = toplevel
     return toplevels
+
+
+def survivor_resolutions():
+    """Resolution of every survivor of an earlier run, by mutant id."""
+    if not SURVIVORS.exists():
+        return {}
+    with SURVIVORS.open(newline="") as handle:
+        return {row["id"]: row for row in csv.DictReader(handle)}
 
 
 def rtl_version():
@@ -130,10 +139,10 @@ def run_command(command, log_path, timeout):
     return True
 
 
-def run_one(row, timeout, toplevels, version):
+def run_one(row, timeout, toplevels, version, build):
     start = time.monotonic()
     identifier = row["id"]
-    folder = ROOT / "build" / "mutants" / str(identifier)
+    folder = build / str(identifier)
     bench = row["test"].split(":")[0]
     tests = [entry.split(":")[1] for entry in row["test"].split()]
     design = copy_design(folder)
@@ -143,7 +152,9 @@ def run_one(row, timeout, toplevels, version):
         try:
             note = apply(row, folder)
         except LookupError as error:
-            return dict(id=identifier, result="invalid", reason=str(error), test=row["test"], rtl=version,
+            # A vanished line is a table matter, never a pass
+            result = "line gone" if str(error) in ("line gone", "file gone") else "invalid"
+            return dict(id=identifier, result=result, reason=str(error), test=row["test"], rtl=version,
                         seconds=0)
 
     command = [sys.executable, str(ROOT / "dv" / "run.py"), "--bench", bench, "--design", str(design), "--build",
@@ -175,39 +186,75 @@ def run_one(row, timeout, toplevels, version):
                 seconds=round(time.monotonic() - start))
 
 
-def main():
-    parser = argparse.ArgumentParser()
-    parser.add_argument("ids", nargs="*", help="mutant ids, all when none given")
-    parser.add_argument("--jobs", type=int, default=2, help="mutants run at once, at most 3")
-    parser.add_argument("--timeout", type=int, default=1200, help="wall-clock limit of one run in seconds")
-    parser.add_argument("--baseline", action="store_true",
-                        help="run every test of the table on the unmutated design instead")
-    args = parser.parse_args()
-
+def select_rows(args):
     with TABLE.open(newline="") as handle:
         rows = list(csv.DictReader(handle))
     if args.ids:
         rows = [row for row in rows if row["id"] in args.ids]
+    if args.units:
+        units = set(args.units.split(","))
+        rows = [row for row in rows if row["unit"] in units]
+
+    # Survivors run against the test that kills them, and proved or waived ones are only listed
+    skipped = []
+    if args.resolved:
+        resolutions = survivor_resolutions()
+        selected = []
+        for row in rows:
+            resolution = resolutions.get(row["id"])
+            if resolution is None:
+                selected.append(row)
+            elif resolution["resolution"] == "killed-by":
+                selected.append(dict(row, test=resolution["check"]))
+            else:
+                skipped.append(f"{row['id']}: {resolution['resolution']} ({resolution['check']})")
+        rows = selected
+    if args.test:
+        rows = [dict(row, test=args.test) for row in rows]
+    return rows, skipped
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("ids", nargs="*", help="mutant ids, all when none given")
+    parser.add_argument("--jobs", type=int, default=2, help="mutants run at once, at most 4")
+    parser.add_argument("--timeout", type=int, default=1200, help="wall-clock limit of one run in seconds")
+    parser.add_argument("--baseline", action="store_true",
+                        help="run every test of the table on the unmutated design instead")
+    parser.add_argument("--units", help="comma-separated units whose mutants run")
+    parser.add_argument("--test", help="bench:test to run instead of the table's test")
+    parser.add_argument("--resolved", action="store_true",
+                        help="run each survivor against its killing test from survivors.csv")
+    parser.add_argument("--build", type=Path, default=ROOT / "build" / "mutants", help="folder of the runs")
+    parser.add_argument("--results", type=Path, default=RESULTS, help="results file")
+    args = parser.parse_args()
+
+    rows, skipped = select_rows(args)
+    for line in skipped:
+        print(f"not run, {line}")
     if not rows:
         print("no mutant selected")
         return 1
+
     if args.baseline:
         # One build per bench runs every test that the table names on it
-        tests = sorted({row["test"] for row in rows})
+        tests = sorted({test for row in rows for test in row["test"].split()})
         benches = sorted({test.split(":")[0] for test in tests})
         rows = [{"id": f"baseline-{bench}", "test": " ".join(test for test in tests if test.startswith(bench + ":")),
                  "new": None} for bench in benches]
 
     toplevels = bench_toplevels()
     version = rtl_version()
-    jobs = max(1, min(args.jobs, 3))
+    jobs = max(1, min(args.jobs, 4))
+    build = args.build.resolve()
     with ThreadPoolExecutor(jobs) as pool:
-        futures = [pool.submit(run_one, row, args.timeout, toplevels, version) for row in rows]
+        futures = [pool.submit(run_one, row, args.timeout, toplevels, version, build) for row in rows]
         outcomes = []
         for future in futures:
             outcome = future.result()
             outcomes.append(outcome)
-            print(f"{outcome['id']}: {outcome['result']} ({outcome['reason']})", flush=True)
+            print(f"{outcome['id']}: {outcome['result']} ({outcome['reason']}) [{outcome['test']}, "
+                  f"{outcome['seconds']} s]", flush=True)
 
     if args.baseline:
         failing = [outcome for outcome in outcomes if outcome["result"] not in ("passed", "survived")]
@@ -217,23 +264,29 @@ def main():
 
     # Later runs replace the rows of the same mutants and keep the others
     previous = {}
-    if RESULTS.exists():
-        with RESULTS.open(newline="") as handle:
+    if args.results.exists():
+        with args.results.open(newline="") as handle:
             previous = {row["id"]: row for row in csv.DictReader(handle)}
     for outcome in outcomes:
         previous[str(outcome["id"])] = outcome
-    with RESULTS.open("w", newline="") as handle:
+    args.results.parent.mkdir(parents=True, exist_ok=True)
+    with args.results.open("w", newline="") as handle:
         writer = csv.DictWriter(handle, fieldnames=RESULT_COLUMNS)
         writer.writeheader()
         for identifier in sorted(previous, key=int):
             writer.writerow(previous[identifier])
 
+    killed = [outcome["id"] for outcome in outcomes if outcome["result"] == "killed"]
     survivors = [outcome["id"] for outcome in outcomes if outcome["result"] == "survived"]
+    gone = [outcome["id"] for outcome in outcomes if outcome["result"] == "line gone"]
     invalid = [outcome["id"] for outcome in outcomes if outcome["result"] == "invalid"]
-    print(f"{len(outcomes)} run, {len(outcomes) - len(survivors) - len(invalid)} killed, "
-          f"{len(survivors)} survived, {len(invalid)} invalid")
-    return 1 if survivors or invalid else 0
-
+    print(f"{len(outcomes)} run, {len(killed)} killed, {len(survivors)} survived, {len(gone)} line gone, "
+          f"{len(invalid)} invalid")
+    if gone:
+        print(f"line gone in the RTL: {' '.join(gone)}; such a row leaves the table")
+    if len(killed) != len(outcomes):
+        print("not killed: " + " ".join(o["id"] for o in outcomes if o["result"] != "killed"))
+    return 1 if len(killed) != len(outcomes) else 0
 
 if __name__ == "__main__":
     sys.exit(main())
