@@ -21,7 +21,7 @@ class RegionBench(WriterBench):
         super().check_aw()
 
 
-def stretches(flag):
+def held_while(flag):
     """Pause generator that follows a flag the test sets."""
     while True:
         yield flag["hold"]
@@ -83,7 +83,7 @@ async def test_flush_with_bursts_queued(dut):
 
     # AW held, so the victim's bursts collect in the writer
     aw = {"hold": True}
-    bench.ram.aw_channel.set_pause_generator(stretches(aw))
+    bench.ram.aw_channel.set_pause_generator(held_while(aw))
     victim.fault = "abandon"
     bench.expect_bytes(victim)
     await bench.sources[port].send(AxiStreamFrame(victim.packet(), tuser=0))
