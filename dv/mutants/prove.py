@@ -96,7 +96,7 @@ def induction(row, check, build, timeout):
         except subprocess.TimeoutExpired:
             return "no answer", f"wall-clock time-out after {timeout} s", round(time.monotonic() - start)
     text = (folder / "yosys.log").read_text(errors="replace") if (folder / "yosys.log").exists() else ""
-    summary = [line.strip() for line in text.splitlines() if "$equiv cells" in line or "ERROR" in line]
+    summary = [line.strip() for line in text.splitlines() if "are proven and" in line or "ERROR" in line]
     reason = f"exit {code}: {summary[-1][:160] if summary else 'no output'}"
     if note:
         reason += f" ({note})"
