@@ -40,6 +40,9 @@ class Tile:
     final: str = None
     image: object = None
     writes: list = field(default_factory=list)
+    timed_out: bool = False
+    tag_ended: bool = False
+    lost: bool = False
 
 
 class FabricModel:
@@ -60,6 +63,8 @@ class FabricModel:
         self.records = []                             # (stream, decoded record) in arrival order
         self.record_data = {}                         # (stream, ring index) to the record's bytes
         self.failed_records = set()                   # (stream, ring index) of records whose B was an error
+        self.flush_events = []                        # (accelerator, cause cycle) of every counted flush
+        self.choices = []                             # (what, counter increments of each legal outcome)
 
     # REPORTING
     def error(self, text):
@@ -213,6 +218,12 @@ class FabricModel:
         if tile is None or tile.acc != acc or tile.generation != generation or tile.result is not None:
             self.counters["STALE_RESULT"] += 1
             return tile, "stale"
+        if tile.timed_out:
+            # The tag was held for this result, which now frees it
+            tile.result = "stale"
+            self.counters["STALE_RESULT"] += 1
+            self._end_tag(tile)
+            return tile, "stale"
         header = tile.header
         state = self.frames[header.stream].frames.get(header.frame)
         if state is None or state.status != OPEN:
@@ -265,6 +276,78 @@ class FabricModel:
             tile.final = "missing"
             self.counters["MISSING"] += 1
             self._end_tag(tile)
+        elif tile is not None and tile.timed_out:
+            self._end_tag(tile)
+
+    # FAULTS
+    def tile_timeout(self, tile):
+        """A wait of the tile on its accelerator reached TIMEOUT and the fabric has acted on it."""
+        if tile is None or tile.timed_out or tile.final not in (None, "written") or \
+                tile.result not in (None, "ok"):
+            return
+        tile.timed_out = True
+        self.counters["TIMEOUT"] += 1
+        if tile.result == "ok":
+            # A result in progress is abandoned like a flush of this tile alone
+            self._unwrite(tile)
+            tile.result = "timeout"
+            self._end_tag(tile)
+        tile.final = "missing"
+        self.counters["MISSING"] += 1
+
+    def result_cut(self, tile, rows, surface):
+        """A flush met a result the model had already judged. Rows from the given one are never written."""
+        if tile is None or tile.result not in ("ok", "error", "length"):
+            return
+        if tile.result == "ok":
+            self._unwrite(tile)
+        else:
+            self.counters["RESULT_ERROR" if tile.result == "error" else "RESULT_LENGTH"] -= 1
+            self.counters["MISSING"] -= 1
+        self.counters["MISSING"] += 1
+        tile.result = "cut"
+        tile.final = "missing"
+        self.forbid_rows(tile, rows, surface)
+
+    def _unwrite(self, tile):
+        self.counters["WRITTEN"] -= 1
+        state = self.frames[tile.header.stream].frames.get(tile.header.frame)
+        if state is not None and state.status != CLOSED:
+            state.written.discard(tile.index)
+            state.status = OPEN
+
+    def forbid_rows(self, tile, rows, surface):
+        """Core rows of a result from the given row on must not be written."""
+        if tile is None:
+            return
+        first = max(0, rows - tile.header.halo_top)
+        for address, data in tile.writes[first:]:
+            for offset in range(len(data)):
+                entry = surface.expected.get(address + offset)
+                if entry is not None and entry[2] == tile.uid:
+                    del surface.expected[address + offset]
+
+    def allow(self, what, outcomes):
+        """An event whose counters the specification leaves open between the given increments."""
+        self.choices.append((what, outcomes))
+
+    def lost_tiles(self):
+        """Admitted tiles never seen at an accelerator port, after every other tile has ended."""
+        return [tile for tile in self.tiles if tile.outcome == ADMITTED and tile.acc is None
+                and tile.final is None and tile.end_cycle is not None]
+
+    def declare_lost(self):
+        """Tiles decided for a flushed accelerator and never presented end missing there."""
+        tiles = self.lost_tiles()
+        for tile in tiles:
+            tile.lost = True
+            tile.final = "missing"
+            self.counters[f"DISPATCH_TILES{tile.header.tile_class}"] += 1
+            self.counters[f"DISPATCH_CELLS{tile.header.tile_class}"] += tile.cells
+            self.counters["MISSING"] += 1
+            self.ledger.release_cells(tile.header.tile_class, tile.cells)
+            self.ledger.release_tag(tile.header.tile_class)
+        return tiles
 
     def flushed_queue(self, acc):
         """Tiles that were never seen leaving went to a flushed accelerator's queue or its cut packet."""
@@ -283,6 +366,9 @@ class FabricModel:
         return tiles
 
     def _end_tag(self, tile):
+        if tile.tag_ended:
+            return
+        tile.tag_ended = True
         if self.tags.get(tile.tag) is tile:
             del self.tags[tile.tag]
         self.ledger.release_tag(tile.header.tile_class)

@@ -265,3 +265,51 @@ def test_class_rule_counts_before_window():
     send(model, 0, Header(stream=2, frame=1, model=3, length=64), 5, 0)
     ahead = send(model, 0, Header(stream=2, frame=9, model=3, length=64), 5, 10)
     assert ahead.outcome == "DROP_CLASS_LIMIT"
+
+
+# FAULTS
+def test_timeout_holds_tag_until_result():
+    model, _, config = small_fabric()
+    tile = send(model, 0, Header(stream=2, frame=0, model=3, length=64), 5, 0)
+    model.dispatch(0, dispatch_packet(tile, 7), None, 50)
+    model.tile_timeout(tile)
+    assert (tile.final, model.counters["TIMEOUT"], model.counters["MISSING"]) == ("missing", 1, 1)
+    assert model.tags[7] is tile
+    model.tile_missing(tile)
+    assert model.counters["MISSING"] == 1 and 7 not in model.tags
+    assert model.result(0, 7, 0)[1] == "stale"
+
+
+def test_late_result_after_timeout_is_stale():
+    model, _, config = small_fabric()
+    tile = send(model, 0, Header(stream=2, frame=0, model=3, length=64), 5, 0)
+    model.dispatch(0, dispatch_packet(tile, 7), None, 50)
+    model.tile_timeout(tile)
+    assert model.result(0, 7, 0)[1] == "stale"
+    assert 7 not in model.tags and model.counters["STALE_RESULT"] == 1
+    assert model.result(0, 7, 0)[1] == "stale" and model.counters["STALE_RESULT"] == 2
+
+
+def test_cut_result_forbids_rows_and_unwrites():
+    model, checker, config = small_fabric()
+    tile = send(model, 0, Header(stream=2, frame=0, model=3, length=64), 5, 0)
+    model.dispatch(0, dispatch_packet(tile, 4), None, 50)
+    tile, verdict = model.result(0, 4, 0)
+    checker.expect_tile(tile)
+    assert verdict == "ok" and model.counters["WRITTEN"] == 1
+    model.result_cut(tile, 1, checker)
+    assert (model.counters["WRITTEN"], model.counters["MISSING"], tile.final) == (0, 1, "missing")
+    assert tile.writes[0][0] in checker.expected
+    assert tile.writes[1][0] not in checker.expected
+    model.tile_timeout(tile)
+    assert model.counters["TIMEOUT"] == 0
+
+
+def test_timeout_in_progress_counts_once():
+    model, checker, config = small_fabric()
+    tile = send(model, 0, Header(stream=2, frame=0, model=3, length=64), 5, 0)
+    model.dispatch(0, dispatch_packet(tile, 4), None, 50)
+    model.result(0, 4, 0)
+    model.tile_timeout(tile)
+    model.tile_timeout(tile)
+    assert (model.counters["WRITTEN"], model.counters["MISSING"], model.counters["TIMEOUT"]) == (0, 1, 1)

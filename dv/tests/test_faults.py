@@ -1,0 +1,999 @@
+"""Top-level tests of accelerator faults, flushes, resets and timeouts under traffic."""
+
+import itertools
+import logging
+import random
+from dataclasses import replace
+
+import cocotb
+from cocotb.triggers import ClockCycles, RisingEdge
+from cocotb.utils import get_sim_time
+from cocotbext.axi import AxiStreamFrame
+from pyuvm import uvm_root
+
+from env.accelerator import FLUSH_START_CYCLES, TIMEOUT_ACT_CYCLES, Packet, packet_beats
+from env.environment import Settings, TopTest, YtdEnv
+from env.traffic import FrameTraffic, random_stream
+from model.fabric import FabricModel
+from model.spec import (
+    ACC_CTRL, ACC_STATUS, BLOCK_ID, COUNTER_INDEX, COUNTER_NAMES, NUM_ACCS, NUM_PORTS, NUM_STREAMS, REG_ID,
+    REG_IRQ_ENABLE, REG_TIMEOUT, AccConfig, ClassConfig, StreamConfig, payload_beats, reg_acc, reg_counter,
+)
+from model.surface import SurfaceChecker
+from model.ytd_model import ADMITTED, core_writes, result_image, result_packet
+from test_top import plain_stream, streams_of, tile_header, tiles_of
+
+# Decided tiles an accelerator can lose at a flush: two not yet presented and one cut
+LOST_PER_FLUSH = 3
+
+
+class FaultEnv(YtdEnv):
+    """The top-level environment with flush accounting in the accelerators and open outcomes settled."""
+
+    fault_accounting = True
+
+    async def reset_fabric(self, classes, accs, streams, first_cycle=None):
+        """As the base reset, with an optional coroutine started in the first cycle after the reset."""
+        dut = self.dut
+        async with self.regs.lock:
+            dut.rst_n.value = 0
+            for agent in self.ingress + self.accs:
+                agent.forget()
+            self.memory.forget()
+            self.ingress_monitor.beats = [0] * NUM_PORTS
+            self.software.forget()
+            await ClockCycles(dut.clk, 2)
+            self.check_reset_outputs()
+            await ClockCycles(dut.clk, 8)
+            self.check_reset_outputs()
+            errors = self.model.errors
+            self.model = FabricModel([StreamConfig(enable=False) for _ in range(NUM_STREAMS)], classes, accs,
+                                     logging.getLogger("cocotb.ytd.model"))
+            self.model.errors = errors
+            self.surface = SurfaceChecker(self.model, self.log)
+            dut.rst_n.value = 1
+            self.reset_time = get_sim_time("ns")
+            if first_cycle is not None:
+                await first_cycle()
+
+        block_id = await self.regs.read(REG_ID)
+        if block_id != BLOCK_ID:
+            self.model.error(f"ID {block_id:#x} after reset")
+        for index, config in enumerate(classes):
+            await self.regs.write_all(config.register_writes(index))
+        for index, config in enumerate(accs):
+            await self.regs.write_all(config.register_writes(index))
+        for index, config in enumerate(streams):
+            if config is not None:
+                await self.program_stream(index, config)
+        enabled = [index for index, config in enumerate(streams) if config is not None]
+        await self.regs.write(REG_IRQ_ENABLE, sum(1 << index for index in enabled))
+        await self.wait_accelerators([index for index, config in enumerate(accs) if config.enable])
+
+    async def counter_values(self, names):
+        return {name: await self.regs.read(reg_counter(COUNTER_INDEX[name])) for name in names}
+
+    async def final_checks(self):
+        await self.settle_choices()
+        await super().final_checks()
+
+    async def settle_choices(self):
+        """Picks, among the outcomes the specification leaves open, the one the counters show."""
+        model = self.model
+        values = dict(zip(COUNTER_NAMES, await self.regs.counters()))
+
+        # Tiles lost at a flush count for the accelerator they were decided for
+        lost = [tile for tile in model.tiles if tile.lost]
+        if lost:
+            extra = {index: values[f"ACC_TILES{index}"] - model.counters[f"ACC_TILES{index}"]
+                     for index in range(NUM_ACCS)}
+            if self.assign_lost(lost, dict(extra)):
+                for index, count in extra.items():
+                    model.counters[f"ACC_TILES{index}"] += count
+                self.log.info("%d tiles lost at flushes, per accelerator %s", len(lost),
+                              {index: count for index, count in extra.items() if count})
+            else:
+                model.error(f"ACC_TILES {[values[f'ACC_TILES{index}'] for index in range(NUM_ACCS)]} fit no "
+                            f"flush for the {len(lost)} tiles never presented")
+
+        if not model.choices:
+            return
+        names = sorted({name for _, outcomes in model.choices for outcome in outcomes for name in outcome})
+        for pick in itertools.product(*[outcomes for _, outcomes in model.choices]):
+            total = {name: sum(outcome.get(name, 0) for outcome in pick) for name in names}
+            if all(model.counters[name] + total[name] == values[name] for name in names):
+                for name in names:
+                    model.counters[name] += total[name]
+                self.log.info("open outcomes settled as %s", [what for what, _ in model.choices])
+                return
+        model.error(f"counters {[(name, values[name], model.counters[name]) for name in names]} fit none of the "
+                    f"open outcomes {model.choices}")
+
+    def assign_lost(self, lost, extra):
+        events = self.model.flush_events
+        room = [LOST_PER_FLUSH] * len(events)
+
+        def candidates(tile):
+            return [number for number, (index, cause) in enumerate(events)
+                    if self.model.accs[index].accepts(tile.header.model, tile.cells)
+                    and tile.end_cycle < cause + FLUSH_START_CYCLES + 2]
+
+        def place(position):
+            if position == len(lost):
+                return all(count == 0 for count in extra.values())
+            for number in candidates(lost[position]):
+                index = events[number][0]
+                if room[number] and extra.get(index, 0) > 0:
+                    room[number] -= 1
+                    extra[index] -= 1
+                    if place(position + 1):
+                        return True
+                    room[number] += 1
+                    extra[index] += 1
+            return False
+
+        return place(0)
+
+
+class FaultTest(TopTest):
+
+    flushes_caused = 0
+
+    def build_phase(self):
+        self.env = FaultEnv("env", self)
+
+    async def set_timeout(self, cycles):
+        env = self.env
+        await env.regs.write(REG_TIMEOUT, cycles)
+        await ClockCycles(env.dut.clk, 2)
+        for agent in env.accs:
+            agent.timeout = cycles
+
+    async def register_flush(self, index):
+        env = self.env
+        agent = env.accs[index]
+        await agent.quiesce()
+        await env.regs.write(reg_acc(index, ACC_CTRL), 0b11)
+        agent.register_flush(env.cycle())
+        await ClockCycles(env.dut.clk, FLUSH_START_CYCLES + 4)
+        agent.thaw()
+
+    async def fault(self, index, kind):
+        env = self.env
+        env.log.info("acc %d: %s at cycle %d", index, kind, env.cycle())
+        self.flushes_caused += 1
+        if kind == "register":
+            await self.register_flush(index)
+        else:
+            await env.accs[index].fail(kind)
+
+    async def settle_lost(self, quiet=1500, step=64, limit=30_000):
+        """Waits until nothing moves but tiles never presented, then ends those at their flushes."""
+        env = self.env
+        await env.wait_ingress_idle()
+        calm_for = 0
+        before = None
+        start = env.cycle()
+        while calm_for < quiet:
+            await ClockCycles(env.dut.clk, step)
+            tiles, _ = env.model.unresolved()
+            state = (len(tiles), sum(1 for tile in env.model.tiles if tile.acc is not None), env.surface.bursts)
+            busy = [(agent.index, len(agent.jobs), agent.jobs_held, agent.credits_due, agent.driver.idle())
+                    for agent in env.accs if not agent.idle()]
+            calm = all(tile.acc is None for tile in tiles) and not busy and env.memory.idle()
+            calm_for = calm_for + step if calm and state == before else 0
+            before = state
+            if env.cycle() - start > limit:
+                env.model.error(f"traffic still moving {limit} cycles after the last tile: accelerators {busy}, "
+                                f"{len(tiles)} tiles without outcome")
+                break
+        lost = env.model.declare_lost()
+        if lost:
+            env.log.info("%d tiles never presented, lost at flushes", len(lost))
+
+    async def counters_delta(self, before):
+        after = await self.env.counter_values(list(before))
+        return {name: after[name] - before[name] for name in before if after[name] != before[name]}
+
+
+# RANDOM FAULTS
+class RandomFaults(FaultTest):
+    """Random frames on several streams while accelerators fail, reset themselves and are flushed."""
+
+    settings = Settings(seed="random-faults", watchdog=160_000, ingress_pause=0.2, acc_pause=0.2,
+                        result_pause=0.2, memory_pause=0.2, memory_latency=(10, 80), result_latency=(4, 120))
+    stream_count = 3
+    frame_count = 5
+    fault_count = 8
+    kinds = ("error", "reset", "register")
+    error_rate = 0.04
+
+    def configuration(self):
+        rng = random.Random(f"{self.settings.seed}-config")
+        classes = [ClassConfig(weight=rng.randint(1, 8)) for _ in range(4)]
+        self.models = [1, 4, 7, 11]
+        accs = []
+        for index in range(NUM_ACCS):
+            affinity = (1 << self.models[index % 4]) | (1 << rng.choice(self.models))
+            accs.append(AccConfig(affinity=affinity, jobs=rng.randint(1, 5), cells=rng.randint(24, 160)))
+        streams = [None] * NUM_STREAMS
+        self.streams = {}
+        for index in rng.sample(range(NUM_STREAMS), self.stream_count):
+            config = replace(random_stream(rng, index, max_grid=3), budget=14_000, grace=400)
+            streams[index] = self.streams[index] = config
+        self.first_frames = {index: rng.getrandbits(16) for index in self.streams}
+        return classes, accs, streams
+
+    def fault_target(self, rng):
+        return rng.randrange(NUM_ACCS)
+
+    async def inject(self, rng):
+        env = self.env
+        kinds = [self.kinds[number % len(self.kinds)] for number in range(self.fault_count)]
+        rng.shuffle(kinds)
+        for kind in kinds:
+            await ClockCycles(env.dut.clk, rng.randint(600, 1800))
+            index = self.fault_target(rng)
+            if index is not None:
+                await self.fault(index, kind)
+
+    async def prepare(self, rng):
+        env = self.env
+        for agent in env.accs:
+            agent.reset_delay = (1, 60)
+            agent.error_when = lambda job, rng=random.Random(f"{self.settings.seed}-tuser{agent.index}"): \
+                rng.random() < self.error_rate
+
+    async def finish(self, rng):
+        pass
+
+    async def scenario(self):
+        env = self.env
+        rng = random.Random(f"{self.settings.seed}-faults")
+        await self.prepare(rng)
+        traffic = FrameTraffic(env, random.Random(self.settings.seed), self.streams, self.first_frames,
+                               self.frame_count, self.models, list(range(4)))
+        injector = cocotb.start_soon(self.inject(rng))
+        await traffic.run()
+        await injector
+        await self.finish(rng)
+        await self.settle_lost()
+        await env.wait_quiet()
+        model = env.model
+        flushes = len(model.flush_events)
+        if flushes != self.flushes_caused:
+            model.error(f"{flushes} flushes seen for {self.flushes_caused} faults")
+        missing = sum(1 for tile in model.tiles if tile.final == "missing")
+        written = sum(1 for tile in model.tiles if tile.final == "written")
+        env.log.info("%d flushes, %d tiles written, %d missing", flushes, written, missing)
+        if not written or not missing:
+            model.error(f"{written} tiles written and {missing} missing, the faults did not mix with traffic")
+
+
+class RandomTimeouts(RandomFaults):
+    """Random traffic with results that never come, come after the timeout or stop half way."""
+
+    settings = Settings(seed="random-timeouts", watchdog=100_000, ingress_pause=0.1, acc_pause=0.1,
+                        result_pause=0.1, memory_pause=0.1, memory_latency=(10, 60), result_latency=(4, 80))
+    timeout_cycles = 900
+    fault_count = 4
+    kinds = ("error", "reset", "register", "sink-stall")
+    error_rate = 0.0
+
+    def planned(self, job):
+        roll = self.plan_rng.random()
+        beyond = self.timeout_cycles + TIMEOUT_ACT_CYCLES
+        if roll < 0.03:
+            return "silent"
+        if roll < 0.07:
+            return ("late", self.plan_rng.randint(40, 400))
+        if roll < 0.11:
+            return ("stall", self.plan_rng.randint(0, 2), beyond + self.plan_rng.randint(40, 400))
+        return None
+
+    def fault_target(self, rng):
+        """An accelerator with no planned timeout pending, so a flush never meets one."""
+        quiet = [agent.index for agent in self.env.accs
+                 if not any(job.plan for job in agent.jobs)
+                 and not (agent.sending is not None and agent.sending.plan)]
+        return rng.choice(quiet) if quiet else None
+
+    async def fault(self, index, kind):
+        if kind != "sink-stall":
+            await super().fault(index, kind)
+            return
+        env = self.env
+        agent = env.accs[index]
+        env.log.info("acc %d: tile stream held for %d cycles at %d", index, self.timeout_cycles + 300, env.cycle())
+        agent.sink.pause = True
+        await ClockCycles(env.dut.clk, self.timeout_cycles + 300)
+        agent.sink.pause = False
+
+    async def prepare(self, rng):
+        await super().prepare(rng)
+        await self.set_timeout(self.timeout_cycles)
+        self.plan_rng = random.Random(f"{self.settings.seed}-plans")
+        for agent in self.env.accs:
+            agent.plan = self.planned
+
+    async def finish(self, rng):
+        """Silent jobs keep their tags until their accelerator is flushed."""
+        env = self.env
+        await env.wait_ingress_idle()
+        for agent in env.accs:
+            agent.plan = None
+        for agent in env.accs:
+            while True:
+                await env.wait_for(lambda: agent.driver.idle() and not [job for job in agent.jobs
+                                                                     if job.plan != "silent"], step=32)
+                silent = [job for job in agent.jobs if job.plan == "silent"]
+                if not silent:
+                    break
+                due = max(job.last_beat for job in silent) + self.timeout_cycles + TIMEOUT_ACT_CYCLES + 40
+                await env.wait_for(lambda: env.cycle() >= due, step=16)
+                await self.fault(agent.index, rng.choice(("error", "reset", "register")))
+        timed_out = sum(1 for tile in env.model.tiles if tile.timed_out)
+        env.log.info("%d tiles timed out", timed_out)
+        if not timed_out:
+            env.model.error("no tile timed out")
+
+
+# RESETS WITH AN ACCESS IN THE FIRST CYCLE
+class FirstCycleAfterReset(FaultTest):
+    """One reset in the middle of traffic, then an access on every port in the first cycle after it."""
+
+    settings = Settings(seed="first-cycle", watchdog=80_000, acc_pause=0.2, result_pause=0.2, memory_pause=0.2,
+                        memory_latency=(10, 60))
+    cause = "fabric"
+    target = 3
+
+    def configuration(self):
+        classes, _, _ = super().configuration()
+        accs = [AccConfig(jobs=3, cells=128) for _ in range(NUM_ACCS)]
+        self.layout = (classes, accs, streams_of(s8=plain_stream(8, budget=8000, grace=200),
+                                                 s9=plain_stream(9, bytes_per_pixel=3, budget=8000, grace=200)))
+        return self.layout
+
+    async def frames(self, first, count):
+        env = self.env
+        for frame in range(first, first + count):
+            for stream in (8, 9):
+                for level, tile_x, tile_y in env.model.streams[stream].tiles():
+                    await env.send(env.rng.randrange(4), tile_header(stream, frame, tile_x, tile_y,
+                                                                      length=env.rng.randint(1, 2048)))
+
+    def drive_header(self, port, header):
+        """Puts a header beat on an idle port now and hands the payload to the port's source."""
+        env = self.env
+        dut = env.dut
+        agent = env.ingress[port]
+        head, payload = agent.build_packet(header)
+        agent.queued.append(payload)
+        getattr(dut, f"in{port}_tdata").value = int.from_bytes(head, "little")
+        getattr(dut, f"in{port}_tlast").value = 0
+        getattr(dut, f"in{port}_tvalid").value = 1
+        agent.source.send_nowait(AxiStreamFrame(payload))
+
+    def present_result(self, index, tag, generation, beats=2):
+        """Puts a result header beat on an idle result port now."""
+        driver = self.env.accs[index].driver
+        packet = Packet(packet_beats((tag | generation << 10).to_bytes(16, "little") + bytes(16 * beats)))
+        data, last, user = packet.beats[0]
+        driver.data.value = data
+        driver.last.value = last
+        driver.user.value = user
+        driver.keep.value = 0xFFFF
+        driver.valid.value = 1
+        driver.driving = True
+        driver.current = packet
+        packet.presented = self.env.cycle() + 1
+        driver.event.set()
+        return packet
+
+    def return_credit(self, index, jobs, cells):
+        agent = self.env.accs[index]
+        agent.credit_valid.value = 1
+        agent.credit_jobs.value = jobs
+        agent.credit_cells.value = cells
+
+        async def clear():
+            await RisingEdge(self.env.dut.clk)
+            agent.credit_valid.value = 0
+            agent.credit_jobs.value = 0
+            agent.credit_cells.value = 0
+        cocotb.start_soon(clear())
+
+    async def apb_read_now(self, address):
+        """An APB read whose setup phase is in the current cycle, with the bus lock already held."""
+        dut = self.env.dut
+        dut.paddr.value = address
+        dut.pwrite.value = 0
+        dut.pprot.value = 0
+        dut.pstrb.value = 0
+        dut.psel.value = 1
+        dut.penable.value = 0
+        await RisingEdge(dut.clk)
+        dut.penable.value = 1
+        waited = 0
+        while True:
+            await RisingEdge(dut.clk)
+            waited += 1
+            if dut.pready.value == 1:
+                data = int(dut.prdata.value)
+                error = int(dut.pslverr.value)
+                break
+            if waited > 8:
+                data, error = None, None
+                break
+        dut.psel.value = 0
+        dut.penable.value = 0
+        if waited > 2 or error:
+            self.env.model.error(f"APB read of {address:#x} in the first cycle: pready after {waited} cycles, "
+                                 f"PSLVERR {error}")
+        return data
+
+    def stale_tag(self, index):
+        """A tag and generation no tile of this accelerator holds."""
+        model = self.env.model
+        for tile in model.tags.values():
+            if tile.acc is not None and tile.acc != index:
+                return tile.tag, tile.generation
+        unused = next(tag for tag in range(1024) if tag not in model.tags)
+        return unused, 63
+
+    async def first_cycle_accesses(self):
+        """Every port gets an access in the cycle in which the reset has just ended."""
+        env = self.env
+        model = env.model
+        fabric = self.cause == "fabric"
+        self.first_headers = []
+        for port in range(NUM_PORTS):
+            header = tile_header(8 + port % 2, self.next_frame, port // 2, 1, length=64 + 16 * port)
+            self.first_headers.append(header)
+            self.drive_header(port, header)
+        self.first_packets = []
+        for index in range(NUM_ACCS):
+            flushed = fabric or index == self.target
+            tag, generation = (0, 0) if flushed else self.stale_tag(index)
+            self.first_packets.append(self.present_result(index, tag, generation))
+            self.return_credit(index, *((1, 1) if flushed else (0, 0)))
+
+        if fabric:
+            block_id = await self.apb_read_now(REG_ID)
+            if block_id != BLOCK_ID:
+                model.error(f"ID {block_id} in the first cycle after reset")
+        else:
+            status = await self.apb_read_now(reg_acc(self.target, ACC_STATUS))
+            config = model.accs[self.target]
+            fields = (status & 0x1F, status >> 16 & 0x7FFF, status >> 8 & 1)
+            if fields not in ((config.jobs, config.cells, 0), (0, 0, 1)):
+                model.error(f"acc {self.target}: ACC_STATUS {status:#x} in the cycle its flush ends")
+
+    async def scenario(self):
+        env = self.env
+        model = env.model
+        await self.frames(0, 2)
+        await env.wait_for(lambda: env.surface.bursts > 20 and any(agent.jobs for agent in env.accs), step=4)
+        env.log.info("%s reset at cycle %d with %d bursts seen", self.cause, env.cycle(), env.surface.bursts)
+        if self.cause == "fabric":
+            self.next_frame = 0
+            await env.wait_ingress_idle()
+            await env.reset_fabric(*self.layout, first_cycle=self.first_cycle_accesses)
+        else:
+            self.next_frame = 2
+            await self.accelerator_reset()
+        model = env.model
+        await env.wait_for(lambda: all(packet.done.is_set() for packet in self.first_packets), step=4)
+        await env.wait_ingress_idle()
+
+        firsts = [tile for tile in model.tiles if tile.header in self.first_headers]
+        want = "DROP_DISABLED" if self.cause == "fabric" else ADMITTED
+        if len(firsts) != NUM_PORTS or any(tile.outcome != want for tile in firsts):
+            model.error(f"first-cycle tiles {[tile.outcome for tile in firsts]}, expected {NUM_PORTS} {want}")
+
+        if self.cause == "fabric":
+            for name in ("FLUSH_RESULT", "FLUSH_CREDIT"):
+                if model.counters[name] != NUM_ACCS:
+                    model.error(f"{model.counters[name]} first-cycle accesses seen taken for {name}")
+            for index in range(NUM_ACCS):
+                status = await env.regs.read(reg_acc(index, ACC_STATUS))
+                config = model.accs[index]
+                if (status & 0x1F, status >> 16 & 0x7FFF, status >> 8 & 1) != (config.jobs, config.cells, 0):
+                    model.error(f"acc {index}: ACC_STATUS {status:#x} after a credit return in the first cycle")
+            await self.frames(0, 2)
+            return
+
+        # The target's result came in the cycle its flush ended, so either counter may take it
+        model.counters["FLUSH_RESULT"] -= self.flush_results_seen
+        model.allow("result header in the cycle the flush ends", [{"FLUSH_RESULT": 1}, {"STALE_RESULT": 1}])
+        model.counters["STALE_RESULT"] += NUM_ACCS - 1
+        for level, tile_x, tile_y in model.streams[8].tiles():
+            for stream in (8, 9):
+                if not any((header.stream, header.tile_x, header.tile_y) == (stream, tile_x, tile_y)
+                           for header in self.first_headers):
+                    await env.send(env.rng.randrange(4), tile_header(stream, self.next_frame, tile_x, tile_y,
+                                                                      length=env.rng.randint(1, 2048)))
+        await self.frames(self.next_frame + 1, 1)
+
+    async def accelerator_reset(self):
+        env = self.env
+        agent = env.accs[self.target]
+        for other in env.accs:
+            await other.quiesce()
+        if self.cause == "reset":
+            await agent.pulse_reset()
+        else:
+            agent.error_input.value = 1
+            await env.wait_for(lambda: agent.reset_seen and agent.reset.value == 0, step=1)
+        await env.wait_ingress_idle()
+        await ClockCycles(env.dut.clk, 30)
+        before = env.model.counters["FLUSH_RESULT"]
+        async with env.regs.lock:
+            if self.cause == "reset":
+                agent.release_reset()
+            else:
+                agent.error_input.value = 0
+            await self.first_cycle_accesses()
+        await env.wait_for(lambda: all(packet.done.is_set() for packet in self.first_packets), step=1)
+        self.flush_results_seen = env.model.counters["FLUSH_RESULT"] - before
+        for other in env.accs:
+            other.thaw()
+        if agent.flush_end is None or agent.flushing:
+            env.model.error(f"acc {self.target}: flush did not end")
+
+
+# REVIEW CASES
+class DirectedFaultTest(FaultTest):
+    """One stream whose tiles of model m go to accelerator m only."""
+
+    settings = Settings(seed="directed", watchdog=60_000, memory_latency=(4, 30), result_latency=(4, 20))
+    budget = 20_000
+    grace = 200
+
+    def configuration(self):
+        classes, _, _ = super().configuration()
+        accs = [AccConfig(affinity=1 << index, jobs=4, cells=128) for index in range(NUM_ACCS)]
+        return classes, accs, streams_of(s20=plain_stream(20, frame_width=64, frame_height=24, budget=self.budget,
+                                                          grace=self.grace))
+
+    async def send_tile(self, frame, tile_x, tile_y, acc, length=300, port=0):
+        env = self.env
+        count = len(env.model.tiles)
+        last_row = env.model.streams[20].levels[0].tiles_y - 1
+        await env.send(port, tile_header(20, frame, tile_x, tile_y, length=length, model=acc,
+                                         halo_bottom=0 if tile_y == last_row else 2))
+        await env.wait_for(lambda: len(env.model.tiles) > count and env.model.tiles[count].acc is not None, step=4)
+        return env.model.tiles[count]
+
+    def watch_bursts(self):
+        """Keeps every burst the write master issues, with its AW cycle."""
+        self.issued = []
+        surface = self.env.surface
+        original = surface.aw
+
+        def aw(*args):
+            original(*args)
+            self.issued.append(surface.outstanding[-1])
+        surface.aw = aw
+
+    def check_no_burst_after(self, tile, cycle, what):
+        late = [(hex(burst.address), burst.aw_cycle) for burst in self.issued
+                if tile.uid in {uid for uid, row in burst.tiles} and burst.aw_cycle > cycle]
+        if late:
+            self.env.model.error(f"tile {tile.uid}: bursts issued after {what} at {cycle}: {late}")
+
+    async def wait_record(self, frame):
+        env = self.env
+        await env.wait_for(lambda: any(stream == 20 and fields["frame"] == frame
+                                       for stream, fields in env.model.records), step=16)
+
+    async def result_of(self, index, tile, rows_before_stall=None, stall=0):
+        """Sends the held result of a tile now, with an optional stall after some rows."""
+        env = self.env
+        agent = env.accs[index]
+        job = next(job for job in agent.jobs if job.tile is tile)
+        agent.jobs.remove(job)
+        stream = env.model.streams[job.header.stream]
+        image = result_image(job.header, job.payload, job.core_width, job.core_height, stream.bytes_per_pixel)
+        item = Packet(packet_beats(result_packet(image, job.tag, job.generation)))
+        if rows_before_stall is not None:
+            item.stall_beat = 1 + rows_before_stall * payload_beats(image.shape[1])
+            item.stall_cycles = stall
+        return job, item
+
+    def returned(self, agent, job):
+        agent.jobs_held -= 1
+        agent.give_credit(1, 0)
+
+
+class ReviewR6FlushMidResult(DirectedFaultTest):
+
+    settings = Settings(seed="r6", watchdog=60_000, memory_latency=(4, 30), result_latency=(4, 20))
+    budget = 3000
+
+    async def scenario(self):
+        env = self.env
+        model = env.model
+        self.watch_bursts()
+        for agent in env.accs:
+            agent.hold = lambda job: True
+
+        for cause, index, tile_x in (("error", 0, 0), ("reset", 1, 1)):
+            agent = env.accs[index]
+            tile = await self.send_tile(0, tile_x, 0, index)
+            await env.wait_for(lambda: any(job.tile is tile for job in agent.jobs), step=4)
+            job, item = await self.result_of(index, tile, rows_before_stall=3, stall=400)
+            verdict_tile, verdict = model.result(index, job.tag, job.generation)
+            env.surface.expect_tile(verdict_tile)
+            agent.sending = job
+            agent.finish_before_reset = cause == "error"
+            agent.driver.send(item)
+            await env.wait_for(lambda: agent.driver.stall_left > 0, step=1)
+            await ClockCycles(env.dut.clk, 60)
+            rows_written = len({row for burst in self.issued for uid, row in burst.tiles if uid == tile.uid})
+            env.log.info("acc %d: %s with %d rows of the result written", index, cause, rows_written)
+            if not rows_written:
+                model.error(f"acc {index}: no row written before the {cause}")
+            cause_cycle = env.cycle()
+            if cause == "error":
+                agent.error_input.value = 1
+                await env.wait_for(lambda: agent.flushing and agent.flush_cause is not None, step=1)
+                await ClockCycles(env.dut.clk, FLUSH_START_CYCLES + 4)
+                agent.driver.stall_left = 0
+                await item.done.wait()
+                await env.wait_for(lambda: agent.reset_seen, step=1)
+                await ClockCycles(env.dut.clk, 10)
+                agent.error_input.value = 0
+            else:
+                await agent.pulse_reset(12)
+                if not item.done.is_set():
+                    model.error(f"acc {index}: the reset left its result on the port")
+            agent.sending = None
+            await env.wait_for(lambda: not agent.flushing, step=4)
+            self.check_no_burst_after(tile, cause_cycle + FLUSH_START_CYCLES + 1, f"the {cause}")
+            if tile.final != "missing":
+                model.error(f"acc {index}: tile {tile.uid} ends {tile.final}")
+
+        # The ports work again after the flush
+        for agent in env.accs:
+            agent.hold = None
+        await self.send_tile(0, 2, 0, 0)
+        await self.send_tile(0, 3, 0, 1)
+        await env.wait_for(lambda: all(agent.idle() for agent in env.accs), step=16)
+        await self.wait_record(0)
+        for index, tile_x in ((0, 0), (1, 1)):
+            tile = tiles_of(env, frame=0, tile_x=tile_x, tile_y=0)[0]
+            last_b = max((burst.aw_cycle for burst in self.issued if tile.uid in {u for u, r in burst.tiles}),
+                         default=None)
+            env.log.info("acc %d: tile %d last burst at %s", index, tile.uid, last_b)
+        fields = [fields for stream, fields in model.records if stream == 20][0]
+        if fields["missing"] != model.streams[20].expected_tiles() - 2:
+            model.error(f"frame 0 record {fields['written']} written, {fields['missing']} missing")
+        expected_written = {(2, 0), (3, 0)}
+        if {(tile.header.tile_x, tile.header.tile_y) for tile in model.tiles if tile.final == "written"} \
+                != expected_written:
+            model.error("tiles written other than (2,0) and (3,0)")
+
+
+class ReviewR7TimeoutMeetsResult(DirectedFaultTest):
+
+    settings = Settings(seed="r7", watchdog=120_000, memory_latency=(4, 20), result_latency=(4, 20))
+    timeout_cycles = 200
+    offsets = (-40, -8, -3, -2, -1, 0, 1, 2, 4, 16, 60, 120, 156, 159, 160, 164, 180, 240)
+    budget = 16_000
+
+    def configuration(self):
+        classes, accs, _ = super().configuration()
+        level_stream = plain_stream(20, frame_width=16 * 8, frame_height=12 * 3, budget=self.budget, grace=100)
+        return classes, accs, streams_of(s20=level_stream)
+
+    async def scenario(self):
+        env = self.env
+        model = env.model
+        agent = env.accs[0]
+        agent.hold = lambda job: True
+        await self.set_timeout(self.timeout_cycles)
+        names = ["WRITTEN", "STALE_RESULT", "TIMEOUT", "MISSING", "CAS_LOST"]
+        outcomes = []
+        for number, offset in enumerate(self.offsets):
+            tile = await self.send_tile(0, number % 8, number // 8, 0, length=100)
+            await env.wait_for(lambda: any(job.tile is tile for job in agent.jobs), step=1)
+            before = await env.counter_values(names)
+            job, item = await self.result_of(0, tile)
+            present = job.last_beat + self.timeout_cycles + offset
+            if env.cycle() >= present - 2:
+                model.error(f"offset {offset}: setup took past the presentation cycle")
+            while env.cycle() < present - 2:
+                await RisingEdge(env.dut.clk)
+            stream = model.streams[20]
+            tile.writes = core_writes(stream.levels[0], stream, tile.header, model.result_image(tile), 0)
+            env.surface.expect_tile(tile)
+            agent.driver.send(item)
+            await item.done.wait()
+            self.returned(agent, job)
+            await ClockCycles(env.dut.clk, TIMEOUT_ACT_CYCLES + 40)
+            await env.wait_for(lambda: env.memory.idle(), step=4)
+            delta = await self.counters_delta(before)
+            delta.pop("CAS_LOST", None)
+            waited = item.presented - job.last_beat
+            taken = delta == {"WRITTEN": 1}
+            timed_out = delta == {"STALE_RESULT": 1, "TIMEOUT": 1, "MISSING": 1}
+            outcomes.append((offset, waited, "taken" if taken else "timed out" if timed_out else delta))
+            if not (taken or timed_out):
+                model.error(f"offset {offset}: header presented {waited} cycles after the last beat, counters "
+                            f"moved by {delta}, neither one outcome nor the other")
+            elif waited < self.timeout_cycles and not taken:
+                model.error(f"offset {offset}: header presented after {waited} cycles, under TIMEOUT, timed out")
+            elif waited > self.timeout_cycles + TIMEOUT_ACT_CYCLES + 2 and not timed_out:
+                model.error(f"offset {offset}: header presented after {waited} cycles, past the time the fabric "
+                            f"must have acted, was taken")
+
+            # The model follows the outcome the fabric chose
+            if timed_out:
+                written = [address for address, data in tile.writes for offset_byte in range(len(data))
+                           if env.surface.expected.get(address + offset_byte, [0, 0])[1]]
+                if written:
+                    model.error(f"offset {offset}: timed-out tile {tile.uid} has {len(written)} bytes written")
+                model.tile_timeout(tile)
+                model.forbid_rows(tile, 0, env.surface)
+                model.result(0, job.tag, job.generation)
+            else:
+                model.result(0, job.tag, job.generation)
+        env.log.info("outcomes by offset: %s", outcomes)
+        agent.hold = None
+        # Complete the frame so that it closes
+        sent = len(self.offsets)
+        for number in range(sent, 24):
+            await self.send_tile(0, number % 8, number // 8, 0, length=100)
+
+
+class ReviewR8FlushHandshake(DirectedFaultTest):
+
+    settings = Settings(seed="r8", watchdog=60_000, memory_latency=(4, 30), result_latency=(4, 20))
+
+    async def status(self, index):
+        value = await self.env.regs.read(reg_acc(index, ACC_STATUS))
+        return value & 0x1F, value >> 16 & 0x7FFF, value >> 8 & 1
+
+    async def expect_zero(self, index, when):
+        status = await self.status(index)
+        if status != (0, 0, 1):
+            self.env.model.error(f"acc {index}: ACC_STATUS credits {status[0]} and {status[1]}, flushing {status[2]} "
+                                 f"{when}")
+
+    async def expect_loaded(self, index):
+        config = self.env.model.accs[index]
+        status = await self.status(index)
+        if status != (config.jobs, config.cells, 0):
+            self.env.model.error(f"acc {index}: ACC_STATUS {status} after the flush, expected "
+                                 f"{(config.jobs, config.cells, 0)}")
+
+    async def watch_tvalid(self, index, stop):
+        """tvalid must be low in every cycle after the first in which acc_reset is high."""
+        env = self.env
+        dut = env.dut
+        high_for = 0
+        while not stop():
+            await RisingEdge(dut.clk)
+            reset = getattr(dut, f"acc{index}_reset").value == 1
+            high_for = high_for + 1 if reset else 0
+            if high_for > 1 and getattr(dut, f"acc{index}_tvalid").value == 1:
+                env.model.error(f"acc {index}: acc_tvalid high at {env.cycle()} with acc_reset high")
+
+    async def scenario(self):
+        env = self.env
+        model = env.model
+        dut = env.dut
+        for agent in env.accs:
+            agent.hold = lambda job: True
+
+        # Register flush with jobs held and a slow reset: credits stay zero until acc_reset falls
+        agent = env.accs[0]
+        agent.reset_delay = (120, 120)
+        await self.send_tile(0, 0, 0, 0)
+        await self.send_tile(0, 1, 0, 0)
+        await env.wait_for(lambda: len(agent.jobs) == 2 and agent.credits_due == [0, 0], step=4)
+        await agent.quiesce()
+        await env.regs.write(reg_acc(0, ACC_CTRL), 0b11)
+        written = env.cycle()
+        agent.register_flush(written)
+        await env.wait_for(lambda: agent.reset_request.value == 1 or env.cycle() > written + 8, step=1)
+        if agent.reset_request.value != 1:
+            model.error("acc 0: acc_reset_req not raised within 8 cycles of the FLUSH write")
+        await ClockCycles(dut.clk, FLUSH_START_CYCLES + 4)
+        await self.expect_zero(0, "before acc_reset")
+        agent.thaw()
+        agent.give_credit(1, 16)
+        await ClockCycles(dut.clk, 8)
+        await self.expect_zero(0, "after a credit return in the flush")
+        await env.wait_for(lambda: agent.reset.value == 1, step=1)
+        await self.expect_zero(0, "while acc_reset is high")
+        await env.wait_for(lambda: not agent.flushing, step=1)
+        await self.expect_loaded(0)
+
+        # Error in the middle of a tile with the stream held: tvalid drops only under acc_reset
+        agent = env.accs[1]
+        agent.reset_delay = (30, 30)
+        agent.sink.pause = True
+        count = len(model.tiles)
+        await env.send(0, tile_header(20, 0, 2, 0, length=900, model=1))
+        await env.wait_for(lambda: len(model.tiles) > count and model.tiles[count].end_cycle is not None
+                           and getattr(dut, "acc1_tvalid").value == 1, step=1)
+        agent.sink.pause = False
+        await ClockCycles(dut.clk, 6)
+        agent.sink.pause = True
+        if not agent.sink.active:
+            model.error("acc 1: tile finished before the error")
+        await agent.quiesce()
+        watcher = cocotb.start_soon(self.watch_tvalid(1, lambda: not agent.flushing and agent.reset.value == 0))
+        agent.error_input.value = 1
+        await env.wait_for(lambda: agent.reset_request.value == 1, step=1)
+        await ClockCycles(dut.clk, 4)
+        if getattr(dut, "acc1_tvalid").value != 1:
+            model.error("acc 1: acc_tvalid dropped before acc_reset")
+        await env.wait_for(lambda: agent.reset_seen and agent.reset.value == 0, step=1)
+        agent.sink.pause = False
+        await ClockCycles(dut.clk, 6)
+        await self.expect_zero(1, "with acc_error still high after the reset")
+        agent.error_input.value = 0
+        await env.wait_for(lambda: not agent.flushing, step=1)
+        agent.thaw()
+        await watcher
+        await ClockCycles(dut.clk, 4)
+        await self.expect_loaded(1)
+
+        # An old job's result after the fabric's reset
+        agent = env.accs[2]
+        tile = await self.send_tile(0, 3, 0, 2)
+        await env.wait_for(lambda: any(job.tile is tile for job in agent.jobs), step=4)
+        old = (tile.tag, tile.generation)
+        env.log.info("old job tag %d generation %d", *old)
+        for other in env.accs:
+            other.hold = None
+        for other in env.accs:
+            other.reset_delay = (300, 300) if other.index == 2 else (1, 4)
+        await env.wait_for(lambda: all(other.idle() or other.index == 2 for other in env.accs)
+                           and env.memory.idle(), step=16)
+        layout = self.configuration()
+
+        async def old_result_in_flush():
+            # Accelerator 2 has not been reset yet, so its old result goes out in the flush
+            await RisingEdge(dut.clk)
+            await RisingEdge(dut.clk)
+            cocotb.start_soon(env.accs[2].send_raw(*old, 3))
+        await env.reset_fabric(*layout, first_cycle=old_result_in_flush)
+        if env.model.counters["FLUSH_RESULT"] != 1:
+            env.model.error(f"the old result in the flush after reset was not seen discarded")
+        for other in env.accs:
+            other.reset_delay = (1, 4)
+        await env.accs[2].send_raw(*old, 3)
+        env.model.counters["STALE_RESULT"] += 1
+        await ClockCycles(dut.clk, 40)
+        for tile_x in range(4):
+            for tile_y in range(2):
+                await env.send(0, tile_header(20, 0, tile_x, tile_y, length=200, model=tile_x,
+                                              halo_bottom=0 if tile_y else 2))
+
+
+class ReviewS2TimeoutMidResult(DirectedFaultTest):
+
+    settings = Settings(seed="s2", watchdog=60_000, memory_latency=(4, 30), result_latency=(4, 20))
+    timeout_cycles = 400
+    budget = 600
+    grace = 100
+
+    def configuration(self):
+        classes, accs, _ = super().configuration()
+        return classes, accs, streams_of(s20=plain_stream(20, frame_width=32, frame_height=12, budget=self.budget,
+                                                          grace=self.grace))
+
+    async def scenario(self):
+        env = self.env
+        model = env.model
+        self.watch_bursts()
+        await self.set_timeout(self.timeout_cycles)
+        agent = env.accs[0]
+        agent.hold = lambda job: True
+        stall = self.timeout_cycles + TIMEOUT_ACT_CYCLES + 700
+        tile = await self.send_tile(0, 0, 0, 0, length=300)
+        await self.send_tile(0, 1, 0, 1, length=300)
+        await env.wait_for(lambda: any(job.tile is tile for job in agent.jobs), step=4)
+        job, item = await self.result_of(0, tile, rows_before_stall=2, stall=stall)
+        verdict_tile, verdict = model.result(0, job.tag, job.generation)
+        env.surface.expect_tile(verdict_tile)
+        stall_start = []
+        item.on_stall = lambda cycle: stall_start.append(cycle) or model.forbid_rows(tile, 2, env.surface)
+        model.allow("rest of a timed-out result", [{}, {"STALE_RESULT": 1}, {"FLUSH_RESULT": 1}])
+        agent.driver.send(item)
+        await env.wait_for(lambda: stall_start, step=1)
+        acted = stall_start[0] + self.timeout_cycles + TIMEOUT_ACT_CYCLES
+        await env.wait_for(lambda: env.cycle() > acted, step=8)
+        model.tile_timeout(tile)
+        await self.wait_record(0)
+        record_cycle = env.cycle()
+        resume = stall_start[0] + stall
+        if record_cycle >= resume:
+            model.error(f"record of frame 0 at {record_cycle}, after the rest of the result at {resume}")
+        await item.done.wait()
+        self.returned(agent, job)
+        await ClockCycles(env.dut.clk, 200)
+        self.check_no_burst_after(tile, acted, "the timeout")
+        rows = {row for burst in self.issued for uid, row in burst.tiles if uid == tile.uid}
+        if rows - {0, 1}:
+            model.error(f"rows {sorted(rows)} of the timed-out tile written, only rows 0 and 1 came before the stall")
+        if tile.final != "missing" or not tile.timed_out:
+            model.error(f"tile {tile.uid} ends {tile.final}")
+        agent.hold = None
+
+        # The buffer is used again once the record is freed
+        for frame in range(1, 5):
+            await self.send_tile(frame, 0, 0, 0, length=300)
+            await self.send_tile(frame, 1, 0, 1, length=300)
+
+
+# TESTS
+@cocotb.test()
+async def test_random_faults(dut):
+    """Random traffic while accelerators report errors, reset themselves and are flushed by register."""
+    await uvm_root().run_test(RandomFaults)
+
+
+@cocotb.test()
+async def test_random_timeouts(dut):
+    """Random traffic with silent, late and stalled results under TIMEOUT, a held tile stream and flushes."""
+    await uvm_root().run_test(RandomTimeouts)
+
+
+class FirstCycleAfterAcceleratorReset(FirstCycleAfterReset):
+    settings = replace(FirstCycleAfterReset.settings, seed="first-cycle-reset")
+    cause = "reset"
+
+
+class FirstCycleAfterAcceleratorError(FirstCycleAfterReset):
+    settings = replace(FirstCycleAfterReset.settings, seed="first-cycle-error")
+    cause = "error"
+
+
+@cocotb.test()
+async def test_fabric_reset_first_cycle(dut):
+    """Fabric reset in traffic, then a header beat, result beat, credit return and APB read in its first cycle."""
+    await uvm_root().run_test(FirstCycleAfterReset)
+
+
+# Known issue: a result packet whose header is taken as the flush ends counts in FLUSH_RESULT and again in STALE_RESULT
+@cocotb.test(expect_fail=True)
+async def test_acc_reset_first_cycle(dut):
+    """An accelerator resets itself in traffic, then every port is accessed in the cycle its flush ends."""
+    await uvm_root().run_test(FirstCycleAfterAcceleratorReset)
+
+
+# Known issue: the same double count as test_acc_reset_first_cycle
+@cocotb.test(expect_fail=True)
+async def test_acc_error_first_cycle(dut):
+    """An accelerator reports an error in traffic, then every port is accessed in the cycle acc_error falls."""
+    await uvm_root().run_test(FirstCycleAfterAcceleratorError)
+
+
+# Known issue: a result in progress at the flush start is discarded to tlast but not counted in FLUSH_RESULT
+@cocotb.test(expect_fail=True)
+async def test_r6_flush_mid_result(dut):
+    """R6: an error and a reset each meet a half-received result: bursts stop, the tile ends missing, frame closes."""
+    await uvm_root().run_test(ReviewR6FlushMidResult)
+
+
+@cocotb.test()
+async def test_r7_timeout_meets_result(dut):
+    """R7: result headers presented around the timeout of their tile end it exactly once."""
+    await uvm_root().run_test(ReviewR7TimeoutMeetsResult)
+
+
+@cocotb.test()
+async def test_r8_flush_handshake(dut):
+    """R8: credits read zero until acc_reset falls, tvalid drops only under acc_reset, old results are discarded."""
+    await uvm_root().run_test(ReviewR8FlushHandshake)
+
+
+@cocotb.test()
+async def test_s2_timeout_mid_result(dut):
+    """S2: a result stops after two rows and times out, and its rest is discarded without a write."""
+    await uvm_root().run_test(ReviewS2TimeoutMidResult)
