@@ -32,7 +32,7 @@ class Job:
     ready_cycle: int
     tile: object = None
     last_beat: int = 0
-    plan: object = None            # None, "silent", ("late", cycles) or ("stall", rows, cycles)
+    plan: object = None            # None, "silent", ("late", cycles), ("stall" or "gap", rows, cycles)
 
 
 @dataclass
@@ -64,6 +64,7 @@ class ResultDriver:
         self.current = None
         self.driving = False
         self.stall_left = 0
+        self.stalls = 0                    # planned stalls started
         self.pause = False
         self.event = Event()
         self.idle_drive()
@@ -114,6 +115,7 @@ class ResultDriver:
             paused = next(self.pauses) if self.pauses else False
             if packet is not None and packet.position == packet.stall_beat and packet.stall_cycles:
                 self.stall_left = packet.stall_cycles
+                self.stalls += 1
                 packet.stall_cycles = 0
                 if packet.on_stall:
                     packet.on_stall(self.env.cycle() + 1)
@@ -134,6 +136,11 @@ class ResultDriver:
                 packet.presented = self.env.cycle() + 1
                 if packet.on_present:
                     packet.on_present(packet.presented)
+
+
+def answered_in_time(job):
+    """The job's result header is planned to come before the timeout."""
+    return job.plan is None or job.plan != "silent" and job.plan[0] in ("stall", "gap")
 
 
 def packet_beats(packet, error=False):
@@ -297,7 +304,7 @@ class AcceleratorAgent(uvm_component):
                     await ClockCycles(self.dut.clk, 8)
                 continue
             job = self.rng.choice(ready)
-            if self.timeout and job.plan is None and self.env.cycle() - job.last_beat > self.timeout - 40:
+            if self.timeout and answered_in_time(job) and self.env.cycle() - job.last_beat > self.timeout - 40:
                 # Held behind a stalled result too long to be sure of either outcome, so it is sent late
                 job.plan = ("late", 0)
                 self.apply_plan(job)
@@ -322,11 +329,12 @@ class AcceleratorAgent(uvm_component):
                     self.env.surface.expect_tile(tile)
                 item.on_present = lambda cycle, job=job: self.check_wait(job, cycle)
                 plan = job.plan
-                if plan is not None and plan != "silent" and plan[0] == "stall" and verdict == "ok":
+                if plan is not None and plan != "silent" and plan[0] in ("stall", "gap") and verdict == "ok":
                     rows, cycles = plan[1], plan[2]
                     item.stall_beat = 1 + rows * payload_beats(image.shape[1])
                     item.stall_cycles = cycles
-                    item.on_stall = lambda cycle, job=job, rows=rows: self.stalled(job, rows, cycle, epoch)
+                    if plan[0] == "stall":
+                        item.on_stall = lambda cycle, job=job, rows=rows: self.stalled(job, rows, cycle, epoch)
             self.sending = job
             self.driver.send(item)
             await item.done.wait()
@@ -338,7 +346,7 @@ class AcceleratorAgent(uvm_component):
 
     def check_wait(self, job, cycle):
         """A result the model expects taken must not come near the timeout."""
-        if self.timeout and job.plan is None and cycle - job.last_beat > self.timeout - 16:
+        if self.timeout and answered_in_time(job) and cycle - job.last_beat > self.timeout - 16:
             self.env.model.error(f"acc {self.index}: result of tag {job.tag} presented {cycle - job.last_beat} "
                                  f"cycles after its last beat, too close to TIMEOUT {self.timeout} to predict")
 

@@ -21,7 +21,7 @@ from model.spec import (
 )
 from model.surface import SurfaceChecker
 from model.ytd_model import ADMITTED, core_writes, result_image, result_packet
-from test_top import plain_stream, streams_of, tile_header, tiles_of
+from test_top import plain_stream, streams_of, tile_header
 
 # Decided tiles an accelerator can lose at a flush: two not yet presented and one cut
 LOST_PER_FLUSH = 3
@@ -240,7 +240,7 @@ class RandomFaults(FaultTest):
     async def prepare(self, rng):
         env = self.env
         for agent in env.accs:
-            agent.reset_delay = (1, 60)
+            agent.reset_delay = (10, 150)
             agent.error_when = lambda job, rng=random.Random(f"{self.settings.seed}-tuser{agent.index}"): \
                 rng.random() < self.error_rate
 
@@ -538,6 +538,8 @@ class FirstCycleAfterReset(FaultTest):
         self.flush_results_seen = env.model.counters["FLUSH_RESULT"] - before
         for other in env.accs:
             other.thaw()
+        env.log.info("acc %d: flush ends at cycle %s, result headers presented at %s", self.target, agent.flush_end,
+                     [packet.presented for packet in self.first_packets])
         if agent.flush_end is None or agent.flushing:
             env.model.error(f"acc {self.target}: flush did not end")
 
@@ -635,6 +637,7 @@ class ReviewR6FlushMidResult(DirectedFaultTest):
             if not rows_written:
                 model.error(f"acc {index}: no row written before the {cause}")
             cause_cycle = env.cycle()
+            env.log.info("acc %d: %s at cycle %d", index, cause, cause_cycle)
             if cause == "error":
                 agent.error_input.value = 1
                 await env.wait_for(lambda: agent.flushing and agent.flush_cause is not None, step=1)
@@ -660,12 +663,8 @@ class ReviewR6FlushMidResult(DirectedFaultTest):
         await self.send_tile(0, 2, 0, 0)
         await self.send_tile(0, 3, 0, 1)
         await env.wait_for(lambda: all(agent.idle() for agent in env.accs), step=16)
+        # The surface checker also holds the record back until the B of every burst of the cut tiles
         await self.wait_record(0)
-        for index, tile_x in ((0, 0), (1, 1)):
-            tile = tiles_of(env, frame=0, tile_x=tile_x, tile_y=0)[0]
-            last_b = max((burst.aw_cycle for burst in self.issued if tile.uid in {u for u, r in burst.tiles}),
-                         default=None)
-            env.log.info("acc %d: tile %d last burst at %s", index, tile.uid, last_b)
         fields = [fields for stream, fields in model.records if stream == 20][0]
         if fields["missing"] != model.streams[20].expected_tiles() - 2:
             model.error(f"frame 0 record {fields['written']} written, {fields['missing']} missing")
@@ -827,7 +826,7 @@ class ReviewR8FlushHandshake(DirectedFaultTest):
         await agent.quiesce()
         watcher = cocotb.start_soon(self.watch_tvalid(1, lambda: not agent.flushing and agent.reset.value == 0))
         agent.error_input.value = 1
-        await env.wait_for(lambda: agent.reset_request.value == 1, step=1)
+        await agent.wait_for(lambda: agent.reset_request.value == 1, limit=16)
         await ClockCycles(dut.clk, 4)
         if getattr(dut, "acc1_tvalid").value != 1:
             model.error("acc 1: acc_tvalid dropped before acc_reset")
@@ -931,6 +930,54 @@ class ReviewS2TimeoutMidResult(DirectedFaultTest):
             await self.send_tile(frame, 1, 0, 1, length=300)
 
 
+class TimeoutOnlyWhileWaiting(DirectedFaultTest):
+    """Waits in the ready list, on a held tile stream and inside results, each under TIMEOUT, never time out."""
+
+    settings = Settings(seed="timeout-waits", watchdog=60_000, memory_latency=(4, 30), result_latency=(100, 150))
+    timeout_cycles = 500
+    gap = 200
+
+    def configuration(self):
+        classes, accs, streams = super().configuration()
+        accs[0].jobs = 2
+        return classes, accs, streams
+
+    async def scenario(self):
+        env = self.env
+        model = env.model
+        dut = env.dut
+        await self.set_timeout(self.timeout_cycles)
+        agent = env.accs[0]
+        plans = iter([None, ("gap", 1, self.gap), None, ("gap", 0, self.gap), ("gap", 3, self.gap), None])
+        agent.plan = lambda job: next(plans, None)
+
+        # The first tile stops half way for three timeouts, and the rest queue in the fabric behind it
+        agent.sink.pause = True
+        for tile_x in range(4):
+            for tile_y in range(2):
+                last_row = tile_y == 1
+                await env.send(tile_x % 4, tile_header(20, 0, tile_x, tile_y, length=600,
+                                                       halo_bottom=0 if last_row else 2))
+        await env.wait_for(lambda: dut.acc0_tvalid.value == 1, step=1)
+        agent.sink.pause = False
+        await ClockCycles(dut.clk, 5)
+        agent.sink.pause = True
+        held = env.cycle()
+        await ClockCycles(dut.clk, 3 * self.timeout_cycles)
+        agent.sink.pause = False
+        await env.wait_for(lambda: all(tile.final is not None for tile in model.tiles), step=32)
+        waits = sorted(tile.dispatch_cycle - tile.end_cycle for tile in model.tiles)
+        env.log.info("tile stream held from %d for %d cycles, ready list waits %s", held,
+                     3 * self.timeout_cycles, waits)
+        if agent.driver.stalls != 3:
+            model.error(f"{agent.driver.stalls} results stopped inside, 3 planned")
+        if waits[-1] <= self.timeout_cycles:
+            model.error(f"no tile waited in the ready list for more than TIMEOUT, longest {waits[-1]}")
+        if any(tile.final != "written" for tile in model.tiles):
+            model.error(f"tiles {[(tile.uid, tile.final) for tile in model.tiles if tile.final != 'written']} "
+                        f"not written")
+
+
 # TESTS
 @cocotb.test()
 async def test_random_faults(dut):
@@ -952,6 +999,12 @@ class FirstCycleAfterAcceleratorReset(FirstCycleAfterReset):
 class FirstCycleAfterAcceleratorError(FirstCycleAfterReset):
     settings = replace(FirstCycleAfterReset.settings, seed="first-cycle-error")
     cause = "error"
+
+
+@cocotb.test()
+async def test_timeout_waits(dut):
+    """Only waits on the accelerator count: a held tile stream, a long ready list and gaps in results never time out."""
+    await uvm_root().run_test(TimeoutOnlyWhileWaiting)
 
 
 @cocotb.test()
