@@ -201,6 +201,8 @@ class AcceleratorAgent(uvm_component):
         self.packet_open = False
         self.packet_cut = False
         self.flush_ended = Event()
+        self.wait_count = 0                    # cycles since reset in which no result beat was held back
+        self.wait_history = {}                 # cycle to wait_count
 
         coroutines = [self.consume(), self.answer(), self.return_credits(), self.reset_handshake()]
         if self.accounting:
@@ -271,20 +273,33 @@ class AcceleratorAgent(uvm_component):
     def apply_plan(self, job):
         """Schedules a job's planned fault and the timeout the model predicts for it."""
         plan = job.plan
-        expiry = self.timeout + TIMEOUT_ACT_CYCLES + 1
         if plan == "silent":
             job.ready_cycle = None
-            cocotb.start_soon(self.expire(job, job.last_beat + expiry))
+            cocotb.start_soon(self.expire(job, job.last_beat))
         elif plan is not None and plan[0] == "late":
-            job.ready_cycle = job.last_beat + expiry + plan[1]
-            cocotb.start_soon(self.expire(job, job.last_beat + expiry))
+            job.ready_cycle = None
+            cocotb.start_soon(self.expire(job, job.last_beat, answer_after=plan[1]))
 
-    async def expire(self, job, cycle, epoch=None):
+    def counted_since(self, cycle):
+        """Cycles since the given one in which the fabric did not hold a presented result beat back."""
+        base = self.wait_history.get(cycle)
+        return 0 if base is None else self.wait_count - base
+
+    async def expire(self, job, start, epoch=None, answer_after=None):
+        """Marks the tile timed out once its wait from start is past TIMEOUT and the time to act on it.
+
+        Cycles in which a result beat waits on res_tready are left out, so that the prediction holds
+        whether or not the fabric's own count of an unpresented result's wait leaves them out too.
+        """
         epoch = self.epoch if epoch is None else epoch
-        while self.env.cycle() < cycle:
-            await ClockCycles(self.dut.clk, max(1, min(64, cycle - self.env.cycle())))
-        if epoch == self.epoch and job.tile is not None:
-            self.env.model.tile_timeout(job.tile)
+        due = self.timeout + TIMEOUT_ACT_CYCLES + 1
+        while self.counted_since(start) < due and epoch == self.epoch:
+            await ClockCycles(self.dut.clk, max(1, min(64, due - self.counted_since(start))))
+        if epoch != self.epoch or job.tile is None:
+            return
+        self.env.model.tile_timeout(job.tile)
+        if answer_after is not None:
+            job.ready_cycle = self.env.cycle() + answer_after
 
     # RESULTS
     def ready_jobs(self):
@@ -353,7 +368,16 @@ class AcceleratorAgent(uvm_component):
     def stalled(self, job, rows, cycle, epoch):
         """The result stops after some rows, so the model forbids the rest and expects the timeout."""
         self.env.model.forbid_rows(job.tile, rows, self.env.surface)
-        cocotb.start_soon(self.expire(job, cycle + self.timeout + TIMEOUT_ACT_CYCLES + 1, epoch))
+        cocotb.start_soon(self.expire(job, cycle, epoch))
+        cocotb.start_soon(self.check_stall_expired(job, epoch))
+
+    async def check_stall_expired(self, job, epoch):
+        while self.sending is job and self.driver.stall_left:
+            await ClockCycles(self.dut.clk, 16)
+        await ClockCycles(self.dut.clk, 16)
+        if epoch == self.epoch and not job.tile.timed_out:
+            self.env.model.error(f"acc {self.index}: result of tag {job.tag} resumed before its wait was surely "
+                                 f"past TIMEOUT")
 
     async def send_result(self, tag, generation, beats, error=False):
         """A result packet the model predicts nothing for but its verdict."""
@@ -445,12 +469,17 @@ class AcceleratorAgent(uvm_component):
             model = self.env.model
             cycle = self.env.cycle()
             if self.dut.rst_n.value != 1:
+                self.wait_count = 0
+                self.wait_history.clear()
                 self.flushing = True
                 self.flush_cause = None
                 self.reset_seen = False
                 self.packet_open = False
                 error_before = reset_before = 0
                 continue
+            held = self.driver.valid.value == 1 and self.driver.ready.value != 1
+            self.wait_count += int(not held)
+            self.wait_history[cycle] = self.wait_count
             error = int(self.error_input.value)
             reset = int(self.reset.value)
             if (error and not error_before) or (reset and not reset_before and not self.flushing):

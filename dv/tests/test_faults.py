@@ -715,6 +715,7 @@ class ReviewR7TimeoutMeetsResult(DirectedFaultTest):
             delta = await self.counters_delta(before)
             delta.pop("CAS_LOST", None)
             waited = item.presented - job.last_beat
+            counted = agent.wait_history[item.presented] - agent.wait_history[job.last_beat]
             taken = delta == {"WRITTEN": 1}
             timed_out = delta == {"STALE_RESULT": 1, "TIMEOUT": 1, "MISSING": 1}
             outcomes.append((offset, waited, "taken" if taken else "timed out" if timed_out else delta))
@@ -723,9 +724,9 @@ class ReviewR7TimeoutMeetsResult(DirectedFaultTest):
                             f"moved by {delta}, neither one outcome nor the other")
             elif waited < self.timeout_cycles and not taken:
                 model.error(f"offset {offset}: header presented after {waited} cycles, under TIMEOUT, timed out")
-            elif waited > self.timeout_cycles + TIMEOUT_ACT_CYCLES + 2 and not timed_out:
-                model.error(f"offset {offset}: header presented after {waited} cycles, past the time the fabric "
-                            f"must have acted, was taken")
+            elif counted > self.timeout_cycles + TIMEOUT_ACT_CYCLES + 2 and not timed_out:
+                model.error(f"offset {offset}: header presented after {waited} cycles ({counted} not held back "
+                            f"by res_tready), past the time the fabric must have acted, was taken")
 
             # The model follows the outcome the fabric chose
             if timed_out:
@@ -905,8 +906,9 @@ class ReviewS2TimeoutMidResult(DirectedFaultTest):
         model.allow("rest of a timed-out result", [{}, {"STALE_RESULT": 1}, {"FLUSH_RESULT": 1}])
         agent.driver.send(item)
         await env.wait_for(lambda: stall_start, step=1)
-        acted = stall_start[0] + self.timeout_cycles + TIMEOUT_ACT_CYCLES
-        await env.wait_for(lambda: env.cycle() > acted, step=8)
+        due = self.timeout_cycles + TIMEOUT_ACT_CYCLES + 1
+        await env.wait_for(lambda: agent.counted_since(stall_start[0]) >= due, step=8)
+        acted = env.cycle()
         model.tile_timeout(tile)
         await self.wait_record(0)
         record_cycle = env.cycle()
