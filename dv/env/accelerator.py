@@ -65,7 +65,6 @@ class ResultDriver:
         self.driving = False
         self.stall_left = 0
         self.stalls = 0                    # planned stalls started
-        self.pause = False
         self.event = Event()
         self.idle_drive()
         self.task = cocotb.start_soon(self.run())
@@ -122,7 +121,7 @@ class ResultDriver:
             if self.stall_left:
                 self.stall_left -= 1
                 paused = True
-            if packet is None or paused or self.pause:
+            if packet is None or paused:
                 self.idle_drive()
                 continue
             data, last, user = packet.beats[packet.position]
@@ -200,7 +199,6 @@ class AcceleratorAgent(uvm_component):
         self.flush_end = None
         self.packet_open = False
         self.packet_cut = False
-        self.flush_ended = Event()
         self.wait_count = 0                    # cycles since reset in which no result beat was held back
         self.wait_history = {}                 # cycle to wait_count
 
@@ -428,18 +426,14 @@ class AcceleratorAgent(uvm_component):
         self.env.model.error(f"acc {self.index}: condition not met within {limit} cycles")
         return False
 
-    def register_flush(self, cycle):
-        """A write of ACC_CTRL.FLUSH completed in this cycle."""
-        self.start_flush(cycle)
-
     def start_flush(self, cycle):
+        """A flush cause in this cycle, which may be a write of ACC_CTRL.FLUSH that has just completed."""
         if not self.accounting or self.flushing:
             return
         model = self.env.model
         self.flushing = True
         self.flush_cause = cycle
         self.reset_seen = False
-        self.flush_ended.clear()
         model.counters["FLUSH"] += 1
         model.flush_events.append((self.index, cycle))
         if self.packet_open and self.sending is not None and self.sending.tile not in self.discarded:
@@ -513,7 +507,6 @@ class AcceleratorAgent(uvm_component):
             if self.flushing and self.reset_seen and not reset and not error and model.accs[self.index].enable:
                 self.flushing = False
                 self.flush_end = cycle
-                self.flush_ended.set()
 
     # RESET HANDSHAKE
     async def reset_handshake(self):

@@ -104,7 +104,7 @@ class FaultEnv(YtdEnv):
             if all(model.counters[name] + total[name] == values[name] for name in names):
                 for name in names:
                     model.counters[name] += total[name]
-                self.log.info("open outcomes settled as %s", [what for what, _ in model.choices])
+                self.log.info("open outcomes settled as %s", list(zip([what for what, _ in model.choices], pick)))
                 return
         model.error(f"counters {[(name, values[name], model.counters[name]) for name in names]} fit none of the "
                     f"open outcomes {model.choices}")
@@ -154,7 +154,7 @@ class FaultTest(TopTest):
         agent = env.accs[index]
         await agent.quiesce()
         await env.regs.write(reg_acc(index, ACC_CTRL), 0b11)
-        agent.register_flush(env.cycle())
+        agent.start_flush(env.cycle())
         await ClockCycles(env.dut.clk, FLUSH_START_CYCLES + 4)
         agent.thaw()
 
@@ -796,7 +796,7 @@ class ReviewR8FlushHandshake(DirectedFaultTest):
         await agent.quiesce()
         await env.regs.write(reg_acc(0, ACC_CTRL), 0b11)
         written = env.cycle()
-        agent.register_flush(written)
+        agent.start_flush(written)
         await env.wait_for(lambda: agent.reset_request.value == 1 or env.cycle() > written + 8, step=1)
         if agent.reset_request.value != 1:
             model.error("acc 0: acc_reset_req not raised within 8 cycles of the FLUSH write")
