@@ -191,6 +191,15 @@ class FaultTest(TopTest):
         if lost:
             env.log.info("%d tiles never presented, lost at flushes", len(lost))
 
+    async def compare_counters(self, names, when):
+        """Counters checked before a fabric reset clears them."""
+        model = self.env.model
+        values = await self.env.counter_values(names)
+        wrong = [f"{name} {values[name]} (expected {model.counters[name]})" for name in names
+                 if values[name] != model.counters[name]]
+        if wrong:
+            model.error(f"counters {when}: " + ", ".join(wrong))
+
     async def counters_delta(self, before):
         after = await self.env.counter_values(list(before))
         return {name: after[name] - before[name] for name in before if after[name] != before[name]}
@@ -806,6 +815,13 @@ class ReviewR8FlushHandshake(DirectedFaultTest):
         agent.give_credit(1, 16)
         await ClockCycles(dut.clk, 8)
         await self.expect_zero(0, "after a credit return in the flush")
+
+        # An error that comes and goes inside the flush joins it
+        agent.error_input.value = 1
+        await ClockCycles(dut.clk, 20)
+        agent.error_input.value = 0
+        if agent.reset.value == 1:
+            model.error("acc 0: reset came before the joined error ended, the test lost its point")
         await env.wait_for(lambda: agent.reset.value == 1, step=1)
         await self.expect_zero(0, "while acc_reset is high")
         await env.wait_for(lambda: not agent.flushing, step=1)
@@ -835,12 +851,25 @@ class ReviewR8FlushHandshake(DirectedFaultTest):
         agent.sink.pause = False
         await ClockCycles(dut.clk, 6)
         await self.expect_zero(1, "with acc_error still high after the reset")
+
+        # A FLUSH write during the flush joins it, and the end still waits for acc_error
+        await env.regs.write(reg_acc(1, ACC_CTRL), 0b11)
+        await ClockCycles(dut.clk, 8)
+        await self.expect_zero(1, "after a FLUSH write joined the flush")
         agent.error_input.value = 0
         await env.wait_for(lambda: not agent.flushing, step=1)
         agent.thaw()
         await watcher
         await ClockCycles(dut.clk, 4)
         await self.expect_loaded(1)
+
+        # The tile cut by the reset ends missing at accelerator 1
+        lost = model.declare_lost()
+        model.counters["ACC_TILES1"] += len(lost)
+        if len(lost) != 1:
+            model.error(f"{len(lost)} tiles cut at accelerator 1, one expected")
+        await self.compare_counters(["FLUSH", "FLUSH_CREDIT", "FLUSH_RESULT", "CREDIT_ERROR", "MISSING", "WRITTEN",
+                                     "ACC_TILES0", "ACC_TILES1", "DISPATCH_TILES0"], "before the fabric's reset")
 
         # An old job's result after the fabric's reset
         agent = env.accs[2]
