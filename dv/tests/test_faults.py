@@ -279,6 +279,22 @@ class RandomFaults(FaultTest):
             model.error(f"{written} tiles written and {missing} missing, the faults did not mix with traffic")
 
 
+class RandomFaultsShortResults(RandomFaults):
+    """Another draw with four streams, more faults and results that end a row early."""
+
+    settings = replace(RandomFaults.settings, seed="random-faults-short", result_latency=(4, 60))
+    stream_count = 4
+    frame_count = 4
+    fault_count = 10
+    short_rate = 0.03
+
+    async def prepare(self, rng):
+        await super().prepare(rng)
+        for agent in self.env.accs:
+            agent.short_when = lambda job, rng=random.Random(f"{self.settings.seed}-short{agent.index}"): \
+                rng.random() < self.short_rate
+
+
 class RandomTimeouts(RandomFaults):
     """Random traffic with results that never come, come after the timeout or stop half way."""
 
@@ -1014,6 +1030,12 @@ class TimeoutOnlyWhileWaiting(DirectedFaultTest):
 async def test_random_faults(dut):
     """Random traffic while accelerators report errors, reset themselves and are flushed by register."""
     await uvm_root().run_test(RandomFaults)
+
+
+@cocotb.test()
+async def test_random_faults_short_results(dut):
+    """A second draw of random faults with four streams, ten faults and short results."""
+    await uvm_root().run_test(RandomFaultsShortResults)
 
 
 @cocotb.test()
