@@ -19,6 +19,7 @@ from model.surface import SurfaceChecker
 
 from .accelerator import AcceleratorAgent
 from .ingress import IngressAgent, IngressMonitor
+from .invariants import InvariantChecker
 from .memory import MemoryAgent
 from .registers import RegisterAgent
 from .software import RingSoftware
@@ -48,6 +49,7 @@ class YtdEnv(uvm_env):
         self.accs = [AcceleratorAgent(f"acc{index}", self) for index in range(NUM_ACCS)]
         self.memory = MemoryAgent("memory", self)
         self.software = RingSoftware("software", self)
+        self.invariants = InvariantChecker("invariants", self)
         self.reset_time = 0
 
     def cycle(self, steps=None):
@@ -85,6 +87,7 @@ class YtdEnv(uvm_env):
 
         self.ingress_monitor.start(dut, self)
         self.software.start(dut, self)
+        self.invariants.start(dut, self)
         await self.reset_fabric(classes, accs, streams)
 
     async def reset_fabric(self, classes, accs, streams):
@@ -204,6 +207,7 @@ class YtdEnv(uvm_env):
                                 f"and {config.expected_tiles()} tiles expected (frames {[hex(f) for f in frames.held]}, "
                                 f"records {frames.ring_write}, RING_READ {frames.ring_read})")
         model.check_order()
+        self.invariants.final_check()
         values = await self.regs.counters()
         expected = model.counters.vector()
         wrong = [f"{name} {value} (expected {want})" for name, value, want in zip(COUNTER_NAMES, values, expected)
