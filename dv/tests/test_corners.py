@@ -1,0 +1,618 @@
+"""Directed corner cases and review cases of the fabric at the top level."""
+
+import cocotb
+from cocotb.triggers import ClockCycles, RisingEdge
+from pyuvm import uvm_root
+
+from env.environment import Settings, TopTest
+from model.spec import (
+    ACC_CTRL, ACC_STATUS, COUNTER_INDEX, NUM_ACCS, NUM_CELLS, NUM_STREAMS, NUM_TAGS, STREAM_STATUS, AccConfig,
+    ClassConfig, LevelConfig, StreamConfig, reg_acc, reg_counter, reg_stream,
+)
+from model.ytd_model import ADMITTED
+from test_top import plain_stream, streams_of, tile_header, tiles_of
+
+
+def records_of(env, stream):
+    return [fields for number, fields in env.model.records if number == stream]
+
+
+def one_tile(env, stream, frame, tile_x, tile_y):
+    tiles = tiles_of(env, stream=stream, frame=frame, tile_x=tile_x, tile_y=tile_y)
+    return tiles[0] if tiles else None
+
+
+async def read_counter(env, name):
+    return await env.regs.read(reg_counter(COUNTER_INDEX[name]))
+
+
+def check_readback(env, tile, what):
+    for address, data in tile.writes:
+        if env.memory.read(address, len(data)) != data:
+            env.model.error(f"{what}: memory at {address:#x} differs from the tile's row")
+            return
+
+
+def admit_in_model(env, tile, cycle):
+    """Admits a tile whose header beat the model saw while no tag was free, as the port's wait ends."""
+    model = env.model
+    header = tile.header
+    frames = model.frames[header.stream]
+    _, to_open, _ = frames.window(header.frame)
+    frames.open(to_open, model.streams[header.stream].expected_tiles(), cycle)
+    model.ledger.take(header.tile_class, tile.cells)
+    model.counters[f"ADMIT_TILES{header.tile_class}"] += 1
+    model.counters[f"ADMIT_CELLS{header.tile_class}"] += tile.cells
+    tile.outcome = ADMITTED
+
+
+def drop_in_model(env, tiles):
+    """Queued heads of a closed frame, dropped by the scheduler: cells freed, tags ended, counted missing."""
+    model = env.model
+    for tile in tiles:
+        tile.final = "missing"
+        model.counters["MISSING"] += 1
+        model.ledger.release_cells(tile.header.tile_class, tile.cells)
+        model.ledger.release_tag(tile.header.tile_class)
+
+
+# (i) RESULT FOR A FRAME CLOSED BY ITS DEADLINE
+class LateResultForClosedFrame(TopTest):
+    """Two results of frame 0 held past its deadline close: one while its context is held, one after frame 4
+    has taken the same context and surface buffer."""
+
+    settings = Settings(seed="late-result", watchdog=80_000, memory_latency=(4, 30))
+    stream = 20
+
+    def configuration(self):
+        classes, accs, _ = super().configuration()
+        return classes, accs, streams_of(s20=plain_stream(self.stream, budget=3000, grace=100))
+
+    def hold(self, job):
+        key = (job.header.frame, job.header.tile_x, job.header.tile_y)
+        return key in ((0, 0, 0), (0, 1, 0), (4, 2, 1)) and key not in self.released
+
+    async def send_frame(self, frame):
+        for level, tile_x, tile_y in self.env.model.streams[self.stream].tiles():
+            await self.env.send((tile_x + tile_y) % 4, tile_header(self.stream, frame, tile_x, tile_y,
+                                                                   length=100 + 40 * tile_x))
+
+    async def release(self, key):
+        env = self.env
+        self.released.add(key)
+        tile = one_tile(env, self.stream, *key)
+        await env.wait_for(lambda: tile.result is not None and all(agent.source.idle() for agent in env.accs))
+        await ClockCycles(env.dut.clk, 50)
+        return tile
+
+    async def scenario(self):
+        env = self.env
+        model = env.model
+        self.released = set()
+        for agent in env.accs:
+            agent.hold = self.hold
+        env.software.consume[self.stream] = False
+        await self.send_frame(0)
+        await env.wait_for(lambda: records_of(env, self.stream), step=32)
+
+        # Frame 0 is closed and still holds its context
+        first = await self.release((0, 0, 0))
+        if first.result != "late":
+            model.error(f"result of frame 0 tile (0,0) after its deadline close: {first.result}, expected late")
+
+        # Frames 1 to 4, so that frame 4 takes context 0 and surface buffer 0
+        env.software.consume[self.stream] = True
+        await env.software.free(self.stream, 1)
+        for frame in range(1, 5):
+            await self.send_frame(frame)
+        await env.wait_for(lambda: len(records_of(env, self.stream)) == 4 and 4 in model.frames[self.stream].frames
+                           and all(tile.final == "written" for tile in tiles_of(env, stream=self.stream, frame=4)
+                                   if (tile.header.tile_x, tile.header.tile_y) != (2, 1)), step=32)
+        second = await self.release((0, 1, 0))
+        if second.result != "late":
+            model.error(f"result of frame 0 tile (1,0) with frame 4 in its context: {second.result}, expected late")
+        await self.release((4, 2, 1))
+        await env.wait_quiet()
+
+        records = [(fields["frame"], fields["reason"], fields["written"]) for fields in records_of(env, self.stream)]
+        if records != [(0, 1, 4), (1, 0, 6), (2, 0, 6), (3, 0, 6), (4, 0, 6)]:
+            model.error(f"records {records}, expected frame 0 closed at its deadline with 4 tiles written")
+        check_readback(env, one_tile(env, self.stream, 4, 1, 0), "frame 4 tile (1,0) after the late result")
+
+
+# (ii) FLUSH WITH A TILE HALF SENT AND AN OLDER RESULT
+class FlushHalfSentWithOlderResult(TopTest):
+    """Accelerator 2 is flushed with a tile half sent, right after the last beat of an older job's result,
+    whose bursts are still waiting for their B."""
+
+    settings = Settings(seed="flush-older", watchdog=80_000, memory_latency=(120, 200), credit_delay=(1, 3))
+
+    def configuration(self):
+        classes, accs, _ = super().configuration()
+        accs = [AccConfig(jobs=4, cells=256, affinity=0b0001) for _ in range(NUM_ACCS)]
+        accs[2].affinity = 0b1001
+        return classes, accs, streams_of(s14=plain_stream(14, frame_width=64, frame_height=24, budget=12000))
+
+    async def result_taken(self, index):
+        dut = self.env.dut
+        valid, ready, last = (getattr(dut, f"res{index}_{name}") for name in ("tvalid", "tready", "tlast"))
+        while True:
+            await RisingEdge(dut.clk)
+            if valid.value == 1 and ready.value == 1 and last.value == 1:
+                return
+
+    async def scenario(self):
+        env = self.env
+        model = env.model
+        target = env.accs[2]
+        self.holding = True
+        self.older = None
+        target.hold = lambda job: self.holding and job is not self.older
+        for level, tile_x, tile_y in model.streams[14].tiles():
+            await env.send((tile_x + tile_y) % 4, tile_header(14, 0, tile_x, tile_y, length=1500 + 16 * tile_x,
+                                                              model=3 if tile_x % 2 else 0))
+
+        # A packet half sent to accelerator 2 while it holds two jobs and owes no credit
+        await env.wait_for(lambda: target.sink.active and len(target.jobs) >= 2 and target.cells_held == 0
+                           and target.credits_due == [0, 0], step=1)
+        target.sink.pause = True
+        await ClockCycles(env.dut.clk, 4)
+        if not target.sink.active:
+            model.error("accelerator 2 finished its packet before the flush")
+
+        # The older job's result ends, its job credit goes back, then the flush
+        self.older = target.jobs[0]
+        older = self.older.tile
+        await self.result_taken(2)
+        await ClockCycles(env.dut.clk, 3)
+        await env.wait_for(lambda: target.credits_due == [0, 0] and target.credit_valid.value == 0, step=1)
+        flush_cycle = env.cycle()
+        entry = env.invariants.tiles.get(older.uid)
+        if entry is None or entry.written_cycle is not None:
+            model.error("the older result was written before the flush, so the case was not reached")
+        held = [job.tile for job in target.jobs]
+        if not held:
+            model.error("accelerator 2 held no job besides the older one at the flush")
+        env.log.info("flush of acc 2 at %d holding %d tiles, older tile %d", flush_cycle, len(held), older.uid)
+        model.counters["FLUSH"] += 1
+        await env.regs.write(reg_acc(2, ACC_CTRL), 0b11)
+        await env.wait_for(lambda: target.reset.value == 1, step=1)
+        target.sink.pause = False
+        self.holding = False
+        await env.wait_accelerators([2])
+
+        if held and await target.send_result(held[0].tag, held[0].generation, 2) != "stale":
+            model.error("result after the flush not predicted stale")
+        await env.wait_for(lambda: all(agent.idle() for agent in env.accs) and env.memory.idle()
+                           and all(tile.acc is None for tile in model.unresolved()[0]), step=64)
+        await ClockCycles(env.dut.clk, 500)
+        flushed = model.flushed_queue(2)
+        if not flushed:
+            model.error("no tile was cut or queued at the flush")
+        await env.wait_for(lambda: len(records_of(env, 14)) == 1, step=64)
+
+        # The older result ends written by its own B responses
+        if older.final != "written" or entry is None or entry.written_cycle is None \
+                or entry.written_cycle <= flush_cycle:
+            model.error(f"older tile {older.uid}: {older.final}, written at "
+                        f"{entry.written_cycle if entry else None}, flush at {flush_cycle}")
+        else:
+            check_readback(env, older, "older tile written across the flush")
+        env.log.info("%d tiles held, %d cut or queued, older tile written at %d", len(held), len(flushed),
+                     entry.written_cycle if entry else -1)
+
+
+# (iii) TAG POOL AND BUFFER FULL TOGETHER
+class TagPoolAndBufferFull(TopTest):
+    """Class 0 fills the shared tags and cells with the same tile, class 1 fills its reservation, so every tag
+    and every cell is held. A further class 1 tile waits on its port until a tag is free."""
+
+    settings = Settings(seed="pool-full", watchdog=200_000, memory_latency=(4, 30))
+    tag_reserve = 24
+    cell_reserve = 384
+    tile_bytes = 1024                                   # 16 cells
+    blocked_model = 9
+    reserved_model = 1
+
+    def configuration(self):
+        classes = [ClassConfig(), ClassConfig(reserve=self.cell_reserve, tag_reserve=self.tag_reserve),
+                   ClassConfig(), ClassConfig()]
+        accs = [AccConfig(enable=False, affinity=1 << self.reserved_model, jobs=4, cells=256) for _ in range(4)]
+        accs += [AccConfig(enable=False, affinity=1 << self.blocked_model, jobs=8, cells=512) for _ in range(4)]
+        streams = [None] * NUM_STREAMS
+        self.per_port = (NUM_TAGS - self.tag_reserve) // 4
+        for port in range(4):
+            level = LevelConfig.from_frame(400, 120, 16, 12, surface=0x2_0000_0000 * (port + 1) + 0x41,
+                                           buffer_pitch=0x40000, stride=0x400)
+            streams[port] = plain_stream(port, levels=[level])
+        level = LevelConfig.from_frame(96, 48, 16, 12, surface=0x7_0000_0000 + 0x23, buffer_pitch=0x20000, stride=0x200)
+        streams[4] = plain_stream(4, levels=[level])
+        streams[5] = plain_stream(5)
+        return classes, accs, streams
+
+    async def enable(self, indexes):
+        env = self.env
+        for index in indexes:
+            env.model.accs[index].enable = True
+            await env.regs.write(reg_acc(index, ACC_CTRL), 1)
+        await env.wait_accelerators(indexes)
+
+    async def scenario(self):
+        env = self.env
+        model = env.model
+        grid = model.streams[4].levels[0]
+
+        # Class 0 takes every shared tag and cell with its last tile
+        for number in range(self.per_port):
+            for port in range(4):
+                await env.send(port, tile_header(port, 0, number % 25, number // 25, length=self.tile_bytes,
+                                                 model=self.blocked_model))
+        await env.wait_ingress_idle()
+        blocked = [tile for tile in model.tiles if tile.outcome == ADMITTED]
+        if len(blocked) != 4 * self.per_port or sum(model.ledger.cells) != NUM_CELLS - self.cell_reserve \
+                or sum(model.ledger.tags) != NUM_TAGS - self.tag_reserve:
+            model.error(f"{len(blocked)} class 0 tiles admitted, {sum(model.ledger.cells)} cells and "
+                        f"{sum(model.ledger.tags)} tags held, expected every shared cell and tag")
+
+        # Classes without a reservation are dropped, class 1 fills its reservation
+        await env.send(0, tile_header(0, 0, 0, 0, length=self.tile_bytes, model=self.blocked_model))
+        await env.send(1, tile_header(5, 0, 0, 0, length=64, tile_class=2, model=2))
+        for number in range(grid.tiles_x * grid.tiles_y):
+            await env.send(number % 4, tile_header(4, 0, number % grid.tiles_x, number // grid.tiles_x,
+                                                   length=self.tile_bytes, tile_class=1, model=self.reserved_model))
+        await env.wait_ingress_idle()
+        outcomes = [tile.outcome for tile in model.tiles[4 * self.per_port:]]
+        if outcomes[:2] != ["DROP_NO_ROOM"] * 2 or outcomes[2:] != [ADMITTED] * self.tag_reserve:
+            model.error(f"outcomes with the shared part full: {outcomes}")
+        if sum(model.ledger.cells) != NUM_CELLS or sum(model.ledger.tags) != NUM_TAGS:
+            model.error(f"{sum(model.ledger.cells)} cells and {sum(model.ledger.tags)} tags held, expected all")
+
+        # With no tag free, a class 1 tile waits on port 0
+        count = len(model.tiles)
+        await env.send(0, tile_header(4, 1, 0, 0, length=self.tile_bytes, tile_class=1, model=self.reserved_model))
+        await ClockCycles(env.dut.clk, 400)
+        waiting = model.tiles[count] if len(model.tiles) > count else None
+        if waiting is not None and waiting.end_cycle is not None:
+            model.error(f"tile taken whole on port 0 while no tag was free: {waiting.outcome}")
+        elif waiting is not None:
+            env.log.info("header beat taken while no tag was free, the payload waits")
+            admit_in_model(env, waiting, env.cycle())
+        await self.enable(range(4))
+        await env.wait_for(lambda: len(model.tiles) > count and model.tiles[count].end_cycle is not None, step=16)
+        waiting = model.tiles[count]
+        if waiting.outcome != ADMITTED:
+            model.error(f"tile that waited for a tag: {waiting.outcome}")
+
+        # The rest of frame 1 goes in once the tags of frame 0 are back, so none of it waits
+        reserved = tiles_of(env, stream=4, frame=0)
+        await env.wait_for(lambda: all(env.invariants.tiles[tile.uid].written_cycle is not None
+                                       for tile in reserved), step=16)
+        await ClockCycles(env.dut.clk, 32)
+        frame_one = [(tile_x, tile_y) for level, tile_x, tile_y in model.streams[4].tiles()][1:]
+        for number, (tile_x, tile_y) in enumerate(frame_one):
+            await env.send(number % 4, tile_header(4, 1, tile_x, tile_y, length=self.tile_bytes, tile_class=1,
+                                                   model=self.reserved_model))
+        await env.wait_ingress_idle()
+        await self.enable(range(4, NUM_ACCS))
+
+
+# (iv) EDGE TILES AT ODD OFFSETS ACROSS 4 KB
+class EdgeTilesOddOffsets(TopTest):
+    """Three bytes per pixel, an odd surface base, stride and buffer pitch, so the rows of the edge tiles start at
+    odd offsets and ten of their 32 rows in each frame cross a 4 KB boundary."""
+
+    settings = Settings(seed="edge-tiles", watchdog=60_000, result_pause=0.2, memory_pause=0.2,
+                        memory_latency=(4, 60))
+    stream = 21
+
+    def configuration(self):
+        classes, accs, _ = super().configuration()
+        level = LevelConfig.from_frame(700, 10, 256, 4, surface=0x3_0000_0F01, buffer_pitch=0xC001, stride=4117)
+        config = StreamConfig(bytes_per_pixel=3, max_payload=2048, max_halo=4, ring_base=0xF0_0001_0000,
+                              ring_log2=3, levels=[level])
+        return classes, accs, streams_of(s21=config)
+
+    async def scenario(self):
+        env = self.env
+        model = env.model
+        level = model.streams[self.stream].levels[0]
+        for frame in range(2):
+            for _, tile_x, tile_y in model.streams[self.stream].tiles():
+                halos = {}
+                if (tile_x, tile_y) == (1, 1):
+                    halos = {"halo_left": 2, "halo_right": 3, "halo_top": 1, "halo_bottom": 4}
+                await env.send((tile_x + frame) % 4, tile_header(self.stream, frame, tile_x, tile_y,
+                                                                 length=64 + 48 * tile_y, **halos))
+        await env.wait_quiet()
+
+        edges = [tile for tile in model.tiles if (tile.header.tile_x, tile.header.tile_y) != (1, 1)]
+        crossing = 0
+        odd = 0
+        for tile in edges:
+            if tile.final != "written":
+                model.error(f"edge tile ({tile.header.tile_x},{tile.header.tile_y}) of frame {tile.header.frame} "
+                            f"ended {tile.final}")
+                continue
+            for address, data in tile.writes:
+                crossing += address // 0x1000 != (address + len(data) - 1) // 0x1000
+                odd += address % 2
+            check_readback(env, tile, f"edge tile ({tile.header.tile_x},{tile.header.tile_y})")
+        env.log.info("%d edge tiles, %d rows at odd addresses, %d rows across 4 KB, grid %dx%d", len(edges), odd,
+                     crossing, level.tiles_x, level.tiles_y)
+        if len(edges) != 16 or crossing < 16 or odd < 16:
+            model.error(f"{len(edges)} edge tiles with {crossing} rows across 4 KB and {odd} at odd addresses")
+        missed = [shape for shape in ("odd first byte", "partial last beat", "ends at 4 KB")
+                  if not env.surface.cover[shape]]
+        if missed:
+            model.error(f"burst shapes never seen: {missed}")
+
+
+# (v) FRAME NUMBER WRAP WITH FOUR FRAMES IN FLIGHT
+class FrameWrapFourInFlight(TopTest):
+    """Frames 0xfffe to 0x0001 in flight together, finished newest first, and their records in frame order."""
+
+    settings = Settings(seed="frame-wrap", watchdog=60_000, memory_latency=(4, 30))
+    stream = 22
+    frames = (0xFFFE, 0xFFFF, 0x0000, 0x0001)
+
+    def configuration(self):
+        classes, accs, _ = super().configuration()
+        return classes, accs, streams_of(s22=plain_stream(self.stream, frame_width=32, frame_height=12))
+
+    async def scenario(self):
+        env = self.env
+        model = env.model
+        self.released = set()
+        for agent in env.accs:
+            agent.hold = lambda job: job.header.tile_x == 1 and job.header.frame not in self.released
+
+        count = len(model.tiles)
+        await env.send(0, tile_header(self.stream, self.frames[0], 0, 0, length=90))
+        await env.wait_for(lambda: len(model.tiles) > count and model.tiles[count].end_cycle is not None)
+        for number, frame in enumerate(self.frames):
+            if number:
+                await env.send(number % 4, tile_header(self.stream, frame, 0, 0, length=90 + number))
+            await env.send((number + 1) % 4, tile_header(self.stream, frame, 1, 0, length=70 + number))
+        await env.wait_ingress_idle()
+        await env.wait_for(lambda: sum(1 for tile in model.tiles if tile.acc is not None) == 8, step=16)
+
+        status = await env.regs.read(reg_stream(self.stream, STREAM_STATUS))
+        if status & 0xFFFF != 0xFFFE or status >> 16 & 0xF != 0xF:
+            model.error(f"STREAM_STATUS {status:#x} with frames 0xfffe to 0x0001 in flight")
+        await env.send(2, tile_header(self.stream, 0x0002, 0, 0, length=40))
+        await env.send(3, tile_header(self.stream, 0xFFFD, 0, 0, length=40))
+        await env.wait_ingress_idle()
+        outcomes = [tile.outcome for tile in model.tiles[-2:]]
+        if outcomes != ["DROP_FRAME_AHEAD", "DROP_FRAME_OLD"]:
+            model.error(f"outcomes past and before the window: {outcomes}")
+
+        # Newest first, and no record until the oldest frame is done
+        for frame in reversed(self.frames[1:]):
+            self.released.add(frame)
+            tile = one_tile(env, self.stream, frame, 1, 0)
+            await env.wait_for(lambda: env.invariants.tiles[tile.uid].written_cycle is not None, step=16)
+        await ClockCycles(env.dut.clk, 300)
+        if records_of(env, self.stream):
+            model.error(f"records {[hex(fields['frame']) for fields in records_of(env, self.stream)]} before frame "
+                        f"0xfffe is done")
+        self.released.add(self.frames[0])
+        await env.wait_for(lambda: len(records_of(env, self.stream)) == 4, step=16)
+
+        # Frame 2 takes context 2 again once 0xfffe is released
+        await env.wait_for(lambda: 0xFFFE not in model.frames[self.stream].frames, step=16)
+        self.released.add(0x0002)
+        for tile_x in range(2):
+            await env.send(tile_x, tile_header(self.stream, 0x0002, tile_x, 0, length=50))
+        await env.wait_quiet()
+        order = [fields["frame"] for fields in records_of(env, self.stream)]
+        if order != [0xFFFE, 0xFFFF, 0x0000, 0x0001, 0x0002]:
+            model.error(f"records in order {[hex(frame) for frame in order]}")
+
+
+# R3: EARLY JOB CREDIT RETURN
+class ReviewR3EarlyCreditReturn(TopTest):
+    """Accelerator 0 takes 16 jobs and gives each job credit back on receipt, with every result held."""
+
+    settings = Settings(seed="r3", watchdog=60_000, memory_latency=(4, 30))
+    stream = 23
+
+    def configuration(self):
+        classes, _, _ = super().configuration()
+        accs = [AccConfig(jobs=16, cells=256, affinity=0b0010)]
+        accs += [AccConfig(enable=False) for _ in range(NUM_ACCS - 1)]
+        return classes, accs, streams_of(s23=plain_stream(self.stream, frame_width=128, frame_height=36))
+
+    async def return_on_receipt(self, agent, give):
+        returned = 0
+        while True:
+            await RisingEdge(self.env.dut.clk)
+            received = sum(1 for tile in self.env.model.tiles if tile.acc == 0 and tile.dispatch_cycle is not None)
+            while returned < received:
+                give(1, 0)
+                returned += 1
+
+    async def scenario(self):
+        env = self.env
+        model = env.model
+        agent = env.accs[0]
+        give = agent.give_credit
+        # Job credits go back on receipt, so the result path returns only cells
+        agent.give_credit = lambda jobs, cells: give(0, cells)
+        self.holding = True
+        agent.hold = lambda job: self.holding
+        returner = cocotb.start_soon(self.return_on_receipt(agent, give))
+
+        for _, tile_x, tile_y in model.streams[self.stream].tiles():
+            await env.send(tile_x % 4, tile_header(self.stream, 0, tile_x, tile_y, length=64, model=1))
+        await env.wait_ingress_idle()
+        await env.wait_for(lambda: sum(1 for tile in model.tiles if tile.acc == 0) >= 16, step=16)
+        await ClockCycles(env.dut.clk, 1500)
+
+        dispatched = sum(1 for tile in model.tiles if tile.acc == 0)
+        status = await env.regs.read(reg_acc(0, ACC_STATUS))
+        env.log.info("%d tiles dispatched with every result held, ACC_STATUS %#x", dispatched, status)
+        if dispatched != 16:
+            model.error(f"{dispatched} tiles dispatched to an accelerator holding 16 jobs")
+        if status & 0x1F == 0:
+            model.error(f"ACC_STATUS {status:#x}: no job credit came back, so the held limit was not shown")
+        self.holding = False
+        await env.wait_for(lambda: all(tile.final is not None for tile in model.tiles), step=32)
+        returner.cancel()
+
+
+# R4: FULL RING
+class ReviewR4FullRing(TopTest):
+    """Stream 24's ring of two slots stays full, and stream 25 on the same port keeps flowing."""
+
+    settings = Settings(seed="r4-ring", watchdog=80_000, memory_latency=(4, 30))
+    full = 24
+    other = 25
+
+    def configuration(self):
+        classes, accs, _ = super().configuration()
+        streams = streams_of(s24=plain_stream(self.full, frame_width=32, frame_height=12, ring_log2=1),
+                             s25=plain_stream(self.other, frame_width=32, frame_height=12))
+        return classes, accs, streams
+
+    async def frame(self, stream, frame, port=0):
+        for tile_x in range(2):
+            await self.env.send(port, tile_header(stream, frame, tile_x, 0, length=120 + tile_x))
+
+    async def scenario(self):
+        env = self.env
+        model = env.model
+        env.software.consume[self.full] = False
+        for frame in range(4):
+            await self.frame(self.full, frame)
+        await env.wait_for(lambda: len(records_of(env, self.full)) == 2
+                           and all(tile.final == "written" for tile in model.tiles), step=32)
+
+        # Frame 4 of the full stream is past its window, and the other stream shares port 0 with it
+        for frame in range(3):
+            await self.frame(self.full, 4)
+            await self.frame(self.other, frame)
+        await env.wait_for(lambda: len(records_of(env, self.other)) == 3, step=32)
+        ahead = [tile for tile in tiles_of(env, stream=self.full, frame=4)]
+        if [tile.outcome for tile in ahead] != ["DROP_FRAME_AHEAD"] * 6:
+            model.error(f"frame 4 of the full stream: {[tile.outcome for tile in ahead]}")
+        if len(records_of(env, self.full)) != 2:
+            model.error(f"{len(records_of(env, self.full))} records of the full stream, its ring holds 2")
+        stall = await read_counter(env, "RING_STALL")
+        env.log.info("RING_STALL %d with the ring full", stall)
+        if stall == 0:
+            model.error("RING_STALL zero while a record waited on a full ring")
+
+        # Room in the ring lets the waiting records out, then frame 4 is admitted
+        env.software.consume[self.full] = True
+        await env.software.free(self.full, 2)
+        await env.wait_for(lambda: len(records_of(env, self.full)) == 4, step=32)
+        await env.wait_for(lambda: not model.frames[self.full].held, step=32)
+        await self.frame(self.full, 4, port=1)
+
+
+# S4: HEAD DROPPED AT FRAME CLOSE
+class ReviewS4HeadDropAtClose(TopTest):
+    """Class 2 tiles whose model no enabled accelerator runs are queued when their frame closes at its deadline."""
+
+    settings = Settings(seed="s4-close", watchdog=60_000, memory_latency=(4, 30))
+    stream = 26
+    blocked_model = 5
+    cells = 8                                          # 512-byte tiles
+
+    def configuration(self):
+        classes = [ClassConfig(), ClassConfig(), ClassConfig(limit=4 * self.cells, tag_limit=4), ClassConfig()]
+        accs = [AccConfig(affinity=0b0001) for _ in range(NUM_ACCS - 1)]
+        accs.append(AccConfig(enable=False, affinity=1 << self.blocked_model))
+        return classes, accs, streams_of(s26=plain_stream(self.stream, frame_width=64, frame_height=12, budget=3000,
+                                                          grace=100))
+
+    async def frame(self, frame):
+        for tile_x in range(4):
+            await self.env.send(tile_x, tile_header(self.stream, frame, tile_x, 0, length=64 * self.cells,
+                                                    tile_class=2, model=self.blocked_model))
+
+    async def scenario(self):
+        env = self.env
+        model = env.model
+        await self.frame(0)
+        await env.wait_ingress_idle()
+        await env.send(0, tile_header(self.stream, 1, 0, 0, length=64, tile_class=2, model=self.blocked_model))
+        await env.wait_ingress_idle()
+        queued = tiles_of(env, stream=self.stream, frame=0)
+        if [tile.outcome for tile in model.tiles] != [ADMITTED] * 4 + ["DROP_CLASS_LIMIT"]:
+            model.error(f"outcomes with class 2 at its limit: {[tile.outcome for tile in model.tiles]}")
+
+        # The deadline close drops every queued head of the frame
+        await env.wait_for(lambda: records_of(env, self.stream), step=32)
+        record = records_of(env, self.stream)[0]
+        if (record["reason"], record["written"], record["missing"]) != (1, 0, 4):
+            model.error(f"record {record}, expected a deadline close with 4 tiles missing")
+        for _ in range(100):
+            if await read_counter(env, "MISSING") == 4:
+                break
+            await ClockCycles(env.dut.clk, 16)
+        else:
+            model.error("MISSING did not reach 4 after the frame closed with 4 heads queued")
+        drop_in_model(env, queued)
+        await ClockCycles(env.dut.clk, 32)
+
+        # Cells and tags are back, so a full frame of the class is admitted again
+        await self.frame(1)
+        await env.wait_ingress_idle()
+        again = tiles_of(env, stream=self.stream, frame=1)[1:]
+        if [tile.outcome for tile in again] != [ADMITTED] * 4:
+            model.error(f"class 2 after the drops: {[tile.outcome for tile in again]}")
+        if any(tile.dispatch_cycle is not None for tile in queued):
+            model.error("a head of the closed frame was dispatched")
+        model.accs[NUM_ACCS - 1].enable = True
+        await env.regs.write(reg_acc(NUM_ACCS - 1, ACC_CTRL), 1)
+        await env.wait_accelerators([NUM_ACCS - 1])
+
+
+# TESTS
+@cocotb.test()
+async def test_late_result_closed_frame(dut):
+    """A result for a frame closed by its deadline, once with the context held and once after frame 4 reused it."""
+    await uvm_root().run_test(LateResultForClosedFrame)
+
+
+@cocotb.test()
+async def test_flush_half_sent_older_result(dut):
+    """A flush with a tile half sent, just after an older job's result whose bursts still wait for their B."""
+    await uvm_root().run_test(FlushHalfSentWithOlderResult)
+
+
+@cocotb.test()
+async def test_tag_pool_and_buffer_full(dut):
+    """Every tag and cell held with class 1 at its reservation, drops of the others, and a port waiting for a tag."""
+    await uvm_root().run_test(TagPoolAndBufferFull)
+
+
+@cocotb.test()
+async def test_edge_tiles_odd_offsets(dut):
+    """Edge tiles without halo at odd addresses, rows across 4 KB, through the fabric into memory."""
+    await uvm_root().run_test(EdgeTilesOddOffsets)
+
+
+@cocotb.test()
+async def test_frame_wrap_four_in_flight(dut):
+    """Frames 0xfffe to 0x0001 in flight, finished newest first, records in frame order, then frame 2."""
+    await uvm_root().run_test(FrameWrapFourInFlight)
+
+
+@cocotb.test()
+async def test_r3_early_credit_return(dut):
+    """R3: an accelerator holding 16 jobs gives job credits back before any result, and gets no 17th tile."""
+    await uvm_root().run_test(ReviewR3EarlyCreditReturn)
+
+
+@cocotb.test()
+async def test_r4_full_ring(dut):
+    """R4: a full ring drops its stream's tiles past the window, and the other stream on its port keeps flowing."""
+    await uvm_root().run_test(ReviewR4FullRing)
+
+
+@cocotb.test()
+async def test_s4_head_drop_at_close(dut):
+    """S4: queued heads of a frame closed at its deadline are dropped, counted missing, and give cells and tags back."""
+    await uvm_root().run_test(ReviewS4HeadDropAtClose)
