@@ -21,7 +21,6 @@ MAX_HELD_TILES = 16
 class TileEntry:
     uid: int
     dispatches: int = 0
-    acc: int = None
     tag: int = None
     bytes_total: int = None
     bytes_done: int = 0
@@ -145,7 +144,6 @@ class InvariantChecker(uvm_component):
         uid = queue.popleft()
         entry = self.tiles[uid]
         entry.dispatches += 1
-        entry.acc = acc
         entry.tag = fields["tag"]
         holder = self.live_tags.get(entry.tag)
         if holder is not None and not self.tile_ended(holder):

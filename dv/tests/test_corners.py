@@ -302,11 +302,13 @@ class EdgeTilesOddOffsets(TopTest):
     odd offsets and ten of their 32 rows in each frame cross a 4 KB boundary."""
 
     settings = Settings(seed="edge-tiles", watchdog=60_000, result_pause=0.2, memory_pause=0.2,
-                        memory_latency=(4, 60))
+                        memory_latency=(4, 60), credit_delay=(150, 250))
     stream = 21
 
     def configuration(self):
-        classes, accs, _ = super().configuration()
+        classes, _, _ = super().configuration()
+        # Cells come back late and cover two tiles, so the cell credits run out before the job credits
+        accs = [AccConfig(jobs=4, cells=6) for _ in range(NUM_ACCS)]
         level = LevelConfig.from_frame(700, 10, 256, 4, surface=0x3_0000_0F01, buffer_pitch=0xC001, stride=4117)
         config = StreamConfig(bytes_per_pixel=3, max_payload=2048, max_halo=4, ring_base=0xF0_0001_0000,
                               ring_log2=3, levels=[level])
