@@ -31,6 +31,7 @@ rtl/unit/ytd_tile_tracker_pool.sv
 rtl/unit/ytd_tile_tracker_admit.sv
 rtl/unit/ytd_tile_tracker_state.sv
 rtl/unit/ytd_tile_tracker_slots.sv
+rtl/unit/ytd_tile_tracker_timer.sv
 rtl/unit/ytd_tile_tracker.sv
 rtl/unit/ytd_scheduler_min_tree.sv
 rtl/unit/ytd_scheduler.sv

@@ -51,6 +51,14 @@ module ytd_tile_tracker_checker
     input logic [NUM_ACCS-1:0] slot_free,
     input logic [NUM_ACCS-1:0] acc_reset_req,
 
+    // TIMEOUTS
+    input logic [NUM_ACCS-1:0]                 timeout_valid,
+    input logic [NUM_ACCS-1:0]                 timeout_ready,
+    input logic [NUM_ACCS-1:0][JOB_SLOT_W-1:0] timeout_slot,
+    input tag_t [NUM_ACCS-1:0]                 timeout_tag,
+    input logic [NUM_ACCS-1:0][ NUM_SLOTS-1:0] slot_occupied,
+    input logic [NUM_ACCS-1:0][ NUM_SLOTS-1:0] slot_waiting,
+
     // INTERNAL QUEUES
     input logic       return_push,
     input logic       return_pop,
@@ -178,6 +186,18 @@ module ytd_tile_tracker_checker
 
     a_reset_request_in_flush :
     assert property (@(posedge clk) disable iff (!rst_n) acc_reset_req[acc] |-> flushing[acc]);
+
+    a_timeout_held :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        timeout_valid[acc] && !timeout_ready[acc] |=> timeout_valid[acc] && $stable(
+        timeout_slot[acc]
+    ) && $stable(
+        timeout_tag[acc]
+    ));
+
+    a_waiting_slot_occupied :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        (slot_waiting[acc] & ~slot_occupied[acc]) == '0);
   end
 
   // QUEUES

@@ -20,6 +20,11 @@ interface ytd_result_if;
   // TILES THE TRACKER ENDED AS MISSING WHILE THEIR RESULT WAS IN PROGRESS
   logic [NUM_ACCS-1:0] abandon;
 
+  // RESULT PORT ACTIVITY FOR THE TIMEOUTS, one cycle after the port
+  logic [NUM_ACCS-1:0] port_ready;  // res_tready
+  logic [NUM_ACCS-1:0] header_valid;  // a header beat presented to an idle port
+  tag_id_t [NUM_ACCS-1:0] header_tag_id;
+
   modport writer(
       output check_valid,
       input check_ready,
@@ -31,7 +36,10 @@ interface ytd_result_if;
       input end_ready,
       output end_tag_id,
       output end_reason,
-      input abandon
+      input abandon,
+      output port_ready,
+      output header_valid,
+      output header_tag_id
   );
 
   modport tracker(
@@ -45,6 +53,9 @@ interface ytd_result_if;
       output end_ready,
       input end_tag_id,
       input end_reason,
-      output abandon
+      output abandon,
+      input port_ready,
+      input header_valid,
+      input header_tag_id
   );
 endinterface

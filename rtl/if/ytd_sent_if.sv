@@ -6,6 +6,7 @@ interface ytd_sent_if;
   logic [NUM_ACCS-1:0] sent_valid;
   logic [NUM_ACCS-1:0] sent_ready;
   tag_t [NUM_ACCS-1:0] sent_tag;
+  gen_t [NUM_ACCS-1:0] sent_gen;
 
   // TILE DISCARDED BY A FLUSH, WHOLE OR IN PART
   logic [NUM_ACCS-1:0] discard_valid;
@@ -16,6 +17,7 @@ interface ytd_sent_if;
       output sent_valid,
       input sent_ready,
       output sent_tag,
+      output sent_gen,
       output discard_valid,
       input discard_ready,
       output discard_tag
@@ -25,6 +27,7 @@ interface ytd_sent_if;
       input sent_valid,
       output sent_ready,
       input sent_tag,
+      input sent_gen,
       input discard_valid,
       output discard_ready,
       input discard_tag

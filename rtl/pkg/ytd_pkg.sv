@@ -188,7 +188,8 @@ package ytd_pkg;
     TAG_QUEUED = 3'd2,
     TAG_DISPATCHED = 3'd3,
     TAG_SENT = 3'd4,
-    TAG_WRITING = 3'd5
+    TAG_WRITING = 3'd5,
+    TAG_TIMED_OUT = 3'd6  // ended missing, tag and job slot held until the result or a flush
   } tag_state_e;
 
   // TAG END REASONS

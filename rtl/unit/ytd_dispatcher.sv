@@ -157,6 +157,7 @@ module ytd_dispatcher
         .sent_valid     (sent.sent_valid[acc]),
         .sent_ready     (sent.sent_ready[acc]),
         .sent_tag       (sent.sent_tag[acc]),
+        .sent_gen       (sent.sent_gen[acc]),
         .discard_valid  (sent.discard_valid[acc]),
         .discard_ready  (sent.discard_ready[acc]),
         .discard_tag    (sent.discard_tag[acc])

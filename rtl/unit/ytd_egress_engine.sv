@@ -41,6 +41,7 @@ module ytd_egress_engine
     output logic sent_valid,
     input  logic sent_ready,
     output tag_t sent_tag,
+    output gen_t sent_gen,
     output logic discard_valid,
     input  logic discard_ready,
     output tag_t discard_tag
@@ -352,6 +353,7 @@ module ytd_egress_engine
   always_ff @(posedge clk) begin
     if (handshake && out_last) begin
       sent_tag <= job_header[out_slot].tag_id.tag;
+      sent_gen <= job_header[out_slot].tag_id.gen;
     end
     if (discard_found && !discard_valid) begin
       discard_tag <= job_header[discard_slot].tag_id.tag;

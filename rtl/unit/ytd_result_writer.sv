@@ -113,6 +113,7 @@ module ytd_result_writer
   logic [NUM_ACCS-1:0] flush_result;
   logic [NUM_ACCS-1:0] result_error;
   logic [NUM_ACCS-1:0] result_length;
+  logic [NUM_ACCS-1:0] header_presented;
 
   for (genvar port = 0; port < NUM_ACCS; port++) begin : g_port
     ytd_result_writer_row_engine u_row_engine (
@@ -125,6 +126,7 @@ module ytd_result_writer
         .tuser            (res_tuser[port]),
         .flushing         (acc_status.flushing[port]),
         .abandon          (result.abandon[port]),
+        .header_presented (header_presented[port]),
         .header_request   (header_request[port]),
         .header_take      (header_take[port]),
         .geom_load        (geom_load[port]),
@@ -244,6 +246,23 @@ module ytd_result_writer
   );
 
   assign status.axi_idle = (bursts_outstanding == '0) && write_idle;
+
+  // PORT ACTIVITY FOR THE TRACKER'S TIMERS
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      result.port_ready   <= '0;
+      result.header_valid <= '0;
+    end else begin
+      result.port_ready   <= res_tready;
+      result.header_valid <= header_presented;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int port = 0; port < NUM_ACCS; port++) begin
+      result.header_tag_id[port] <= res_tdata[port][TAG_ID_W-1:0];
+    end
+  end
 
   // EVENTS
   localparam int unsigned PORT_COUNT_W = $clog2(NUM_ACCS) + 1;

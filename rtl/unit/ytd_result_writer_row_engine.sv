@@ -16,6 +16,7 @@ module ytd_result_writer_row_engine
     input  logic                     abandon,
 
     // ADMISSION
+    output logic       header_presented,
     output logic       header_request,
     input  logic       header_take,
     input  logic       geom_load,
@@ -165,6 +166,8 @@ module ytd_result_writer_row_engine
   end
 
   // STREAM HANDSHAKE
+  // An idle port holds tready high until a header beat is presented, so that the cycles in which
+  // the accelerator owes a result count as ready ones for its tiles' timers.
   logic room;
   logic take;
   logic early_last;
@@ -173,13 +176,14 @@ module ytd_result_writer_row_engine
 
   assign room = (buffer_used <= BUFFER_COUNT_W'(BUFFER_BEATS - 2)) &&
       (queue_count <= QUEUE_COUNT_W'(QUEUE_DEPTH - 2));
-  assign header_request = (state == PORT_IDLE) && tvalid && !flushing;
+  assign header_presented = (state == PORT_IDLE) && tvalid;
+  assign header_request = header_presented && !flushing;
 
   always_comb begin
     tready = 1'b0;
     if (rst_n) begin
       unique case (state)
-        PORT_IDLE: tready = header_take || flushing;
+        PORT_IDLE: tready = !tvalid || header_take || flushing;
         PORT_ROWS: tready = room && !abandon_pending;
         PORT_DISCARD: tready = 1'b1;
         default: tready = 1'b0;

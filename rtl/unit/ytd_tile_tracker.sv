@@ -129,6 +129,8 @@ module ytd_tile_tracker
   logic [JOB_SLOT_W-1:0] report_slot;
   tag_t report_tag;
   logic [NUM_ACCS-1:0] flush_started;
+  logic [NUM_ACCS-1:0][NUM_SLOTS-1:0] slot_occupied;
+  tag_t [NUM_ACCS-1:0][NUM_SLOTS-1:0] slot_tag;
 
   ytd_tile_tracker_slots u_slots (
       .clk          (clk),
@@ -153,13 +155,46 @@ module ytd_tile_tracker
       .report_ready (report_ready),
       .report_acc   (report_acc),
       .report_slot  (report_slot),
-      .report_tag   (report_tag)
+      .report_tag   (report_tag),
+      .occupied     (slot_occupied),
+      .slot_tag     (slot_tag)
+  );
+
+  // TIMEOUTS
+  logic [NUM_ACCS-1:0] timeout_valid;
+  logic [NUM_ACCS-1:0] timeout_ready;
+  logic [NUM_ACCS-1:0][JOB_SLOT_W-1:0] timeout_slot;
+  tag_t [NUM_ACCS-1:0] timeout_tag;
+  gen_t [NUM_ACCS-1:0] timeout_gen;
+
+  ytd_tile_tracker_timer u_timer (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .timeout      (cfg.global_cfg.timeout),
+      .port_ready   (result.port_ready),
+      .sent_valid   (sent.sent_valid),
+      .sent_ready   (sent.sent_ready),
+      .sent_tag     (sent.sent_tag),
+      .sent_gen     (sent.sent_gen),
+      .header_valid (result.header_valid),
+      .header_tag_id(result.header_tag_id),
+      .occupied     (slot_occupied),
+      .slot_tag     (slot_tag),
+      .release_valid(slot_release_valid),
+      .release_acc  (slot_release_acc),
+      .release_slot (slot_release_slot),
+      .timeout_valid(timeout_valid),
+      .timeout_ready(timeout_ready),
+      .timeout_slot (timeout_slot),
+      .timeout_tag  (timeout_tag),
+      .timeout_gen  (timeout_gen)
   );
 
   // TAG STATE
   logic count_missing;
   logic count_written;
   logic count_cas_lost;
+  logic count_timeout;
 
   ytd_tile_tracker_state u_state (
       .clk               (clk),
@@ -197,6 +232,11 @@ module ytd_tile_tracker
       .discard_valid     (sent.discard_valid),
       .discard_ready     (sent.discard_ready),
       .discard_tag       (sent.discard_tag),
+      .timeout_valid     (timeout_valid),
+      .timeout_ready     (timeout_ready),
+      .timeout_slot      (timeout_slot),
+      .timeout_tag       (timeout_tag),
+      .timeout_gen       (timeout_gen),
       .free_valid        (free_valid),
       .free_tag          (free_tag),
       .free_class        (free_class),
@@ -206,7 +246,8 @@ module ytd_tile_tracker
       .abandon           (result.abandon),
       .count_missing     (count_missing),
       .count_written     (count_written),
-      .count_cas_lost    (count_cas_lost)
+      .count_cas_lost    (count_cas_lost),
+      .count_timeout     (count_timeout)
   );
 
   // EVENTS
@@ -223,13 +264,8 @@ module ytd_tile_tracker
       events[CNT_MISSING] <= COUNT_STEP_W'(count_missing);
       events[CNT_WRITTEN] <= COUNT_STEP_W'(count_written);
       events[CNT_CAS_LOST] <= COUNT_STEP_W'(count_cas_lost);
+      events[CNT_TIMEOUT] <= COUNT_STEP_W'(count_timeout);
     end
   end
-
-  // Tile timeouts are not built yet, so the timeout register has no reader here.
-  /* verilator lint_off UNUSEDSIGNAL */
-  time_t unused_timeout;
-  assign unused_timeout = cfg.global_cfg.timeout;
-  /* verilator lint_on UNUSEDSIGNAL */
 
 endmodule

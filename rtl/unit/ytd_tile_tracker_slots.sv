@@ -32,16 +32,18 @@ module ytd_tile_tracker_slots
     input  logic                  report_ready,
     output acc_t                  report_acc,
     output logic [JOB_SLOT_W-1:0] report_slot,
-    output tag_t                  report_tag
+    output tag_t                  report_tag,
+
+    // SLOT TABLES FOR THE TIMER
+    output logic [NUM_ACCS-1:0][NUM_SLOTS-1:0] occupied,
+    output tag_t [NUM_ACCS-1:0][NUM_SLOTS-1:0] slot_tag
 );
 
   localparam int unsigned REPORT_DEPTH = 2;
 
   // SLOT TABLES
-  logic [NUM_ACCS-1:0][NUM_SLOTS-1:0] occupied;
   logic [NUM_ACCS-1:0][NUM_SLOTS-1:0] doomed;  // occupied during a flush
   logic [NUM_ACCS-1:0][NUM_SLOTS-1:0] reported;
-  tag_t [NUM_ACCS-1:0][NUM_SLOTS-1:0] slot_tag;
 
   for (genvar acc = 0; acc < NUM_ACCS; acc++) begin : g_slot_free
     assign slot_free[acc] = !(&occupied[acc]);

@@ -52,6 +52,13 @@ module ytd_tile_tracker_state
     output logic [NUM_ACCS-1:0] discard_ready,
     input  tag_t [NUM_ACCS-1:0] discard_tag,
 
+    // TIMEOUTS
+    input  logic [NUM_ACCS-1:0]                 timeout_valid,
+    output logic [NUM_ACCS-1:0]                 timeout_ready,
+    input  logic [NUM_ACCS-1:0][JOB_SLOT_W-1:0] timeout_slot,
+    input  tag_t [NUM_ACCS-1:0]                 timeout_tag,
+    input  gen_t [NUM_ACCS-1:0]                 timeout_gen,
+
     // OUTCOMES
     output logic                     free_valid,
     output tag_id_t                  free_tag,
@@ -62,7 +69,8 @@ module ytd_tile_tracker_state
     output logic    [  NUM_ACCS-1:0] abandon,
     output logic                     count_missing,
     output logic                     count_written,
-    output logic                     count_cas_lost
+    output logic                     count_cas_lost,
+    output logic                     count_timeout
 );
 
   typedef enum logic [3:0] {
@@ -74,7 +82,8 @@ module ytd_tile_tracker_state
     EVENT_FLUSH,
     EVENT_ADMIT_END,
     EVENT_SENT,
-    EVENT_DISCARD
+    EVENT_DISCARD,
+    EVENT_TIMEOUT
   } event_e;
 
   typedef struct packed {
@@ -96,7 +105,8 @@ module ytd_tile_tracker_state
   localparam int unsigned REQ_ADMIT = 3;
   localparam int unsigned REQ_SENT = REQ_ADMIT + NUM_PORTS;
   localparam int unsigned REQ_DISCARD = REQ_SENT + NUM_ACCS;
-  localparam int unsigned NUM_REQS = REQ_DISCARD + NUM_ACCS;
+  localparam int unsigned REQ_TIMEOUT = REQ_DISCARD + NUM_ACCS;
+  localparam int unsigned NUM_REQS = REQ_TIMEOUT + NUM_ACCS;
   localparam int unsigned REQ_W = $clog2(NUM_REQS);
   localparam int unsigned REQ_SPAN = 2 ** REQ_W;  // requester slots, unused ones never request
 
@@ -151,6 +161,7 @@ module ytd_tile_tracker_state
     for (int acc = 0; acc < NUM_ACCS; acc++) begin
       request[REQ_SENT+acc] = sent_valid[acc];
       request[REQ_DISCARD+acc] = discard_valid[acc];
+      request[REQ_TIMEOUT+acc] = timeout_valid[acc];
     end
   end
 
@@ -182,6 +193,7 @@ module ytd_tile_tracker_state
   assign admit_end_ready = served[REQ_ADMIT+:NUM_PORTS];
   assign sent_ready = served[REQ_SENT+:NUM_ACCS];
   assign discard_ready = served[REQ_DISCARD+:NUM_ACCS];
+  assign timeout_ready = served[REQ_TIMEOUT+:NUM_ACCS];
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -244,10 +256,16 @@ module ytd_tile_tracker_state
       select_kind = EVENT_SENT;
       select_acc  = acc_t'(32'(choice) - REQ_SENT);
       select_tag  = sent_tag[select_acc];
-    end else begin
+    end else if (32'(choice) < REQ_TIMEOUT) begin
       select_kind = EVENT_DISCARD;
       select_acc  = acc_t'(32'(choice) - REQ_DISCARD);
       select_tag  = discard_tag[select_acc];
+    end else begin
+      select_kind = EVENT_TIMEOUT;
+      select_acc  = acc_t'(32'(choice) - REQ_TIMEOUT);
+      select_tag  = timeout_tag[select_acc];
+      select_gen  = timeout_gen[select_acc];
+      select_slot = timeout_slot[select_acc];
     end
   end
 
@@ -358,6 +376,7 @@ module ytd_tile_tracker_state
   end
 
   logic held;  // dispatched or sent
+  logic timed_out;
   logic holds_slot;
   logic same_gen;
   logic same_acc;
@@ -365,9 +384,12 @@ module ytd_tile_tracker_state
   logic finish;
   logic lost;
   logic missing;
+  logic quiet;  // ends a timed-out tag, already counted
+  logic expire;
 
   assign held = (current.state == TAG_DISPATCHED) || (current.state == TAG_SENT);
-  assign holds_slot = held || (current.state == TAG_WRITING);
+  assign timed_out = current.state == TAG_TIMED_OUT;
+  assign holds_slot = held || timed_out || (current.state == TAG_WRITING);
   assign same_gen = (current.gen == b_gen);
   assign same_acc = (current.acc == b_acc);
   assign same_slot = (current.slot == b_slot);
@@ -378,6 +400,8 @@ module ytd_tile_tracker_state
     finish = 1'b0;
     missing = 1'b1;
     lost = 1'b0;
+    quiet = 1'b0;
+    expire = 1'b0;
     abandon = '0;
     check_resp_valid = 1'b0;
     check_resp_ok = 1'b0;
@@ -425,6 +449,19 @@ module ytd_tile_tracker_state
             check_resp_ok = 1'b1;
             write = 1'b1;
             write_record.state = TAG_WRITING;
+          end else if (timed_out && same_gen && same_acc) begin
+            // The late result of a timed-out tile is refused and gives back its tag and slot
+            finish = 1'b1;
+            quiet  = 1'b1;
+          end
+        end
+        EVENT_TIMEOUT: begin
+          if (held && same_gen && same_acc && same_slot) begin
+            expire = 1'b1;
+            write = 1'b1;
+            write_record.state = TAG_TIMED_OUT;
+          end else begin
+            lost = 1'b1;
           end
         end
         EVENT_END: begin
@@ -435,6 +472,10 @@ module ytd_tile_tracker_state
         default: begin  // EVENT_FLUSH
           if (held && same_acc && same_slot) begin
             finish = 1'b1;
+          end else if (timed_out && same_acc && same_slot) begin
+            // Counted missing when it timed out
+            finish = 1'b1;
+            quiet  = 1'b1;
           end else if (current.state == TAG_WRITING && same_acc && same_slot) begin
             abandon[b_acc] = 1'b1;
           end else begin
@@ -518,8 +559,9 @@ module ytd_tile_tracker_state
     end
   end
 
-  assign count_missing  = finish && missing;
+  assign count_missing  = (finish && missing && !quiet) || expire;
   assign count_written  = finish && !missing;
   assign count_cas_lost = lost;
+  assign count_timeout  = expire;
 
 endmodule
