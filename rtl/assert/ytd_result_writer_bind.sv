@@ -19,6 +19,7 @@ bind ytd_result_writer ytd_result_writer_checker u_checker (
     .m_axi_bvalid       (m_axi_bvalid),
     .m_axi_bready       (m_axi_bready),
     .res_tready         (res_tready),
+    .timed_out          (timed_out),
     .result_check_valid (result.check_valid),
     .result_check_ready (result.check_ready),
     .result_check_tag_id(result.check_tag_id),

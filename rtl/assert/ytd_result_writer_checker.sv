@@ -26,6 +26,7 @@ module ytd_result_writer_checker
 
     // RESULT PORTS
     input logic [NUM_ACCS-1:0] res_tready,
+    input logic [NUM_ACCS-1:0] timed_out,
 
     // TRACKER
     input logic    result_check_valid,
@@ -181,5 +182,11 @@ module ytd_result_writer_checker
   // The top gates res_tready in the first cycle of reset, the unit from the second
   ready_low_in_reset :
   assert property (@(posedge clk) !rst_n && $past(!rst_n) |-> (res_tready == '0) && !record_ready);
+
+  // A result that times out takes no beat after the cycle in which its wait reached the limit
+  for (genvar port = 0; port < NUM_ACCS; port++) begin : g_port
+    timeout_stops_port :
+    assert property (@(posedge clk) disable iff (!rst_n) timed_out[port] |=> !res_tready[port]);
+  end
 
 endmodule

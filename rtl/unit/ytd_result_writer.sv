@@ -114,6 +114,7 @@ module ytd_result_writer
   logic [NUM_ACCS-1:0] result_error;
   logic [NUM_ACCS-1:0] result_length;
   logic [NUM_ACCS-1:0] header_presented;
+  logic [NUM_ACCS-1:0] timed_out;
 
   for (genvar port = 0; port < NUM_ACCS; port++) begin : g_port
     ytd_result_writer_row_engine u_row_engine (
@@ -126,6 +127,7 @@ module ytd_result_writer
         .tuser            (res_tuser[port]),
         .flushing         (acc_status.flushing[port]),
         .abandon          (result.abandon[port]),
+        .timeout          (cfg.global_cfg.timeout),
         .header_presented (header_presented[port]),
         .header_request   (header_request[port]),
         .header_take      (header_take[port]),
@@ -146,7 +148,8 @@ module ytd_result_writer
         .kill             (kill[port]),
         .flush_result     (flush_result[port]),
         .result_error     (result_error[port]),
-        .result_length    (result_length[port])
+        .result_length    (result_length[port]),
+        .timed_out        (timed_out[port])
     );
 
     ytd_result_writer_burst_buffer u_burst_buffer (
@@ -287,6 +290,7 @@ module ytd_result_writer
       events[CNT_RESULT_ERROR] <= count_ports(result_error);
       events[CNT_RESULT_LENGTH] <= count_ports(result_length);
       events[CNT_WRITE_ERROR] <= COUNT_STEP_W'(write_error);
+      events[CNT_TIMEOUT] <= count_ports(timed_out);
     end
   end
 

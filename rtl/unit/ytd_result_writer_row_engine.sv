@@ -7,13 +7,14 @@ module ytd_result_writer_row_engine
     input logic rst_n,
 
     // RESULT STREAM
-    input  logic                     tvalid,
-    output logic                     tready,
-    input  logic [STREAM_DATA_W-1:0] tdata,
-    input  logic                     tlast,
-    input  logic                     tuser,
-    input  logic                     flushing,
-    input  logic                     abandon,
+    input  logic                      tvalid,
+    output logic                      tready,
+    input  logic  [STREAM_DATA_W-1:0] tdata,
+    input  logic                      tlast,
+    input  logic                      tuser,
+    input  logic                      flushing,
+    input  logic                      abandon,
+    input  time_t                     timeout,
 
     // ADMISSION
     output logic       header_presented,
@@ -42,7 +43,8 @@ module ytd_result_writer_row_engine
     // EVENTS
     output logic flush_result,
     output logic result_error,
-    output logic result_length
+    output logic result_length,
+    output logic timed_out
 );
 
   localparam int unsigned REM_W = ROW_BYTE_W + 1;
@@ -366,6 +368,25 @@ module ytd_result_writer_row_engine
     end
   end
 
+  // RESULT TIMEOUT
+  // The wait counts the cycles in which the result in progress offers no beat while the port
+  // is ready. wait_next holds the count that the current cycle makes if it counts, so the
+  // abandon starts in the cycle in which the wait reaches the limit and no later beat is taken.
+  time_t wait_next;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      wait_next <= time_t'(1);
+    end else if (state != PORT_ROWS || tvalid) begin
+      wait_next <= time_t'(1);
+    end else if (tready) begin
+      wait_next <= wait_next + 1'b1;
+    end
+  end
+
+  assign timed_out = (state == PORT_ROWS) && !tvalid && tready && (timeout != '0)
+      && (wait_next >= timeout);
+
   // PORT STATE
   logic start_rows;
   logic geom_valid;
@@ -391,6 +412,9 @@ module ytd_result_writer_row_engine
       end
 
       if (abandon && (state inside {PORT_CHECK, PORT_ROWS, PORT_FINAL, PORT_TOKEN})) begin
+        abandon_pending <= 1'b1;
+      end
+      if (timed_out) begin
         abandon_pending <= 1'b1;
       end
 
