@@ -625,9 +625,34 @@ module ytd_result_writer_row_engine
     end
   end
 
+  // FLUSH START
+  // A packet whose header was taken and whose tlast was not yet taken is in progress.
+  logic flushing_last;
+  logic in_progress;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      flushing_last <= 1'b1;
+    end else begin
+      flushing_last <= flushing;
+    end
+  end
+
+  always_comb begin
+    unique case (state)
+      PORT_CHECK: in_progress = !packet_ended;
+      PORT_ROWS: in_progress = 1'b1;
+      PORT_FINAL: in_progress = !packet_ended_row || discard_after;
+      PORT_TOKEN: in_progress = discard_after;
+      PORT_DISCARD: in_progress = !saw_flush;
+      default: in_progress = 1'b0;
+    endcase
+  end
+
   // EVENTS
-  assign flush_result  = (state == PORT_IDLE) && take && !header_take;
-  assign result_error  = (state == PORT_ROWS) && take && tlast && packet_last_beat && tuser;
+  assign flush_result  = ((state == PORT_IDLE) && take && !header_take)
+      || (flushing && !flushing_last && in_progress);
+  assign result_error = (state == PORT_ROWS) && take && tlast && packet_last_beat && tuser;
   assign result_length = early_last || late_last || (start_rows && packet_ended);
 
 endmodule
