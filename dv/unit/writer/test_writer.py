@@ -24,11 +24,17 @@ from ytd_fields import (
     OUTSTANDING_MAX,
     RECORD_BEATS,
     STREAM_CFG,
+    field,
     pack,
     pack_array,
 )
 
 REASONS = {END_WRITTEN: "written", END_MISSING: "missing"}
+COUNT_STEP_W = 12
+COUNTERS = {"TIMEOUT": 37, "STALE_RESULT": 42, "FLUSH_RESULT": 43}
+
+# AW cycles after a result timeout in which a burst picked before it may still start
+TIMEOUT_AW_MARGIN = 4
 RESET_QUIET = ("m_axi_awvalid", "m_axi_wvalid", "m_axi_bready", "result_check_valid",
                "result_end_valid", "frame_check_valid", "frame_done_valid", "frame_record_ready",
                "frame_record_done", "frame_record_error")
@@ -110,6 +116,11 @@ def random_pause(rng, busy):
         yield rng.random() < busy
 
 
+def held_pause(bench, port):
+    while True:
+        yield bench.hold[port]
+
+
 class WriterBench:
     def __init__(self, dut, seed):
         self.dut = dut
@@ -127,6 +138,8 @@ class WriterBench:
         self.drain_cycles = 0
         self.flushing = 0
         self.abandon = 0
+        self.timeout = 0
+        self.hold = [False] * NUM_ACCS
 
         self.ready_rate = 0.8
         self.answer_delay = (1, 3)
@@ -146,6 +159,19 @@ class WriterBench:
         self.frame_ok = {}
         self.dones = {}
         self.unwritten_dones = 0
+        self.held = {}
+        self.released = []
+
+        # Result ports
+        self.counts = {name: 0 for name in COUNTERS}
+        self.model_counts = {name: 0 for name in COUNTERS}
+        self.in_packet = [False] * NUM_ACCS
+        self.packet_tile = [None] * NUM_ACCS
+        self.packet_beats = [0] * NUM_ACCS
+        self.wait_run = [0] * NUM_ACCS
+        self.tready_last = [None] * NUM_ACCS
+        self.header_due = [None] * NUM_ACCS
+        self.flushing_seen = 0
 
         # Records
         self.record_queue = deque()
@@ -254,7 +280,8 @@ class WriterBench:
         self.ram.b_source.set_pause_generator(random_pause(self.rng, b) if b else None)
 
     # TRAFFIC
-    def make_tile(self, stream, frame, level_index, tile_x, tile_y, halo=None, acc=None):
+    def make_tile(self, stream, frame, level_index, tile_x, tile_y, halo=None, acc=None, tag=None,
+                  gen=None):
         level = self.levels[(stream, level_index)]
         if halo is None:
             limit = 6
@@ -262,8 +289,9 @@ class WriterBench:
                     0 if tile_x == level.tiles_x - 1 else self.rng.randint(0, limit),
                     0 if tile_y == 0 else self.rng.randint(0, limit),
                     0 if tile_y == level.tiles_y - 1 else self.rng.randint(0, limit))
-        tag = len(self.tiles) % 1024
-        tile = ResultTile(self.np_rng, tag, self.rng.randrange(64), stream, frame, level_index,
+        tag = len(self.tiles) % 1024 if tag is None else tag
+        gen = self.rng.randrange(64) if gen is None else gen
+        tile = ResultTile(self.np_rng, tag, gen, stream, frame, level_index,
                           level, self.stream_cfg[stream]["bytes_per_pixel"], tile_x, tile_y, halo)
         tile.acc = self.rng.randrange(NUM_ACCS) if acc is None else acc
         tile.fault = None
@@ -277,8 +305,8 @@ class WriterBench:
             for offset, value in enumerate(values.tolist()):
                 self.expected[address + offset] = (tile, row, value)
         self.surfaces.place((tile.stream, tile.level_index, tile.frame % 4), tile,
-                            required=tile.fault is None and (tile.stream, tile.frame) not in
-                            self.closed_frames)
+                            required=tile.fault is None and not tile.optional
+                            and (tile.stream, tile.frame) not in self.closed_frames)
 
     async def send_result(self, tile, fault=None, tuser=False):
         """Send the result of a granted tile, with an optional fault of the packet."""
@@ -317,7 +345,8 @@ class WriterBench:
         return record
 
     def outcome(self, tile):
-        if (tile.stream, tile.frame) in self.closed_frames or tile.fault or tile.b_error:
+        if ((tile.stream, tile.frame) in self.closed_frames or tile.fault or tile.b_error
+                or tile.timed_out_cycle is not None):
             return END_MISSING
         return END_WRITTEN
 
@@ -363,7 +392,7 @@ class WriterBench:
 
     def apply(self):
         rng = self.rng
-        self.drive("global_cfg", pack(GLOBAL_CFG, drain=self.drain))
+        self.drive("global_cfg", pack(GLOBAL_CFG, drain=self.drain, timeout=self.timeout))
         self.drive("flushing", self.flushing)
         self.drive("result_abandon", self.abandon)
         self.abandon = 0
@@ -408,8 +437,10 @@ class WriterBench:
             self.observe_reset()
             return
         self.observe_bus()
+        self.observe_ports()
         self.observe_tracker()
         self.observe_sequencer()
+        self.observe_events()
 
     def observe_reset(self):
         for name in RESET_QUIET:
@@ -437,6 +468,11 @@ class WriterBench:
             if ok:
                 del self.dispatched[tag]
                 tile.tracker_ok = True
+            # The late result of a timed-out tile is refused and releases its tag
+            held = self.held.get(tag)
+            if held is not None and held.gen == gen and held.acc == acc:
+                del self.held[tag]
+                self.released.append(held)
             self.tracker_checks.append((self.answer_cycle(self.tracker_checks), ok))
 
         if self.read("result_end_valid") and self.written["result_end_ready"]:
@@ -519,6 +555,83 @@ class WriterBench:
                     self.error(f"record at {record.address:#x}: done {done} error {failed}, "
                                f"B error {record.b_error}")
 
+    def rows_owed(self, port):
+        """An accepted result whose rows are still arriving."""
+        tile = self.packet_tile[port]
+        return (tile is not None and tile.tracker_ok and tile.acc == port
+                and (tile.stream, tile.frame) not in self.closed_frames
+                and self.packet_beats[port] < tile.row_beats * tile.height)
+
+    def observe_ports(self):
+        flushing = self.written["flushing"]
+        started = flushing & ~self.flushing_seen
+        self.flushing_seen = flushing
+        for port in range(NUM_ACCS):
+            valid = self.read(f"res{port}_tvalid")
+            ready = self.read(f"res{port}_tready")
+
+            # Reports one cycle after the port
+            reported = self.read("result_port_ready") >> port & 1
+            if self.tready_last[port] is not None and reported != self.tready_last[port]:
+                self.error(f"port {port}: port_ready does not follow res_tready")
+            self.tready_last[port] = ready
+            due = self.header_due[port]
+            self.header_due[port] = None
+            if due is not None:
+                reported = field(self.read("result_header_tag_id"), port, 16)
+                if not self.read("result_header_valid") >> port & 1 or reported != due:
+                    self.error(f"port {port}: header {due:#06x} taken but not reported")
+
+            # A flush counts the packet in progress when it starts
+            if started >> port & 1 and self.in_packet[port]:
+                self.model_counts["FLUSH_RESULT"] += 1
+
+            # Waits of an accepted result in progress
+            tile = self.packet_tile[port]
+            if self.in_packet[port] and self.rows_owed(port):
+                if valid:
+                    self.wait_run[port] = 0
+                elif ready:
+                    self.wait_run[port] += 1
+                    if (self.timeout and self.wait_run[port] == self.timeout
+                            and tile.timed_out_cycle is None):
+                        tile.timed_out_cycle = self.cycle
+                        self.model_counts["TIMEOUT"] += 1
+                        self.dut._log.info(f"tag {tile.tag}: result timed out at cycle "
+                                           f"{self.cycle}, {tile.bytes_written} bytes written")
+
+            if not (valid and ready):
+                continue
+            last = self.read(f"res{port}_tlast")
+            if self.in_packet[port]:
+                self.in_packet[port] = not last
+                self.packet_beats[port] += 1
+                continue
+
+            # Header beat
+            tag_id = self.read(f"res{port}_tdata") & 0xFFFF
+            self.header_due[port] = tag_id
+            tile = self.tiles.get(tag_id & 1023)
+            if flushing >> port & 1:
+                self.model_counts["FLUSH_RESULT"] += 1
+                tile = None
+            elif tile is not None and tile.gen != tag_id >> 10:
+                tile = None
+            self.in_packet[port] = not last
+            self.packet_tile[port] = tile
+            self.packet_beats[port] = 0
+            self.wait_run[port] = 0
+
+    def observe_events(self):
+        events = self.read("events")
+        for name, index in COUNTERS.items():
+            self.counts[name] += field(events, index, COUNT_STEP_W)
+
+    def check_counts(self, *names):
+        for name in names:
+            if self.counts[name] != self.model_counts[name]:
+                self.error(f"{name} counted {self.counts[name]}, model {self.model_counts[name]}")
+
     def observe_bus(self):
         dut = self.dut
         awvalid = self.read("m_axi_awvalid")
@@ -588,6 +701,10 @@ class WriterBench:
             self.byte_count[address] = count
             if count > 1:
                 self.error(f"byte at {address:#x} written {count} times")
+            if (isinstance(owner, ResultTile) and owner.timed_out_cycle is not None
+                    and burst.cycle > owner.timed_out_cycle + TIMEOUT_AW_MARGIN):
+                self.error(f"tag {owner.tag}: burst at {burst.address:#x} issued in cycle "
+                           f"{burst.cycle}, after its timeout in cycle {owner.timed_out_cycle}")
             if isinstance(owner, ResultTile) and not owner.tracker_ok:
                 self.error(f"tag {owner.tag}: bytes written for a result the tracker refused")
             if isinstance(owner, ResultTile) and (owner.stream, owner.frame) in self.closed_frames:
@@ -947,6 +1064,96 @@ async def test_flush_abandon(dut):
     dut._log.info(f"abandoned tag {victim.tag}: {victim.bytes_written} of {victim.core_size()} "
                   f"bytes, ends {victim.ends}, outcomes {victim.dones}")
     bench.check_final([victim] + after)
+    bench.check_counts("FLUSH_RESULT")
+    bench.finish()
+
+
+async def hold_result(bench, tile, cycles):
+    """Sends a result and stops its beats for a number of cycles once two rows are in."""
+    port = tile.acc
+    await bench.send_result(tile)
+    waited = 0
+    while not (bench.packet_tile[port] is tile and bench.packet_beats[port] >= 2 * tile.row_beats):
+        waited += 1
+        if waited > 5000:
+            raise CheckError(f"watchdog: tag {tile.tag} took no two rows in 5000 cycles")
+        await bench.step()
+    bench.hold[port] = True
+    await bench.run(cycles)
+    bench.hold[port] = False
+    while bench.in_packet[port] or not bench.sources[port].idle():
+        await bench.step()
+
+
+@cocotb.test()
+async def test_result_timeout(dut):
+    """A result stalled for TIMEOUT ready cycles is abandoned, a shorter stall is not."""
+    bench = await make_bench(dut)
+    bench.add_stream(3, 4, [Level(150, 12, 290, 30, 0x5_0000_0000 + 4096 - 12, 0x40000, 2048)])
+    await bench.release_reset()
+    bench.timeout = 60
+    port = 5
+    bench.sources[port].set_pause_generator(held_pause(bench, port))
+    level = bench.levels[(3, 0)]
+    tiles = [bench.make_tile(3, 0, 0, x, y, acc=port)
+             for y in range(level.tiles_y) for x in range(level.tiles_x)]
+    short, victim, *rest = tiles
+    await bench.send_grants()
+
+    await hold_result(bench, short, bench.timeout - 20)
+    victim.optional = True
+    await hold_result(bench, victim, bench.timeout + 40)
+    await start_traffic(bench, rest)
+    await bench.run_until_idle(100000)
+
+    if short.timed_out_cycle is not None or victim.timed_out_cycle is None:
+        bench.error(f"stalls did not reach the model's timeouts (short {short.timed_out_cycle}, "
+                    f"long {victim.timed_out_cycle})")
+    dut._log.info(f"timed-out tag {victim.tag}: {victim.bytes_written} of {victim.core_size()} "
+                  f"bytes, ends {victim.ends}, outcomes {victim.dones}")
+    bench.check_final(tiles)
+    bench.check_counts(*COUNTERS)
+    bench.finish()
+
+
+@cocotb.test()
+async def test_timed_out_result_is_stale(dut):
+    """The late result of a timed-out tile is refused as stale, and its tag serves again."""
+    bench = await make_bench(dut)
+    await random_streams(bench, 2)
+    await bench.release_reset()
+    bench.timeout = 50
+    port = 3
+    tiles = all_tiles(bench, 0, 0) + all_tiles(bench, 1, 0)
+    for tile in tiles:
+        tile.acc = port
+    late, *others = tiles
+
+    # The tracker timed the tile out before its header came, so it holds its tag
+    del bench.dispatched[late.tag]
+    bench.held[late.tag] = late
+    await bench.send_grants()
+    await bench.sources[port].send(AxiStreamFrame(late.packet(), tuser=0))
+    bench.model_counts["STALE_RESULT"] += 1
+    waited = 0
+    while late.tag in bench.held:
+        waited += 1
+        if waited > 5000:
+            raise CheckError(f"watchdog: held tag {late.tag} not checked in 5000 cycles")
+        await bench.step()
+
+    # The released tag comes back with the next generation
+    again = bench.make_tile(late.stream, late.frame, late.level_index, late.tile_x, late.tile_y,
+                            acc=port, tag=late.tag, gen=(late.gen + 1) % 64)
+    await bench.send_grants()
+    await start_traffic(bench, [again] + others)
+    await bench.run_until_idle(100000)
+    if late.bytes_written or late.ends or late.tracker_ok:
+        bench.error(f"late result of tag {late.tag} was taken")
+    if again.ends != [END_WRITTEN]:
+        bench.error(f"tag {again.tag} again: ends {again.ends}, model written")
+    bench.check_final([late, again] + others)
+    bench.check_counts(*COUNTERS)
     bench.finish()
 
 

@@ -62,6 +62,8 @@ class ResultTile:
         self.ends = []
         self.dones = []
         self.tracker_ok = None
+        self.optional = False
+        self.timed_out_cycle = None
 
     @property
     def tag_id(self):
