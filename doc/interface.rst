@@ -362,9 +362,6 @@ and every tile the accelerator holds are missing, and their tags end.
 Scheduling
 ----------
 
-Timeouts, described at the end of this section, are not built yet (the README
-lists them).
-
 The tiles of a stream wait in its ready list, and only the head of each list
 is considered. The scheduler makes at most one decision per cycle. A decision
 dispatches one head to one accelerator or drops one head. A tile's deadline
