@@ -86,7 +86,8 @@ module ytd_tile_tracker_timer
   gen_t [NUM_ACCS-1:0][NUM_SLOTS-1:0] wait_gen;
 
   // SLOT MATCH
-  // A stop also matches a start of the same cycle, and wins, because the header came later.
+  // A stop matches a waiting slot or a start of the same cycle, and wins over that start,
+  // because the header came later.
   logic [NUM_ACCS-1:0][NUM_SLOTS-1:0] start_hit;
   logic [NUM_ACCS-1:0][NUM_SLOTS-1:0] stop_hit;
   logic [NUM_ACCS-1:0][NUM_SLOTS-1:0] release_hit;
@@ -102,7 +103,7 @@ module ytd_tile_tracker_timer
         start_hit[acc][slot] = start_valid[acc] && occupied[acc][slot]
             && (slot_tag[acc][slot] == start_tag[acc]);
         slot_gen = start_hit[acc][slot] ? start_gen[acc] : wait_gen[acc][slot];
-        stop_hit[acc][slot] = stop_valid[acc] && occupied[acc][slot]
+        stop_hit[acc][slot] = stop_valid[acc] && (waiting[acc][slot] || start_hit[acc][slot])
             && (slot_tag[acc][slot] == stop_tag_id[acc].tag) && (slot_gen == stop_tag_id[acc].gen);
         release_hit[acc][slot] = release_valid && (release_acc == acc_t'(acc))
             && (release_slot == JOB_SLOT_W'(slot));
