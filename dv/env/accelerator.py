@@ -164,6 +164,7 @@ class AcceleratorAgent(uvm_component):
         if settings.acc_pause:
             self.sink.set_pause_generator(pause_pattern(rng, settings.acc_pause))
         self.driver = ResultDriver(dut, index, env, rng, settings.result_pause)
+        self.source = self.driver              # the result port under the name the corner tests use
 
         self.credit_valid = getattr(dut, f"acc{index}_credit_valid")
         self.credit_jobs = getattr(dut, f"acc{index}_credit_jobs")

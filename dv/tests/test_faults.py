@@ -20,7 +20,7 @@ from model.spec import (
     REG_IRQ_ENABLE, REG_TIMEOUT, AccConfig, ClassConfig, StreamConfig, payload_beats, reg_acc, reg_counter,
 )
 from model.surface import SurfaceChecker
-from model.ytd_model import ADMITTED, core_writes, result_image, result_packet
+from model.ytd_model import ADMITTED, result_image, result_packet
 from test_top import plain_stream, streams_of, tile_header
 
 # Decided tiles an accelerator can lose at a flush: two not yet presented and one cut
@@ -357,6 +357,7 @@ class RandomTimeouts(RandomFaults):
                 due = max(job.last_beat for job in silent) + self.timeout_cycles + TIMEOUT_ACT_CYCLES + 40
                 await env.wait_for(lambda: env.cycle() >= due, step=16)
                 await self.fault(agent.index, rng.choice(("error", "reset", "register")))
+                await env.wait_for(lambda: not agent.flushing, step=8)
         timed_out = sum(1 for tile in env.model.tiles if tile.timed_out)
         env.log.info("%d tiles timed out", timed_out)
         if not timed_out:
@@ -703,12 +704,12 @@ class ReviewR7TimeoutMeetsResult(DirectedFaultTest):
 
     settings = Settings(seed="r7", watchdog=120_000, memory_latency=(4, 20), result_latency=(4, 20))
     timeout_cycles = 200
-    offsets = (-40, -8, -3, -2, -1, 0, 1, 2, 4, 16, 60, 120, 156, 159, 160, 164, 180, 240)
-    budget = 16_000
+    offsets = (-40, -8, -2, -1, 0, 1, 2, 3, 4, 5, 6, 7, 8, 9, 10, 11, 12, 13, 14, 16, 60, 159, 160, 164, 240)
+    budget = 20_000
 
     def configuration(self):
         classes, accs, _ = super().configuration()
-        level_stream = plain_stream(20, frame_width=16 * 8, frame_height=12 * 3, budget=self.budget, grace=100)
+        level_stream = plain_stream(20, frame_width=16 * 8, frame_height=12 * 4, budget=self.budget, grace=100)
         return classes, accs, streams_of(s20=level_stream)
 
     async def scenario(self):
@@ -729,8 +730,7 @@ class ReviewR7TimeoutMeetsResult(DirectedFaultTest):
                 model.error(f"offset {offset}: setup took past the presentation cycle")
             while env.cycle() < present - 2:
                 await RisingEdge(env.dut.clk)
-            stream = model.streams[20]
-            tile.writes = core_writes(stream.levels[0], stream, tile.header, model.result_image(tile), 0)
+            model.result(0, job.tag, job.generation)
             env.surface.expect_tile(tile)
             agent.driver.send(item)
             await item.done.wait()
@@ -753,22 +753,20 @@ class ReviewR7TimeoutMeetsResult(DirectedFaultTest):
                 model.error(f"offset {offset}: header presented after {waited} cycles ({counted} not held back "
                             f"by res_tready), past the time the fabric must have acted, was taken")
 
-            # The model follows the outcome the fabric chose
+            # The model took the result, and follows the fabric when it chose the timeout
             if timed_out:
                 written = [address for address, data in tile.writes for offset_byte in range(len(data))
                            if env.surface.expected.get(address + offset_byte, [0, 0])[1]]
                 if written:
                     model.error(f"offset {offset}: timed-out tile {tile.uid} has {len(written)} bytes written")
                 model.tile_timeout(tile)
+                model.counters["STALE_RESULT"] += 1
                 model.forbid_rows(tile, 0, env.surface)
-                model.result(0, job.tag, job.generation)
-            else:
-                model.result(0, job.tag, job.generation)
         env.log.info("outcomes by offset: %s", outcomes)
         agent.hold = None
         # Complete the frame so that it closes
         sent = len(self.offsets)
-        for number in range(sent, 24):
+        for number in range(sent, 32):
             await self.send_tile(0, number % 8, number // 8, 0, length=100)
 
 
@@ -1080,8 +1078,7 @@ async def test_acc_error_first_cycle(dut):
     await uvm_root().run_test(FirstCycleAfterAcceleratorError)
 
 
-# Known issue: a result in progress at the flush start is discarded to tlast but not counted in FLUSH_RESULT
-@cocotb.test(expect_fail=True)
+@cocotb.test()
 async def test_r6_flush_mid_result(dut):
     """R6: an error and a reset each meet a half-received result: bursts stop, the tile ends missing, frame closes."""
     await uvm_root().run_test(ReviewR6FlushMidResult)
