@@ -367,6 +367,7 @@ class AcceleratorAgent(uvm_component):
     def stalled(self, job, rows, cycle, epoch):
         """The result stops after some rows, so the model forbids the rest and expects the timeout."""
         self.env.model.forbid_rows(job.tile, rows, self.env.surface)
+        self.env.model.allow("rest of a timed-out result", [{}, {"STALE_RESULT": 1}, {"FLUSH_RESULT": 1}])
         cocotb.start_soon(self.expire(job, cycle, epoch))
         cocotb.start_soon(self.check_stall_expired(job, epoch))
 
