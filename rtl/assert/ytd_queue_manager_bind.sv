@@ -21,6 +21,8 @@ bind ytd_queue_manager ytd_queue_manager_checker #(
     .queued         (head.queued),
     .drop_room      (head.drop_room),
     .list_count     (list_count),
+    .second         (u_ready_lists.second),
+    .refill_busy    (u_ready_lists.busy),
     .req_valid      (reserve.req_valid),
     .resp_valid     (reserve.resp_valid),
     .used           (used),

@@ -26,6 +26,8 @@ module ytd_queue_manager_checker
     input logic [NUM_STREAMS-1:0] queued,
     input logic drop_room,
     input logic [NUM_STREAMS-1:0][TAG_COUNT_W-1:0] list_count,
+    input head_t [NUM_STREAMS-1:0] second,
+    input logic [NUM_STREAMS-1:0] refill_busy,
 
     input logic req_valid,
     input logic resp_valid,
@@ -80,6 +82,24 @@ module ytd_queue_manager_checker
     assert property (@(posedge clk) disable iff (!rst_n)
         list_count[stream] <= TAG_COUNT_W'(NUM_TAGS))
     else $error("stream %0d holds more entries than tags", stream);
+
+    // Prefetched entry
+    assert property (@(posedge clk) disable iff (!rst_n)
+        second[stream].valid |-> head[stream].valid && (second[stream].tag != head[stream].tag)
+        && (list_count[stream] >= TAG_COUNT_W'(2)))
+    else $error("stream %0d holds a next entry without a head and a second list entry", stream);
+
+    assert property (@(posedge clk) disable iff (!rst_n)
+        refill_busy[stream] |-> !second[stream].valid
+        && (list_count[stream] > TAG_COUNT_W'(head[stream].valid)))
+    else $error("stream %0d refills with a full cache or no entry left to read", stream);
+
+    assert property (@(posedge clk) disable iff (!rst_n)
+        rst_n && commit_valid && (commit_stream == stream_t'(stream)) && second[stream].valid
+        |=> head[stream].valid && (head[stream].tag == $past(
+        second[stream].tag
+    )))
+    else $error("stream %0d did not promote its prefetched entry at a dequeue", stream);
   end
 
   // ACCOUNTING

@@ -1,4 +1,4 @@
-// Per-stream ready lists in tag space with the stream head file.
+// Per-stream ready lists in tag space with a head file that prefetches each stream's next entry.
 module ytd_queue_manager_ready_lists
   import ytd_pkg::*;
 (
@@ -125,47 +125,40 @@ module ytd_queue_manager_ready_lists
   );
 
   // LIST STATE
+  // Each stream caches its first two entries, the head and the next one behind it, so a dequeue
+  // promotes the next entry and the head is valid again in the following cycle.
+  head_t [NUM_STREAMS-1:0] second;
   tag_t [NUM_STREAMS-1:0] tail;
+  tag_t [NUM_STREAMS-1:0] front;  // last entry loaded, where a refill follows the list
+  logic [NUM_STREAMS-1:0] busy;  // refill in flight
+  logic [NUM_STREAMS-1:0][1:0] cached;
   logic link_write;
-  tag_t link_addr;
-  logic direct_load;
-  logic refill_start;
-  tag_t refill_from;
+  head_t append_head;
 
-  always_comb begin
-    link_write = 1'b0;
-    link_addr = tail[append_stream];
-    direct_load = 1'b0;
-    refill_start = deq_valid && (count[deq_stream] > TAG_COUNT_W'(1));
-    refill_from = head[deq_stream].tag;
-    if (append_valid) begin
-      if ((count[append_stream] == '0)
-          || (deq_valid && (deq_stream == append_stream) && (count[append_stream] == TAG_COUNT_W'(1)))) begin
-        direct_load = 1'b1;
-      end else begin
-        link_write = 1'b1;
-      end
-    end
+  for (genvar stream = 0; stream < NUM_STREAMS; stream++) begin : g_cached
+    assign cached[stream] = 2'(head[stream].valid) + 2'(second[stream].valid);
   end
 
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      tail  <= '0;
-      count <= '0;
-    end else begin
-      for (int stream = 0; stream < NUM_STREAMS; stream++) begin
-        if (append_valid && (append_stream == stream_t'(stream))) begin
-          tail[stream] <= append_tag;
-        end
-        count[stream] <= count[stream]
-            + TAG_COUNT_W'(append_valid && (append_stream == stream_t'(stream)))
-            - TAG_COUNT_W'(deq_valid && (deq_stream == stream_t'(stream)));
-      end
-    end
-  end
+  assign link_write = append_valid && (count[append_stream] != '0);
+  assign append_head = '{
+          valid: 1'b1,
+          tag: append_tag,
+          head_cell: append_head_cell,
+          cells: enq_entry.cells,
+          model: enq_entry.model,
+          tile_class: enq_entry.tile_class,
+          frame_context: enq_entry.frame_context,
+          deadline: enq_entry.deadline,
+          late_time: enq_entry.late_time,
+          admit_time: enq_entry.admit_time
+      };
 
   // NEXT TAGS
-  // A refill reads the dequeued head's next tag, which was written when the list held two entries, so no forwarding is needed here.
+  // Every append to a list that is not empty links the old tail, so the list can be followed from
+  // any cached entry. A refill starts only on an entry appended in an earlier cycle, so its link is
+  // already written and no forwarding is needed.
+  logic request;
+  tag_t request_from;
   tag_t next_tag;
 
   ytd_ram_1r1w #(
@@ -174,19 +167,62 @@ module ytd_queue_manager_ready_lists
   ) u_next_tags (
       .clk       (clk),
       .write     (link_write),
-      .write_addr(link_addr),
+      .write_addr(tail[append_stream]),
       .write_data(append_tag),
-      .read      (refill_start),
-      .read_addr (refill_from),
+      .read      (request),
+      .read_addr (request_from),
       .read_data (next_tag)
   );
+
+  // REFILL REQUESTS
+  // A stream asks for a refill when its cache has room and the list holds entries beyond it.
+  // Requests are served one per cycle, round robin after the last stream served.
+  logic [NUM_STREAMS-1:0] need;
+  logic [NUM_STREAMS-1:0] need_after;  // streams above the last one served
+  logic [NUM_STREAMS-1:0] need_upper;
+  stream_t request_first;
+  stream_t request_first_upper;
+  stream_t request_stream;
+
+  for (genvar stream = 0; stream < NUM_STREAMS; stream++) begin : g_need
+    assign need[stream] = !busy[stream] && (cached[stream] != 2'd2)
+        && (count[stream] > TAG_COUNT_W'(cached[stream]));
+  end
+
+  assign need_upper = need & need_after;
+  assign request = need != '0;
+
+  always_comb begin
+    request_first = '0;
+    request_first_upper = '0;
+    for (int stream = NUM_STREAMS - 1; stream >= 0; stream--) begin
+      if (need[stream]) begin
+        request_first = stream_t'(stream);
+      end
+      if (need_upper[stream]) begin
+        request_first_upper = stream_t'(stream);
+      end
+    end
+  end
+
+  assign request_stream = (need_upper != '0) ? request_first_upper : request_first;
+  assign request_from   = front[request_stream];
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      need_after <= '0;
+    end else if (request) begin
+      need_after <= {NUM_STREAMS{1'b1}} << request_stream << 1;
+    end
+  end
 
   // REFILL PIPELINE
   logic refill_wait;
   stream_t refill_wait_stream;
-  logic refill_load;
-  stream_t refill_stream;
-  tag_t refill_load_tag;
+  logic land;
+  stream_t land_stream;
+  tag_t land_tag;
+  head_t land_head;
 
   assign refill_read = refill_wait;
   assign refill_tag  = next_tag;
@@ -194,54 +230,93 @@ module ytd_queue_manager_ready_lists
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       refill_wait <= 1'b0;
-      refill_wait_stream <= '0;
-      refill_load <= 1'b0;
-      refill_stream <= '0;
-      refill_load_tag <= '0;
+      land <= 1'b0;
     end else begin
-      refill_wait <= refill_start;
-      refill_wait_stream <= deq_stream;
-      refill_load <= refill_wait;
-      refill_stream <= refill_wait_stream;
-      refill_load_tag <= next_tag;
+      refill_wait <= request;
+      land <= refill_wait;
     end
   end
 
+  always_ff @(posedge clk) begin
+    refill_wait_stream <= request_stream;
+    land_stream <= refill_wait_stream;
+    land_tag <= next_tag;
+  end
+
+  assign land_head = '{
+          valid: 1'b1,
+          tag: land_tag,
+          head_cell: refill_head_cell,
+          cells: refill_entry.cells,
+          model: refill_entry.model,
+          tile_class: refill_entry.tile_class,
+          frame_context: refill_entry.frame_context,
+          deadline: refill_entry.deadline,
+          late_time: refill_entry.late_time,
+          admit_time: refill_entry.admit_time
+      };
+
   // HEAD FILE
+  // In one cycle a stream can see a dequeue, a landing refill and an append. They apply in that
+  // order, each filling the first free place of the cache. The landing entry is the oldest one
+  // outside the cache, so an append goes straight in only when no other entry is outside it.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      head <= '0;
+      head   <= '0;
+      second <= '0;
+      tail   <= '0;
+      front  <= '0;
+      busy   <= '0;
+      count  <= '0;
     end else begin
       for (int stream = 0; stream < NUM_STREAMS; stream++) begin
-        if (direct_load && (append_stream == stream_t'(stream))) begin
-          head[stream] <= '{
-              valid: 1'b1,
-              tag: append_tag,
-              head_cell: append_head_cell,
-              cells: enq_entry.cells,
-              model: enq_entry.model,
-              tile_class: enq_entry.tile_class,
-              frame_context: enq_entry.frame_context,
-              deadline: enq_entry.deadline,
-              late_time: enq_entry.late_time,
-              admit_time: enq_entry.admit_time
-          };
-        end else if (refill_load && (refill_stream == stream_t'(stream))) begin
-          head[stream] <= '{
-              valid: 1'b1,
-              tag: refill_load_tag,
-              head_cell: refill_head_cell,
-              cells: refill_entry.cells,
-              model: refill_entry.model,
-              tile_class: refill_entry.tile_class,
-              frame_context: refill_entry.frame_context,
-              deadline: refill_entry.deadline,
-              late_time: refill_entry.late_time,
-              admit_time: refill_entry.admit_time
-          };
-        end else if (deq_valid && (deq_stream == stream_t'(stream))) begin
-          head[stream].valid <= 1'b0;
+        logic  dequeue;
+        logic  landing;
+        logic  appending;
+        logic  all_cached;
+        logic  direct;
+        head_t first_entry;
+        head_t next_entry;
+
+        dequeue = deq_valid && (deq_stream == stream_t'(stream));
+        landing = land && (land_stream == stream_t'(stream));
+        appending = append_valid && (append_stream == stream_t'(stream));
+        all_cached = count[stream] == TAG_COUNT_W'(cached[stream]) + TAG_COUNT_W'(landing);
+
+        first_entry = head[stream];
+        next_entry = second[stream];
+        if (dequeue) begin
+          first_entry = second[stream];
+          next_entry.valid = 1'b0;
         end
+        if (landing) begin
+          if (!first_entry.valid) begin
+            first_entry = land_head;
+          end else begin
+            next_entry = land_head;
+          end
+        end
+        direct = appending && all_cached && !(first_entry.valid && next_entry.valid);
+        if (direct) begin
+          if (!first_entry.valid) begin
+            first_entry = append_head;
+          end else begin
+            next_entry = append_head;
+          end
+        end
+
+        head[stream]   <= first_entry;
+        second[stream] <= next_entry;
+        if (appending) begin
+          tail[stream] <= append_tag;
+        end
+        if (direct) begin
+          front[stream] <= append_tag;
+        end else if (landing) begin
+          front[stream] <= land_tag;
+        end
+        busy[stream] <= (busy[stream] && !landing) || (request && (request_stream == stream_t'(stream)));
+        count[stream] <= count[stream] + TAG_COUNT_W'(appending) - TAG_COUNT_W'(dequeue);
       end
     end
   end

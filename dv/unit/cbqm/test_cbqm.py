@@ -26,6 +26,9 @@ from ytd_fields import (
 
 STATUS_NAMES = {0: "ok", 1: "class limit", 2: "no room"}
 HEAD_WAIT_LIMIT = 16
+# A dequeue this many cycles after the previous one of its stream, and after the entry behind the
+# head was enqueued, finds that entry prefetched, so the head is valid again in the next cycle.
+PREFETCH_SETTLE = 6
 QUEUED_LAG_LIMIT = 4
 
 
@@ -114,6 +117,12 @@ class Bench:
         self.one_entry_offsets = Counter()
         self.enq_meets = [None] * NUM_STREAMS
         self.last_commit_cycle = [None] * NUM_STREAMS
+        self.last_enqueue = [None] * NUM_STREAMS
+        self.last_commit_entries = [0] * NUM_STREAMS
+        self.meet_offsets = Counter()  # (entries at the dequeue, dequeue minus enqueue cycle)
+        self.prefetch_due = [None] * NUM_STREAMS
+        self.prefetched_dequeues = 0
+        self.promoted_drops = Counter()  # cycles since the stream's previous dequeue
         self.drop_room_misses = 0
         self.done_tiles = []
         self.reclaimed = []
@@ -433,6 +442,10 @@ class Bench:
                     self.enq_meets[tile.stream] = self.cycle
                 elif count == 0 and last_commit is not None and self.cycle - last_commit <= 4:
                     self.one_entry_offsets[last_commit - self.cycle] += 1
+                if last_commit is not None and 0 < self.cycle - last_commit <= 4:
+                    self.meet_offsets[(self.last_commit_entries[tile.stream], last_commit - self.cycle)] += 1
+                tile.enqueue_cycle = self.cycle
+                self.last_enqueue[tile.stream] = self.cycle
                 self.ready.push(tile)
             if port.aborts and abort_ready >> shift & 1:
                 tile = port.aborts.popleft()
@@ -475,6 +488,12 @@ class Bench:
             head = heads[stream]
             front = self.ready.front(stream)
             count = self.ready.count(stream)
+            if self.prefetch_due[stream] == self.cycle:
+                self.prefetch_due[stream] = None
+                self.prefetched_dequeues += 1
+                if not head["valid"]:
+                    self.error(f"stream {stream}: head not valid the cycle after a dequeue, "
+                               f"though the entry behind it was prefetched")
             if stream == self.committed_last and head["valid"]:
                 if self.committed_tag == head["tag"]:
                     self.error(f"stream {stream}: committed tag {head['tag']} still at the head "
@@ -513,6 +532,18 @@ class Bench:
             tile, acc, drop = self.commit
             if drop and not drop_room:
                 self.drop_room_misses += 1
+            entries = self.ready.count(tile.stream)
+            behind = self.ready.lists[tile.stream][1] if entries >= 2 else None
+            previous = self.last_commit_cycle[tile.stream]
+            enqueued = self.last_enqueue[tile.stream]
+            if enqueued is not None and 0 <= self.cycle - enqueued <= 4:
+                self.meet_offsets[(entries - 1, self.cycle - enqueued)] += 1
+            if (behind is not None and self.cycle - behind.enqueue_cycle >= PREFETCH_SETTLE
+                    and (previous is None or self.cycle - previous >= PREFETCH_SETTLE)):
+                self.prefetch_due[tile.stream] = self.cycle + 1
+            if drop and previous is not None:
+                self.promoted_drops[min(self.cycle - previous, 8)] += 1
+            self.last_commit_entries[tile.stream] = entries
             front = self.ready.pop(tile.stream)
             if front is not tile:
                 self.error("testbench committed a tile that is not the head")
@@ -801,6 +832,37 @@ async def test_one_entry_list(dut):
     if len(bench.done_tiles) != sent:
         bench.error(f"{len(bench.done_tiles)} of {sent} tiles read back")
     dut._log.info(f"offsets covered {met}")
+    bench.finish()
+
+
+@cocotb.test()
+async def test_prefetch_edges(dut):
+    """Enqueues meeting dequeues of one- and two-entry lists at every offset, and drops of promoted heads."""
+    bench = await make_bench(dut)
+    bench.drop_rate = 0.3
+    for port in bench.ports:
+        port.stall = 0.3
+    wanted = [(entries, offset) for entries in (1, 2) for offset in range(-2, 3)]
+    sent = 0
+    for batch in range(10):
+        for index in range(300):
+            bench.new_tile(bench.rng.randrange(3), 0, 1, port=index % NUM_PORTS)
+        sent += 300
+        await bench.quiesce()
+        if all(bench.meet_offsets[key] for key in wanted) and bench.promoted_drops[2]:
+            break
+    dut._log.info(f"dequeues meeting an enqueue, (entries, offset): {sorted(bench.meet_offsets.items())}")
+    dut._log.info(f"drops by cycles since the stream's previous dequeue: {sorted(bench.promoted_drops.items())}, "
+                  f"{bench.prefetched_dequeues} dequeues checked for a prefetched head")
+    missing = [key for key in wanted if not bench.meet_offsets[key]]
+    if missing:
+        bench.error(f"the traffic never made a dequeue meet an enqueue at (entries, offset) {missing}")
+    if not bench.promoted_drops[2]:
+        bench.error("no head was dropped two cycles after the previous dequeue of its stream")
+    if not bench.prefetched_dequeues:
+        bench.error("no dequeue found the entry behind the head prefetched")
+    if len(bench.done_tiles) + len(bench.reclaimed) != sent:
+        bench.error(f"{len(bench.done_tiles)} tiles read back and {len(bench.reclaimed)} reclaimed of {sent}")
     bench.finish()
 
 
