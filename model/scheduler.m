@@ -1,6 +1,6 @@
 -- Scheduler pipeline, cycle by cycle: accelerator turn, head and credit read at
--- the first stage, re-validation and dequeue at commit, head refill with the
--- enqueue bypass, credit returns.
+-- the first stage, re-validation and dequeue at commit with the runner-up taken
+-- when the winner is gone, head refill with the enqueue bypass, credit returns.
 
 const
   NUM_ACCS : 2;
@@ -30,12 +30,17 @@ type
     tile : tile_t;
   end;
 
-  decision_t : record
-    valid : boolean;
-    acc : acc_t;
+  pick_t : record
     found : boolean;
     stream : stream_t;
     tile : tile_t;
+  end;
+
+  decision_t : record
+    valid : boolean;
+    acc : acc_t;
+    first : pick_t;
+    second : pick_t;
   end;
 
 var
@@ -69,6 +74,11 @@ begin
   return head[s].valid & head[s].tile.cells <= ADV_CELLS;
 end;
 
+function at_head(p : pick_t) : boolean;
+begin
+  return p.found & head[p.stream].valid & head[p.stream].tile.id = p.tile.id;
+end;
+
 -- ONE CLOCK CYCLE, with the environment's choices as parameters
 ruleset enqueue_stream : 0..NUM_STREAMS; enqueue_cells : cells_t;
         return_acc : 0..NUM_ACCS do
@@ -78,9 +88,11 @@ rule "cycle"
 ==>
 var
   commit : decision_t;
+  pick : pick_t;
   dequeued : array [stream_t] of boolean;
   chosen : 0..NUM_ACCS;
   best : 0..NUM_STREAMS;
+  runner : 0..NUM_STREAMS;
 begin
   for s : stream_t do dequeued[s] := false; endfor;
 
@@ -88,19 +100,23 @@ begin
   commit := pipe[STAGES-1];
   if commit.valid then
     in_pipe[commit.acc] := false;
-    if commit.found
-       & head[commit.stream].valid & head[commit.stream].tile.id = commit.tile.id
-       & cell_credits[commit.acc] >= commit.tile.cells
+    if at_head(commit.first) then
+      pick := commit.first;
+    else
+      pick := commit.second;
+    endif;
+    if at_head(pick)
+       & cell_credits[commit.acc] >= pick.tile.cells
        & job_credits[commit.acc] >= 1 then
-      assert commit.tile.id = expected_id[commit.stream] "stream order broken or tile sent twice";
-      expected_id[commit.stream] := (expected_id[commit.stream] + 1) % ID_COUNT;
+      assert pick.tile.id = expected_id[pick.stream] "stream order broken or tile sent twice";
+      expected_id[pick.stream] := (expected_id[pick.stream] + 1) % ID_COUNT;
       job_credits[commit.acc] := job_credits[commit.acc] - 1;
-      cell_credits[commit.acc] := cell_credits[commit.acc] - commit.tile.cells;
+      cell_credits[commit.acc] := cell_credits[commit.acc] - pick.tile.cells;
       returns_owed[commit.acc] := returns_owed[commit.acc] + 1;
-      head[commit.stream].valid := false;
-      undefine head[commit.stream].tile;
-      refill[commit.stream] := REFILL_CYCLES;
-      dequeued[commit.stream] := true;
+      head[pick.stream].valid := false;
+      undefine head[pick.stream].tile;
+      refill[pick.stream] := REFILL_CYCLES;
+      dequeued[pick.stream] := true;
     endif;
   endif;
 
@@ -124,13 +140,25 @@ begin
     pipe[0].valid := true;
     pipe[0].acc := chosen;
     best := NUM_STREAMS;
+    runner := NUM_STREAMS;
     for s : stream_t do
-      if best = NUM_STREAMS & !dequeued[s] & eligible(chosen, s) then best := s; endif;
+      if !dequeued[s] & eligible(chosen, s) then
+        if best = NUM_STREAMS then
+          best := s;
+        elsif runner = NUM_STREAMS then
+          runner := s;
+        endif;
+      endif;
     endfor;
-    pipe[0].found := best != NUM_STREAMS;
+    pipe[0].first.found := best != NUM_STREAMS;
     if best != NUM_STREAMS then
-      pipe[0].stream := best;
-      pipe[0].tile := head[best].tile;
+      pipe[0].first.stream := best;
+      pipe[0].first.tile := head[best].tile;
+    endif;
+    pipe[0].second.found := runner != NUM_STREAMS;
+    if runner != NUM_STREAMS then
+      pipe[0].second.stream := runner;
+      pipe[0].second.tile := head[runner].tile;
     endif;
   endif;
 

@@ -38,5 +38,9 @@ bind ytd_scheduler ytd_scheduler_checker #(
     .ceiling         (ceiling),
     .quantum         (quantum),
     .positive        (positive),
-    .grown_positive  (grown_positive)
+    .grown_positive  (grown_positive),
+    .winner_valid    (winner_valid),
+    .winner_stream   (winner_stream),
+    .runner_valid    (runner_valid),
+    .runner_stream   (runner_stream)
 );

@@ -48,7 +48,13 @@ module ytd_scheduler_checker
     input logic [NUM_CLASSES-1:0][DEFICIT_W-1:0] ceiling,
     input logic [NUM_CLASSES-1:0][ WEIGHT_W-1:0] quantum,
     input logic [NUM_CLASSES-1:0]                positive,
-    input logic [NUM_CLASSES-1:0]                grown_positive
+    input logic [NUM_CLASSES-1:0]                grown_positive,
+
+    // CLASS TREES
+    input logic    [NUM_CLASSES-1:0] winner_valid,
+    input stream_t [NUM_CLASSES-1:0] winner_stream,
+    input logic    [NUM_CLASSES-1:0] runner_valid,
+    input stream_t [NUM_CLASSES-1:0] runner_stream
 );
 
   // STATE ONE CYCLE BEFORE THE COMMIT
@@ -225,6 +231,14 @@ module ytd_scheduler_checker
   for (genvar acc = 0; acc < NUM_ACCS; acc++) begin : g_acc
     a_one_decision :
     assert property (@(posedge clk) disable iff (!rst_n) in_pipeline[acc] <= 4'd1);
+  end
+
+  // RUNNER-UP
+  for (genvar class_index = 0; class_index < NUM_CLASSES; class_index++) begin : g_runner
+    assert property (@(posedge clk) disable iff (!rst_n)
+        runner_valid[class_index] |-> winner_valid[class_index]
+        && (runner_stream[class_index] != winner_stream[class_index]))
+    else $error("class %0d tree gives a runner-up without a distinct winner", class_index);
   end
 
 endmodule

@@ -193,10 +193,14 @@ module ytd_scheduler
   end
 
   // CLASS MIN-TREES
+  // Each tree also gives the runner-up, which a decision takes when an earlier decision still in
+  // the pipeline took the winner.
   logic [NUM_CLASSES-1:0] winner_valid;
-  logic [NUM_CLASSES-1:0][TIME_W-1:0] winner_key;
   stream_t [NUM_CLASSES-1:0] winner_stream;
   tag_t [NUM_CLASSES-1:0] winner_tag;
+  logic [NUM_CLASSES-1:0] runner_valid;
+  stream_t [NUM_CLASSES-1:0] runner_stream;
+  tag_t [NUM_CLASSES-1:0] runner_tag;
 
   for (genvar class_index = 0; class_index < NUM_CLASSES; class_index++) begin : g_tree
     ytd_scheduler_min_tree u_tree (
@@ -206,9 +210,11 @@ module ytd_scheduler
         .leaf_key     (leaf_key),
         .leaf_tag     (leaf_tag),
         .winner_valid (winner_valid[class_index]),
-        .winner_key   (winner_key[class_index]),
         .winner_stream(winner_stream[class_index]),
-        .winner_tag   (winner_tag[class_index])
+        .winner_tag   (winner_tag[class_index]),
+        .runner_valid (runner_valid[class_index]),
+        .runner_stream(runner_stream[class_index]),
+        .runner_tag   (runner_tag[class_index])
     );
   end
 
@@ -229,45 +235,67 @@ module ytd_scheduler
   end
 
   // WINNER FETCH
-  // The tile fields of each class winner are read here, so the commit muxes registers only.
+  // The tile fields of both candidates of each class are read here, so the commit muxes
+  // registers only.
+  typedef struct packed {
+    logic current;  // still at the head of its stream
+    stream_t stream;
+    tag_t tag;
+    tile_cells_t cells;
+    cell_t head_cell;
+    logic late;
+  } candidate_t;
+
+  // Each candidate is checked against the head file of this cycle and the commit on the bus.
+  logic [NUM_STREAMS-1:0] open_head;  // head valid, not taken and not to be dropped
+
+  for (genvar stream = 0; stream < NUM_STREAMS; stream++) begin : g_open
+    assign open_head[stream] = head.head[stream].valid && !taken[stream] && !drop_flag[stream];
+  end
+
+  logic [NUM_CLASSES-1:0] winner_open;
+  logic [NUM_CLASSES-1:0] runner_open;
+
+  for (genvar class_index = 0; class_index < NUM_CLASSES; class_index++) begin : g_open_class
+    assign winner_open[class_index] = winner_valid[class_index]
+        && open_head[winner_stream[class_index]]
+        && (head.head[winner_stream[class_index]].tag == winner_tag[class_index]);
+    assign runner_open[class_index] = runner_valid[class_index]
+        && open_head[runner_stream[class_index]]
+        && (head.head[runner_stream[class_index]].tag == runner_tag[class_index]);
+  end
+
   logic [NUM_CLASSES-1:0] class_winner;
-  logic [NUM_CLASSES-1:0] class_found;  // winner still at the head of its stream
-  stream_t [NUM_CLASSES-1:0] class_stream;
-  tag_t [NUM_CLASSES-1:0] class_tag;
-  tile_cells_t [NUM_CLASSES-1:0] class_cells;
-  cell_t [NUM_CLASSES-1:0] class_head_cell;
-  logic [NUM_CLASSES-1:0] class_late;
+  candidate_t [NUM_CLASSES-1:0] class_first;
+  candidate_t [NUM_CLASSES-1:0] class_second;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       class_winner <= '0;
-      class_found  <= '0;
+      class_first  <= '0;
+      class_second <= '0;
     end else begin
       class_winner <= winner_valid;
       for (int class_index = 0; class_index < NUM_CLASSES; class_index++) begin
-        class_found[class_index] <= winner_valid[class_index]
-            && head.head[winner_stream[class_index]].valid
-            && (head.head[winner_stream[class_index]].tag == winner_tag[class_index])
-            && !taken[winner_stream[class_index]] && !drop_flag[winner_stream[class_index]];
+        class_first[class_index] <= '{
+            current: winner_open[class_index],
+            stream: winner_stream[class_index],
+            tag: winner_tag[class_index],
+            cells: head.head[winner_stream[class_index]].cells,
+            head_cell: head.head[winner_stream[class_index]].head_cell,
+            late: snap_late[winner_stream[class_index]]
+        };
+        class_second[class_index] <= '{
+            current: runner_open[class_index],
+            stream: runner_stream[class_index],
+            tag: runner_tag[class_index],
+            cells: head.head[runner_stream[class_index]].cells,
+            head_cell: head.head[runner_stream[class_index]].head_cell,
+            late: snap_late[runner_stream[class_index]]
+        };
       end
     end
   end
-
-  always_ff @(posedge clk) begin
-    for (int class_index = 0; class_index < NUM_CLASSES; class_index++) begin
-      class_stream[class_index] <= winner_stream[class_index];
-      class_tag[class_index] <= winner_tag[class_index];
-      class_cells[class_index] <= head.head[winner_stream[class_index]].cells;
-      class_head_cell[class_index] <= head.head[winner_stream[class_index]].head_cell;
-      class_late[class_index] <= snap_late[winner_stream[class_index]];
-    end
-  end
-
-  // The winner keys were only needed inside the trees
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic [NUM_CLASSES-1:0][TIME_W-1:0] unused_winner_key;
-  assign unused_winner_key = winner_key;
-  /* verilator lint_on UNUSEDSIGNAL */
 
   // QUEUED CLASSES
   // A stream keeps the class of its last head through a refill, so a backlogged class is not
@@ -338,9 +366,9 @@ module ytd_scheduler
   logic [NUM_CLASSES-1:0] backlog;
   balance_t [NUM_CLASSES-1:0] cleared;
   balance_t [NUM_CLASSES-1:0] keep;
-  balance_t [NUM_CLASSES-1:0] keep_charged;
+  balance_t [NUM_CLASSES-1:0][1:0] keep_charged;  // by candidate, winner first
   balance_t [NUM_CLASSES-1:0] grown;
-  balance_t [NUM_CLASSES-1:0] grown_charged;
+  balance_t [NUM_CLASSES-1:0][1:0] grown_charged;
   logic [NUM_CLASSES-1:0] candidates;
   logic [NUM_CLASSES-1:0] grow;
   logic adding;
@@ -350,8 +378,8 @@ module ytd_scheduler
 
   assign check_valid = carry_valid[CARRY_STAGES-1];
   assign check_acc = carry_acc[CARRY_STAGES-1];
-  // A class whose winner was taken by an earlier commit still counts as having an eligible head, so
-  // a stale winner costs the turn and does not trigger the quantum additions.
+  // A class whose winner and runner-up were both taken by earlier commits still counts as having an
+  // eligible head, so the stale pair costs the turn and does not trigger the quantum additions.
   assign found = check_valid ? class_winner : '0;
   assign backlog = queued_class | found;
 
@@ -361,14 +389,15 @@ module ytd_scheduler
       wide_t current;
       wide_t quantity;
       wide_t limit;
-      wide_t cells;
-      logic  above_surplus;
-      logic  above_ceiling;
+      wide_t cells[2];
+      logic above_surplus;
+      logic above_ceiling;
 
       current = wide_t'(deficit[class_index]);
       quantity = wide_t'(quantum[class_index]);
       limit = wide_t'(ceiling[class_index]);
-      cells = wide_t'(class_cells[class_index]);
+      cells[0] = wide_t'(class_first[class_index].cells);
+      cells[1] = wide_t'(class_second[class_index].cells);
       above_surplus = current > wide_t'(SURPLUS);
       above_ceiling = current > limit;
 
@@ -376,12 +405,16 @@ module ytd_scheduler
           balance(current, current + quantity);
       keep[class_index] = above_ceiling ? balance(limit, limit + quantity) :
           balance(current, current + quantity);
-      keep_charged[class_index] = above_ceiling ? balance(limit - cells, limit - cells + quantity) :
-          balance(current - cells, current - cells + quantity);
       grown[class_index] = above_surplus ? balance(limit, limit + quantity) :
           balance(current + quantity, current + quantity + quantity);
-      grown_charged[class_index] = above_surplus ? balance(limit - cells, limit - cells + quantity)
-          : balance(current + quantity - cells, current + quantity + quantity - cells);
+      for (int pick = 0; pick < 2; pick++) begin
+        keep_charged[class_index][pick] = above_ceiling ?
+            balance(limit - cells[pick], limit - cells[pick] + quantity) :
+            balance(current - cells[pick], current - cells[pick] + quantity);
+        grown_charged[class_index][pick] = above_surplus ?
+            balance(limit - cells[pick], limit - cells[pick] + quantity) :
+            balance(current + quantity - cells[pick], current + quantity + quantity - cells[pick]);
+      end
     end
   end
 
@@ -461,6 +494,10 @@ module ytd_scheduler
 
   // COMMIT
   logic acc_usable;
+  logic [NUM_CLASSES-1:0] first_usable;
+  logic [NUM_CLASSES-1:0] second_usable;
+  logic [NUM_CLASSES-1:0] use_second;
+  candidate_t [NUM_CLASSES-1:0] class_pick;
   logic [NUM_CLASSES-1:0] class_usable;
   logic dispatch;
 
@@ -469,15 +506,22 @@ module ytd_scheduler
       && acc_status.queue_room[check_acc];
 
   // The head file drops a dequeued stream one cycle after its commit, so that stream is blocked here.
+  // The runner-up is taken only when the winner is gone, and the chosen one must fit the credits.
   for (genvar class_index = 0; class_index < NUM_CLASSES; class_index++) begin : g_usable
-    assign class_usable[class_index] = head.head[class_stream[class_index]].valid
-        && (head.head[class_stream[class_index]].tag == class_tag[class_index])
-        && !taken[class_stream[class_index]] && !drop_flag[class_stream[class_index]]
-        && (CELL_COUNT_W'(class_cells[class_index]) <= acc_status.cell_credits[check_acc]);
+    assign first_usable[class_index] = class_first[class_index].current
+        && open_head[class_first[class_index].stream]
+        && (head.head[class_first[class_index].stream].tag == class_first[class_index].tag);
+    assign second_usable[class_index] = class_second[class_index].current
+        && open_head[class_second[class_index].stream]
+        && (head.head[class_second[class_index].stream].tag == class_second[class_index].tag);
+    assign use_second[class_index] = !first_usable[class_index] && second_usable[class_index];
+    assign class_pick[class_index] = use_second[class_index] ? class_second[class_index]
+        : class_first[class_index];
+    assign class_usable[class_index] = (first_usable[class_index] || second_usable[class_index])
+        && (CELL_COUNT_W'(class_pick[class_index].cells) <= acc_status.cell_credits[check_acc]);
   end
 
-  assign dispatch = served_found && class_found[served] && class_usable[served] && acc_usable
-      && !drop_go;
+  assign dispatch = served_found && class_usable[served] && acc_usable && !drop_go;
 
   assign finish = check_valid;
   assign finish_acc = check_acc;
@@ -502,12 +546,12 @@ module ytd_scheduler
       commit.cells <= head.head[drop_pick_stream].cells;
       commit.tile_class <= head.head[drop_pick_stream].tile_class;
     end else begin
-      commit.late <= class_late[served];
+      commit.late <= class_pick[served].late;
       commit.acc <= check_acc;
-      commit.stream <= class_stream[served];
-      commit.tag <= class_tag[served];
-      commit.head_cell <= class_head_cell[served];
-      commit.cells <= class_cells[served];
+      commit.stream <= class_pick[served].stream;
+      commit.tag <= class_pick[served].tag;
+      commit.head_cell <= class_pick[served].head_cell;
+      commit.cells <= class_pick[served].cells;
       commit.tile_class <= served;
     end
   end
@@ -528,7 +572,8 @@ module ytd_scheduler
         if (!backlog[class_index]) begin
           next = cleared[class_index];
         end else if (dispatch && (served == class_t'(class_index))) begin
-          next = grow[class_index] ? grown_charged[class_index] : keep_charged[class_index];
+          next = grow[class_index] ? grown_charged[class_index][use_second[class_index]]
+              : keep_charged[class_index][use_second[class_index]];
         end else begin
           next = grow[class_index] ? grown[class_index] : keep[class_index];
         end
