@@ -17,6 +17,9 @@ DECISION_WINDOW = 16
 # A flush starts up to four cycles after its cause, and a commit in those cycles may land.
 FLUSH_START_SLACK = 4
 
+# Snapshots kept for the decisions that ended without a commit since the last one
+HISTORY_LIMIT = 256
+
 # Hidden decisions that add quanta without a commit, searched between two commits
 HIDDEN_ROUND_LIMIT = 64
 STATE_LIMIT = 64
@@ -176,6 +179,13 @@ def clear_empty(values, queued):
     return tuple(0 if value > 0 and index not in queued else value for index, value in enumerate(values))
 
 
+def trim_by_cost(costs, limit=STATE_LIMIT):
+    """Keep the states that assume the fewest hidden quantum additions, then the nearest the plain reading."""
+    ranked = sorted(costs, key=lambda state: (costs[state], sum(abs(value) for value in state.values), state.values,
+                                              state.last))
+    return set(ranked[:limit])
+
+
 def trim(states, limit=STATE_LIMIT):
     """Keep the states nearest the plain reading, so the set stays small."""
     if len(states) <= limit:
@@ -188,7 +198,7 @@ def trim(states, limit=STATE_LIMIT):
 class LegalSet:
     """Commits against the set of outcomes the specification allows at each decision."""
 
-    history: deque = field(default_factory=lambda: deque(maxlen=DECISION_WINDOW + 1))
+    history: deque = field(default_factory=lambda: deque(maxlen=HISTORY_LIMIT))
     states: set = field(default_factory=lambda: {Deficits((0,) * NUM_CLASSES, last) for last in range(NUM_CLASSES)})
     taken: set = field(default_factory=set)
     droppable_since: dict = field(default_factory=dict)
@@ -211,26 +221,32 @@ class LegalSet:
                 self.droppable_since.pop(tile.uid, None)
 
     def window(self):
-        return list(self.history)
+        return list(self.history)[-(DECISION_WINDOW + 1):]
+
+    def hidden_window(self):
+        """Snapshots that a decision ending after the last commit may rest on."""
+        first = self.last_commit_cycle - DECISION_WINDOW
+        return [snapshot for snapshot in self.history if snapshot.cycle >= first] or self.window()
 
     # HIDDEN DECISIONS
     def hidden_views(self):
         """Eligible class sets of every enabled accelerator in the window, with the weights in force."""
         views = set()
-        for snapshot in self.window():
+        for snapshot in self.hidden_window():
             for acc in range(NUM_ACCS):
                 if snapshot.config.enable[acc]:
                     views.add((snapshot.eligible_classes(acc), snapshot.config.weight))
         return views
 
     def expand(self):
-        """States reachable by decisions that changed the deficits and committed nothing.
+        """States reachable by decisions that changed the deficits and committed nothing, each with
+        the number of such additions it assumes.
 
         A decision adds the quanta without a commit only where no eligible class holds a positive
         deficit, for instance a turn held for a large tile.
         """
         queued_sets = set()
-        for snapshot in (self.history[0], self.history[-1]):
+        for snapshot in self.hidden_window():
             queued_sets.add(snapshot.queued_classes)
             queued_sets.add(snapshot.head_classes())
         views = self.hidden_views()
@@ -241,8 +257,8 @@ class LegalSet:
                 frontier.add(Deficits(clear_empty(state.values, queued), state.last))
         # At most one addition per decision and one decision per cycle
         rounds = min(HIDDEN_ROUND_LIMIT, self.history[-1].cycle - self.last_commit_cycle + DECISION_WINDOW)
-        reached = set(frontier)
-        for _ in range(rounds):
+        reached = dict.fromkeys(frontier, 0)
+        for additions in range(1, rounds + 1):
             following = set()
             for state in frontier:
                 weights = {weight for classes, weight in views
@@ -255,7 +271,8 @@ class LegalSet:
             if not following:
                 break
             frontier = trim(following, FRONTIER_LIMIT)
-            reached |= frontier
+            for state in frontier:
+                reached.setdefault(state, additions)
         return reached
 
     # DISPATCH DECISION
@@ -290,7 +307,7 @@ class LegalSet:
         self.last_commit_cycle = commit.cycle
 
     def hide(self, stream):
-        """A taken head is gone for every later decision, and for those already in flight the commit fails."""
+        """A taken head is gone for every later decision, and those already in flight take the runner-up of its class."""
         tile = self.history[-1].heads[stream]
         for index, snapshot in enumerate(self.history):
             if snapshot.heads[stream] is tile:
@@ -330,11 +347,10 @@ class LegalSet:
         if since is not None and commit.cycle - since >= DECISION_WINDOW:
             raise ModelError(f"{where}, a head to be dropped since cycle {since}")
 
+        # Decisions since the last commit may have added quanta and committed nothing, so the
+        # states they reach are matched as well as the plain ones.
         views = self.decision_views(acc)
-        successors, reasons = self.match(self.states, views, commit, tile)
-        if not successors:
-            # Only then look for decisions that added quanta and committed nothing
-            successors, reasons = self.match(self.expand(), views, commit, tile)
+        successors, reasons = self.match(self.expand(), views, commit, tile)
         if not successors:
             latest = window[-1]
             eligible = any(snapshot.eligible(tile, acc) for snapshot in window)
@@ -354,12 +370,12 @@ class LegalSet:
                 detail += f"; the committed head was loaded at cycle {shown[0]}"
             raise error(f"{where} (class {commit.tile_class}, deadline {tile.deadline}) is outside the legal set: "
                         f"{detail}")
-        self.states = trim(successors)
+        self.states = trim_by_cost(successors)
 
     def match(self, states, views, commit, tile):
-        successors = set()
+        successors = {}
         reasons = []
-        for state in states:
+        for state, cost in states.items():
             for classes, winners, weight, queued, cycle in views:
                 if not classes:
                     continue
@@ -374,7 +390,8 @@ class LegalSet:
                 if chosen == commit.tile_class and winner.uid == tile.uid:
                     values = list(values)
                     values[chosen] -= tile.cells
-                    successors.add(Deficits(tuple(values), chosen))
+                    successor = Deficits(tuple(values), chosen)
+                    successors[successor] = min(cost, successors.get(successor, cost))
                 elif len(reasons) < 4:
                     reasons.append(f"deficits {state.values} last {state.last} at cycle {cycle}: "
                                    f"class {chosen}, stream {winner.stream} deadline {winner.deadline}")

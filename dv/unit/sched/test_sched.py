@@ -31,6 +31,7 @@ QUEUE_DEPTH = 2
 WATCHDOG_CYCLES = 2000
 
 STRESS_CYCLES = 30000
+RATE_CYCLES = 4000
 
 # Cycles for a configuration write to reach every decision
 SETTLE_CYCLES = DECISION_WINDOW + 4
@@ -129,6 +130,7 @@ class Bench:
         self.heads = [None] * NUM_STREAMS
         self.stale = [{} for _ in range(NUM_STREAMS)]
         self.refill_at = [None] * NUM_STREAMS
+        self.refilling = [False] * NUM_STREAMS
         self.heads_changed = True
         self.refill_delay = (2, 4)
         self.closed = frozenset()
@@ -183,7 +185,7 @@ class Bench:
         self.drive("frame_closed", pack_grid([int(c in self.closed) for c in range(NUM_CONTEXTS)], 1))
 
     def queued(self, stream):
-        return self.heads[stream] is not None or bool(self.queues[stream])
+        return self.heads[stream] is not None or (self.refilling[stream] and bool(self.queues[stream]))
 
     async def start(self):
         Clock(self.dut.clk, 2, unit="ns").start()
@@ -303,6 +305,7 @@ class Bench:
         self.last_commit_cycle = self.cycle
         self.stale[commit.stream] = tile.head_fields()
         self.heads[commit.stream] = None
+        self.refilling[commit.stream] = bool(self.queues[commit.stream])
         self.heads_changed = True
         if commit.drop:
             if self.rng.random() < self.drop_room_busy:
@@ -315,16 +318,20 @@ class Bench:
             acc.advance(self.rng)
         if not self.drop_room and self.drop_room_busy and self.rng.random() < 0.3:
             self.drop_room = True
+        # A tile enqueued on an empty list shows as head and as queued in the same cycle, as the
+        # queue manager loads it directly. Only the entry behind a dequeued head takes a refill.
         for stream in range(NUM_STREAMS):
             if self.heads[stream] is not None or not self.queues[stream]:
                 self.refill_at[stream] = None
                 continue
             if self.refill_at[stream] is None:
-                self.refill_at[stream] = self.cycle + self.rng.randint(*self.refill_delay)
+                delay = self.rng.randint(*self.refill_delay) if self.refilling[stream] else 1
+                self.refill_at[stream] = self.cycle + delay
             if self.cycle + 1 >= self.refill_at[stream]:
                 self.heads[stream] = self.queues[stream].popleft()
                 self.heads_changed = True
                 self.refill_at[stream] = None
+                self.refilling[stream] = False
 
     def takeable(self, snapshot, statuses):
         for tile in snapshot.heads:
@@ -729,10 +736,7 @@ async def test_dwrr_rotation(dut):
     expect_order(bench)
 
 
-# Known issue: with decisions of several accelerators in flight the scheduler serves a class
-# whose head is the only eligible one while the heads of classes with larger deficits refill,
-# where the model asks for the larger deficit.
-@cocotb.test(expect_fail=True)
+@cocotb.test()
 async def test_dwrr_zero_deficit(dut):
     """A class whose deficit is exactly zero is passed over, also with two accelerators deciding."""
     bench = await make_bench(dut, Config(enable=only_accs(0, 1), weight=(64, 32, 16, 1)))
@@ -780,10 +784,7 @@ async def test_dwrr_class_not_stream(dut):
     expect(abs(cells[0] - cells[1]) <= 64 + 16, f"cells per class {cells} with equal weights")
 
 
-# Known issue: with decisions of several accelerators in flight the scheduler serves a class
-# whose head is the only eligible one while the heads of classes with larger deficits refill,
-# where the model asks for the larger deficit.
-@cocotb.test(expect_fail=True)
+@cocotb.test()
 async def test_dwrr_share(dut):
     """Three backlogged classes weighted 4:2:1 keep within 3 points of their share in every 8,192-cell window."""
     bench = await make_bench(dut, Config(weight=(64, 32, 16, 1)))
@@ -923,10 +924,32 @@ async def test_r12_one_decision_per_acc(dut):
                                      f"below a decision's latency of {latency}")
 
 
+@cocotb.test()
+async def test_decisions_in_flight(dut):
+    """Eight accelerators deciding back to back on backlogged streams, each commit checked, the dispatch rate printed."""
+    bench = await make_bench(dut, Config(weight=(32, 32, 32, 32)))
+    for accelerator in bench.accs:
+        quiet(bench, accelerator.index)
+        accelerator.returns_enabled = True
+        accelerator.return_rate = 1.0
+    await bench.run(SETTLE_CYCLES)
+    bench.defer_order_errors = True
+    start = bench.cycle
+    while bench.cycle - start < RATE_CYCLES:
+        for stream in range(NUM_STREAMS):
+            while len(bench.queues[stream]) < 2:
+                bench.enqueue(stream=stream, cells=4, tile_class=stream % NUM_CLASSES)
+        await bench.step()
+    rate = len(bench.dispatched(since=start)) / RATE_CYCLES
+    dut._log.info(f"{rate:.3f} dispatches per cycle with eight accelerators deciding")
+    expect_order(bench)
+
+
 # RANDOM STRESS
-# Known issue: with decisions of several accelerators in flight the scheduler serves a class
-# whose head is the only eligible one while the heads of classes with larger deficits refill,
-# where the model asks for the larger deficit.
+# Known issue: most turns here end without a commit (cell credits, affinity, flushes), and each
+# may add the quanta. The legal set follows a bounded number of such additions between two commits,
+# and the first commit it reports comes after a run of them. Whether any reported commit breaks
+# the selection rules is not settled.
 @cocotb.test(expect_fail=True)
 async def test_random_stress(dut):
     """Random traffic, credits, flushes, closes and configuration, with every commit checked."""
