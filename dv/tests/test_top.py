@@ -1276,9 +1276,7 @@ async def test_s4_tag_reservation(dut):
     await uvm_root().run_test(ReviewS4TagsHeldByBlockedClass)
 
 
-# Known issue: each class has one stream, so after a dispatch its only head is refilled and not eligible.
-# The scheduler then adds the quanta and serves another class, and classes 1 and 2 get about equal shares.
-@cocotb.test(expect_fail=True)
+@cocotb.test()
 async def test_sharing_weights(dut):
     """Classes weighted 4:2:1 at 150% load, each class's cell share per 8,192-cell window printed against 3 points."""
     await uvm_root().run_test(SharingWeights)
