@@ -233,6 +233,16 @@ module ytd_scheduler_checker
     assert property (@(posedge clk) disable iff (!rst_n) in_pipeline[acc] <= 4'd1);
   end
 
+  // HEAD FILE, as the commit stage relies on it
+  for (genvar stream = 0; stream < NUM_STREAMS; stream++) begin : g_head_held
+    assert property (@(posedge clk) disable iff (!rst_n)
+        rst_n && head[stream].valid && !(commit_valid && (commit_stream == stream_t'(stream)))
+        |=> head[stream].valid && (head[stream].tag == $past(
+        head[stream].tag
+    )))
+    else $error("stream %0d head changed without a commit", stream);
+  end
+
   // RUNNER-UP
   for (genvar class_index = 0; class_index < NUM_CLASSES; class_index++) begin : g_runner
     assert property (@(posedge clk) disable iff (!rst_n)

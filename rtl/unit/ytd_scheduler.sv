@@ -322,17 +322,26 @@ module ytd_scheduler
   end
 
   // CLASS QUANTA
+  // The sums of the quantum with itself and with the ceiling are held in registers, so each
+  // deficit update adds at most three terms.
   logic [NUM_CLASSES-1:0][WEIGHT_W-1:0] quantum;
+  logic [NUM_CLASSES-1:0][WEIGHT_W:0] quantum_twice;
   deficit_t [NUM_CLASSES-1:0] ceiling;  // quantum + SURPLUS
+  logic [NUM_CLASSES-1:0][DEFICIT_W:0] ceiling_grown;  // ceiling + quantum
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       quantum <= '0;
+      quantum_twice <= '0;
       ceiling <= '0;
+      ceiling_grown <= '0;
     end else begin
       for (int class_index = 0; class_index < NUM_CLASSES; class_index++) begin
         quantum[class_index] <= cfg.class_cfg[class_index].weight;
+        quantum_twice[class_index] <= {cfg.class_cfg[class_index].weight, 1'b0};
         ceiling[class_index] <= DEFICIT_W'(cfg.class_cfg[class_index].weight) + DEFICIT_W'(SURPLUS);
+        ceiling_grown[class_index] <= (DEFICIT_W + 1)'({cfg.class_cfg[class_index].weight, 1'b0})
+            + (DEFICIT_W + 1)'(SURPLUS);
       end
     end
   end
@@ -388,14 +397,18 @@ module ytd_scheduler
     for (int class_index = 0; class_index < NUM_CLASSES; class_index++) begin
       wide_t current;
       wide_t quantity;
+      wide_t twice;
       wide_t limit;
+      wide_t limit_grown;
       wide_t cells[2];
       logic above_surplus;
       logic above_ceiling;
 
       current = wide_t'(deficit[class_index]);
       quantity = wide_t'(quantum[class_index]);
+      twice = wide_t'(quantum_twice[class_index]);
       limit = wide_t'(ceiling[class_index]);
+      limit_grown = wide_t'(ceiling_grown[class_index]);
       cells[0] = wide_t'(class_first[class_index].cells);
       cells[1] = wide_t'(class_second[class_index].cells);
       above_surplus = current > wide_t'(SURPLUS);
@@ -403,17 +416,17 @@ module ytd_scheduler
 
       cleared[class_index] = positive[class_index] ? balance('0, quantity) :
           balance(current, current + quantity);
-      keep[class_index] = above_ceiling ? balance(limit, limit + quantity) :
+      keep[class_index] = above_ceiling ? balance(limit, limit_grown) :
           balance(current, current + quantity);
-      grown[class_index] = above_surplus ? balance(limit, limit + quantity) :
-          balance(current + quantity, current + quantity + quantity);
+      grown[class_index] = above_surplus ? balance(limit, limit_grown) :
+          balance(current + quantity, current + twice);
       for (int pick = 0; pick < 2; pick++) begin
         keep_charged[class_index][pick] = above_ceiling ?
-            balance(limit - cells[pick], limit - cells[pick] + quantity) :
+            balance(limit - cells[pick], limit_grown - cells[pick]) :
             balance(current - cells[pick], current - cells[pick] + quantity);
         grown_charged[class_index][pick] = above_surplus ?
-            balance(limit - cells[pick], limit - cells[pick] + quantity) :
-            balance(current + quantity - cells[pick], current + quantity + quantity - cells[pick]);
+            balance(limit - cells[pick], limit_grown - cells[pick]) :
+            balance(current + quantity - cells[pick], current + twice - cells[pick]);
       end
     end
   end
@@ -505,15 +518,17 @@ module ytd_scheduler
       && !acc_status.flushing[check_acc] && acc_enable[check_acc]
       && acc_status.queue_room[check_acc];
 
-  // The head file drops a dequeued stream one cycle after its commit, so that stream is blocked here.
+  // A head that held its tag at the winner fetch holds it here unless the commit on the bus takes
+  // it, because the head file changes a valid head only at a dequeue. So only that commit and the
+  // drop flags are checked again, which keeps the head file mux off the deficit path.
   // The runner-up is taken only when the winner is gone, and the chosen one must fit the credits.
   for (genvar class_index = 0; class_index < NUM_CLASSES; class_index++) begin : g_usable
     assign first_usable[class_index] = class_first[class_index].current
-        && open_head[class_first[class_index].stream]
-        && (head.head[class_first[class_index].stream].tag == class_first[class_index].tag);
+        && !(commit.valid && (commit.stream == class_first[class_index].stream))
+        && !drop_flag[class_first[class_index].stream];
     assign second_usable[class_index] = class_second[class_index].current
-        && open_head[class_second[class_index].stream]
-        && (head.head[class_second[class_index].stream].tag == class_second[class_index].tag);
+        && !(commit.valid && (commit.stream == class_second[class_index].stream))
+        && !drop_flag[class_second[class_index].stream];
     assign use_second[class_index] = !first_usable[class_index] && second_usable[class_index];
     assign class_pick[class_index] = use_second[class_index] ? class_second[class_index]
         : class_first[class_index];
