@@ -6,6 +6,8 @@ rtl/assert/ytd_egress_engine_bind.sv
 rtl/assert/ytd_egress_engine_checker.sv
 rtl/assert/ytd_frame_sequencer_bind.sv
 rtl/assert/ytd_frame_sequencer_checker.sv
+rtl/assert/ytd_frame_sequencer_records_bind.sv
+rtl/assert/ytd_frame_sequencer_records_checker.sv
 rtl/assert/ytd_ingress_port_bind.sv
 rtl/assert/ytd_ingress_port_checker.sv
 rtl/assert/ytd_queue_manager_bind.sv

@@ -31,11 +31,10 @@ bind ytd_frame_sequencer ytd_frame_sequencer_checker u_checker (
     .sweep_release      (sweep_release),
     .s3_context         (s3_context),
     .rec_start          (rec_start),
-    .rec_stream         (rec_fetch_stream),
-    .rec_context        (rec_fetch_context),
-    .rec_close_time     (rec_fetch_header.close_time),
-    .rec_written        (rec_fetch_header.written),
-    .ctx_close_time     (ctx_close_time),
-    .ctx_written        (ctx_written),
-    .rec_fifo_count     (rec_fifo_count)
+    .rec_stream         (rec_stream),
+    .rec_context        (rec_context),
+    .now                (cfg.now),
+    .stream_cfg         (cfg.stream_cfg),
+    .ctx_deadline       (ctx_deadline),
+    .ctx_reason         (ctx_reason)
 );

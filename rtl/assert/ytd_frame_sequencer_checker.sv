@@ -2,9 +2,8 @@
 module ytd_frame_sequencer_checker
   import ytd_pkg::*;
 #(
-    localparam int unsigned STATE_W = 3,
-    localparam int unsigned FLIGHT_W = TAG_COUNT_W,
-    localparam int unsigned RECORD_FIFO_DEPTH = 16
+    localparam int unsigned STATE_W  = 3,
+    localparam int unsigned FLIGHT_W = TAG_COUNT_W
 ) (
     input logic clk,
     input logic rst_n,
@@ -43,15 +42,17 @@ module ytd_frame_sequencer_checker
     input logic rec_start,
     input stream_t rec_stream,
     input context_t rec_context,
-    input time_t rec_close_time,
-    input logic [TILE_COUNT_W-1:0] rec_written,
-    input time_t [NUM_CONTEXTS-1:0] ctx_close_time,
-    input logic [NUM_CONTEXTS-1:0][TILE_COUNT_W-1:0] ctx_written,
-    input logic [$clog2(RECORD_FIFO_DEPTH):0] rec_fifo_count
+
+    input time_t now,
+    input stream_cfg_t [NUM_STREAMS-1:0] stream_cfg,
+    input time_t [NUM_CONTEXTS-1:0] ctx_deadline,
+    input close_reason_e [NUM_CONTEXTS-1:0] ctx_reason
 );
 
   localparam logic [STATE_W-1:0] CTX_FREE = 3'd0;
+  localparam logic [STATE_W-1:0] CTX_OPEN = 3'd1;
   localparam logic [STATE_W-1:0] CTX_CLOSING = 3'd2;
+  localparam int unsigned SWEEP_GRACE_AGE = 4;  // cycles from the sweep's read of grace to the close
   localparam int unsigned SLOT_W = $clog2(CONTEXTS_PER_STREAM);
 
   // WINDOW CHECK
@@ -103,6 +104,24 @@ module ytd_frame_sequencer_checker
       ctx_frame[s3_context] == window_start[s3_context[CONTEXT_W-1:SLOT_W]])
   else $error("context returned ahead of an older frame of its stream");
 
+  // DEADLINE CLOSE
+  // A deadline close must be due on the deadline that the context holds when it closes. A context
+  // reopened after the sweep read it has a new deadline, and closing it on the old one fails here.
+  for (genvar c = 0; c < NUM_CONTEXTS; c++) begin : g_deadline_close
+    assert property (@(posedge clk) disable iff (!rst_n) $past(
+        ctx_state[c]
+    ) == CTX_OPEN && ctx_state[c] == CTX_CLOSING && ctx_reason[c] == CLOSE_DEADLINE |-> $signed(
+        time_t'($past(
+            now
+        ) - $past(
+            ctx_deadline[c]
+        ) - $past(
+            stream_cfg[c/CONTEXTS_PER_STREAM].grace, SWEEP_GRACE_AGE
+        ))
+    ) >= 0)
+    else $error("context %0d closed before its deadline and grace had passed", c);
+  end
+
   // RESULT FRAME CHECK
   assert property (@(posedge clk) disable iff (!rst_n) check_resp_valid == $past(check_valid))
   else $error("frame check not answered in the next cycle");
@@ -124,9 +143,8 @@ module ytd_frame_sequencer_checker
   else $error("record started for a frame that is not the oldest closed one");
 
   assert property (@(posedge clk) disable iff (!rst_n)
-      rec_start |-> rec_context == {rec_stream, record_frame[rec_stream][SLOT_W-1:0]} &&
-      rec_close_time == ctx_close_time[rec_context] && rec_written == ctx_written[rec_context])
-  else $error("record started with fields that changed after they were read");
+      rec_start |-> rec_context == {rec_stream, record_frame[rec_stream][SLOT_W-1:0]})
+  else $error("record started for another context than its stream's oldest");
 
   assert property (@(posedge clk) disable iff (!rst_n)
       record_valid && !record_ready |=> record_valid && $stable(
@@ -145,13 +163,5 @@ module ytd_frame_sequencer_checker
       record_valid |-> record_data[0][AXI_DATA_W-1:128] == '0 && record_addr[7:0] == '0)
   else $error("record header reserved bits or slot alignment wrong");
 
-  assert property (@(posedge clk) disable iff (!rst_n) record_done |-> rec_fifo_count != '0)
-  else $error("record B with no record outstanding");
-
-  assert property (@(posedge clk) disable iff (!rst_n)
-      record_valid && record_ready |-> rec_fifo_count < ($clog2(
-      RECORD_FIFO_DEPTH
-  ) + 1)'(RECORD_FIFO_DEPTH))
-  else $error("outstanding record FIFO overflow");
 
 endmodule

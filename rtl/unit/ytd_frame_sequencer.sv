@@ -21,13 +21,10 @@ module ytd_frame_sequencer
   localparam int unsigned SLOT_W = $clog2(CONTEXTS_PER_STREAM);
   localparam int unsigned FLIGHT_W = TAG_COUNT_W;
   localparam int unsigned RECORD_FIFO_DEPTH = 16;
-  localparam int unsigned RECORD_FIFO_W = $clog2(RECORD_FIFO_DEPTH);
-  localparam int unsigned RECORD_SHIFT = $clog2(RECORD_BYTES);
   localparam int unsigned STALL_COUNT_W = $clog2(NUM_STREAMS) + 1;
   localparam logic signed [FRAME_W-1:0] WINDOW_LAST = FRAME_W'(CONTEXTS_PER_STREAM - 1);
   localparam int unsigned TIME_LOW_W = TIME_W / 2;
   localparam int unsigned TIME_HIGH_W = TIME_W - TIME_LOW_W;
-  localparam int unsigned ADDR_LOW_W = AXI_ADDR_W / 2;
 
   typedef enum logic [2:0] {
     CTX_FREE = 3'd0,
@@ -37,32 +34,9 @@ module ytd_frame_sequencer
     CTX_RECORDED = 3'd4  // waiting for the ring read index to pass
   } context_state_e;
 
-  typedef enum logic [1:0] {
-    REC_IDLE = 2'd0,
-    REC_READ = 2'd1,
-    REC_SEND = 2'd2
-  } record_state_e;
-
   typedef logic [BITMAP_WORD_W-1:0] bitmap_word_t;
   typedef logic [TILE_COUNT_W-1:0] tile_count_t;
   typedef logic [RING_IDX_W-1:0] ring_idx_t;
-
-  typedef struct packed {
-    logic [127:0]      zero;        // 255:128
-    time_t             close_time;  // 127:96
-    logic [20:0]       spare_75;    // 95:75
-    tile_count_t       expected;    // 74:64
-    logic [4:0]        spare_59;    // 63:59
-    tile_count_t       missing;     // 58:48
-    logic [4:0]        spare_43;    // 47:43
-    tile_count_t       written;     // 42:32
-    logic [6:0]        spare_25;    // 31:25
-    close_reason_e     reason;      // 24
-    logic [SLOT_W-1:0] buffer;      // 23:22
-    logic              spare_21;    // 21
-    stream_t           stream;      // 20:16
-    frame_t            frame;       // 15:0
-  } record_header_t;
 
   // CONTEXT STATE
   context_state_e [NUM_CONTEXTS-1:0] ctx_state;
@@ -202,22 +176,25 @@ module ytd_frame_sequencer
   );
 
   // TILE OUTCOME, READ STAGE
-  logic                      done_fire;
-  logic                      d1_valid;
-  context_t                  d1_context;
-  logic     [WORD_IDX_W-1:0] d1_word;
-  logic     [ BIT_IDX_W-1:0] d1_bit;
-  logic                      d1_written;
-  logic                      d1_word_valid;
-  logic                      d1_forward;
-  context_t                  done_context;
-  logic     [WORD_IDX_W-1:0] done_word;
-  logic                      done_open;
+  logic                        done_fire;
+  logic                        d1_valid;
+  context_t                    d1_context;
+  logic     [  WORD_IDX_W-1:0] d1_word;
+  logic     [   BIT_IDX_W-1:0] d1_bit;
+  logic                        d1_written;
+  logic                        d1_word_valid;
+  logic                        d1_forward;
+  logic     [NUM_CONTEXTS-1:0] d1_here;  // context of a valid outcome, one-hot
+  context_t                    done_context;
+  logic     [  WORD_IDX_W-1:0] done_word;
+  logic                        done_open;
 
   assign frame.done_ready = 1'b1;
   assign done_fire = frame.done_valid;
   assign done_context = frame.done_context;
   assign done_word = frame.done_tile_index[TILE_IDX_W-1:BIT_IDX_W];
+  assign ram_read = done_fire;
+  assign ram_read_addr = {done_context, done_word};
 
   // The word valid bit and the forward match are looked up a cycle early. An open in this cycle
   // clears the valid bit, and a bitmap write in this cycle is taken over by the forward path.
@@ -232,6 +209,7 @@ module ytd_frame_sequencer
       d1_bit <= '0;
       d1_written <= 1'b0;
       d1_word_valid <= 1'b0;
+      d1_here <= '0;
     end else begin
       d1_valid <= done_fire;
       d1_context <= done_context;
@@ -239,6 +217,9 @@ module ytd_frame_sequencer
       d1_bit <= frame.done_tile_index[BIT_IDX_W-1:0];
       d1_written <= frame.done_written;
       d1_word_valid <= word_valid[done_context][done_word] && !done_open;
+      for (int c = 0; c < NUM_CONTEXTS; c++) begin
+        d1_here[c] <= done_fire && done_context == context_t'(c);
+      end
     end
   end
 
@@ -286,9 +267,7 @@ module ytd_frame_sequencer
       forward_data <= ram_write_data;
       d2_valid <= d1_set;
       d2_full <= ctx_written[d1_context] + 1'b1 == ctx_expected[d1_context] && !d1_open;
-      for (int c = 0; c < NUM_CONTEXTS; c++) begin
-        d2_here[c] <= d1_context == context_t'(c);
-      end
+      d2_here <= d1_here;
     end
   end
 
@@ -416,248 +395,51 @@ module ytd_frame_sequencer
   assign sweep_release = s3_valid && s3_passed && ctx_state[s3_context] == CTX_RECORDED &&
       s3_frame_same && s3_window_match;
 
-  // RECORD CANDIDATES
-  logic [NUM_STREAMS-1:0] record_waiting;
-  logic [NUM_STREAMS-1:0] record_room;
-  logic [NUM_STREAMS-1:0] record_ready;
-  logic [NUM_STREAMS-1:0] record_stall;
+  // COMPLETION RECORDS
+  logic     [NUM_CONTEXTS-1:0] ctx_quiet;
+  logic                        rec_start;
+  stream_t                     rec_stream;
+  context_t                    rec_context;
+  context_t                    done_record_context;
+  stream_t                     done_record_stream;
+  logic     [ NUM_STREAMS-1:0] record_stall;
 
-  always_comb begin
-    for (int s = 0; s < NUM_STREAMS; s++) begin
-      automatic context_t  candidate = {stream_t'(s), record_frame[s][SLOT_W-1:0]};
-      automatic ring_idx_t used = ring_issue[s] - cfg.stream_cfg[s].ring_read;
-      record_waiting[s] = record_frame[s] != next_frame[s] &&
-          ctx_state[candidate] == CTX_CLOSING && ctx_in_flight[candidate] == '0;
-      record_room[s] = {1'b0, used} < (17'(1) << cfg.stream_cfg[s].ring_log2);
-    end
+  for (genvar c = 0; c < NUM_CONTEXTS; c++) begin : g_quiet
+    assign ctx_quiet[c] = ctx_state[c] == CTX_CLOSING && ctx_in_flight[c] == '0;
   end
 
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      record_ready <= '0;
-      record_stall <= '0;
-    end else begin
-      record_ready <= record_waiting & record_room;
-      record_stall <= record_waiting & ~record_room;
-    end
-  end
+  ytd_frame_sequencer_records #(
+      .RECORD_FIFO_DEPTH(RECORD_FIFO_DEPTH)
+  ) u_records (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .stream_cfg       (cfg.stream_cfg),
+      .record_frame     (record_frame),
+      .next_frame       (next_frame),
+      .ring_issue       (ring_issue),
+      .ctx_quiet        (ctx_quiet),
+      .ctx_frame        (ctx_frame),
+      .ctx_expected     (ctx_expected),
+      .ctx_written      (ctx_written),
+      .ctx_reason       (ctx_reason),
+      .ctx_close_time   (ctx_close_time),
+      .word_valid       (word_valid),
+      .bitmap_write     (ram_write),
+      .bitmap_write_addr(ram_write_addr),
+      .bitmap_write_data(ram_write_data),
+      .rec_start        (rec_start),
+      .rec_stream       (rec_stream),
+      .rec_context      (rec_context),
+      .record_valid     (frame.record_valid),
+      .record_ready     (frame.record_ready),
+      .record_addr      (frame.record_addr),
+      .record_data      (frame.record_data),
+      .record_done      (frame.record_done),
+      .done_context     (done_record_context),
+      .record_stall     (record_stall)
+  );
 
-  // RECORD ENGINE
-  record_state_e                                           rec_state;
-  stream_t                                                 rec_last_stream;
-  logic                                                    rec_choice_valid;
-  stream_t                                                 rec_choice;
-  logic                                                    rec_pick_valid;
-  stream_t                                                 rec_pick;
-  logic                                                    rec_fetch_valid;
-  stream_t                                                 rec_fetch_stream;
-  context_t                                                rec_fetch_context;
-  record_header_t                                          rec_fetch_header;
-  addr_t                                                   rec_fetch_base;
-  ring_idx_t                                               rec_fetch_slot;
-  logic                                                    rec_start;
-  context_t                                                rec_pick_context;
-  ring_idx_t                                               rec_slot_mask;
-  context_t                                                rec_context;
-  logic           [       WORD_IDX_W:0]                    rec_issued;
-  logic           [       WORD_IDX_W:0]                    rec_received;
-  logic                                                    rec_read_fire;
-  logic                                                    rec_data_valid;
-  logic           [     WORD_IDX_W-1:0]                    rec_data_word;
-  logic           [WORDS_PER_FRAME-1:0][BITMAP_WORD_W-1:0] rec_missing;
-  record_header_t                                          rec_header;
-  addr_t                                                   rec_base;
-  addr_t                                                   rec_offset;
-  addr_t                                                   rec_addr;
-  logic           [       ADDR_LOW_W:0]                    rec_addr_low;  // with its carry
-  bitmap_word_t                                            rec_expect_mask;
-  bitmap_word_t                                            rec_word;
-  logic           [    RECORD_FIFO_W:0]                    rec_fifo_count;
-  logic                                                    rec_fifo_full;
-  logic                                                    rec_take;
-  tile_count_t                                             rec_expected;
-
-  // round robin after the stream served last
-  always_comb begin
-    rec_choice_valid = 1'b0;
-    rec_choice = '0;
-    for (int step = NUM_STREAMS; step >= 1; step--) begin
-      automatic stream_t candidate = rec_last_stream + stream_t'(step);
-      if (record_ready[candidate]) begin
-        rec_choice_valid = 1'b1;
-        rec_choice = candidate;
-      end
-    end
-  end
-
-  // The choice is registered, and the fields of its context are registered in the next cycle.
-  // Both stay valid because only this engine takes a context out of closing, and the engine is
-  // busy for more than 32 cycles after every start.
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      rec_pick_valid <= 1'b0;
-      rec_pick <= '0;
-      rec_pick_context <= '0;
-      rec_fetch_valid <= 1'b0;
-    end else begin
-      rec_pick_valid <= rec_choice_valid && rec_state == REC_IDLE && !rec_pick_valid &&
-          !rec_fetch_valid;
-      rec_pick <= rec_choice;
-      rec_pick_context <= {rec_choice, record_frame[rec_choice][SLOT_W-1:0]};
-      rec_fetch_valid <= rec_pick_valid && rec_state == REC_IDLE;
-    end
-  end
-
-  // FIELDS OF THE PICKED CONTEXT
-  assign rec_slot_mask = ring_idx_t'((17'(1) << cfg.stream_cfg[rec_pick].ring_log2) - 1'b1);
-
-  always_ff @(posedge clk) begin
-    if (rec_pick_valid) begin
-      rec_fetch_stream <= rec_pick;
-      rec_fetch_context <= rec_pick_context;
-      rec_fetch_base <= cfg.stream_cfg[rec_pick].ring_base;
-      rec_fetch_slot <= ring_issue[rec_pick] & rec_slot_mask;
-      rec_fetch_header <= '{
-          close_time: ctx_close_time[rec_pick_context],
-          expected: ctx_expected[rec_pick_context],
-          written: ctx_written[rec_pick_context],
-          reason: ctx_reason[rec_pick_context],
-          buffer: ctx_frame[rec_pick_context][SLOT_W-1:0],
-          stream: rec_pick,
-          frame: ctx_frame[rec_pick_context],
-          default: '0
-      };
-    end
-  end
-
-  assign rec_start = rec_state == REC_IDLE && rec_fetch_valid;
-  assign rec_read_fire = rec_state == REC_READ && !done_fire &&
-      rec_issued != (WORD_IDX_W + 1)'(WORDS_PER_FRAME);
-  assign rec_fifo_full = rec_fifo_count == (RECORD_FIFO_W + 1)'(RECORD_FIFO_DEPTH);
-  assign rec_take = frame.record_valid && frame.record_ready;
-
-  assign ram_read = done_fire || rec_read_fire;
-  assign ram_read_addr = done_fire ? {frame.done_context, frame.done_tile_index[TILE_IDX_W-1:BIT_IDX_W]}
-                                   : {rec_context, rec_issued[WORD_IDX_W-1:0]};
-
-  // missing = expected and not written
-  always_comb begin
-    if ({1'b0, rec_data_word} < rec_expected[TILE_COUNT_W-1:BIT_IDX_W]) begin
-      rec_expect_mask = '1;
-    end else if ({1'b0, rec_data_word} == rec_expected[TILE_COUNT_W-1:BIT_IDX_W]) begin
-      rec_expect_mask = (bitmap_word_t'(1) << rec_expected[BIT_IDX_W-1:0]) - 1'b1;
-    end else begin
-      rec_expect_mask = '0;
-    end
-  end
-
-  assign rec_word = word_valid[rec_context][rec_data_word] ? ram_read_data : '0;
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      rec_state <= REC_IDLE;
-      rec_last_stream <= '0;
-      rec_context <= '0;
-      rec_issued <= '0;
-      rec_received <= '0;
-      rec_data_valid <= 1'b0;
-      rec_data_word <= '0;
-      rec_missing <= '0;
-      rec_header <= '0;
-      rec_base <= '0;
-      rec_offset <= '0;
-      rec_addr <= '0;
-      rec_addr_low <= '0;
-      rec_expected <= '0;
-      frame.record_valid <= 1'b0;
-    end else begin
-      rec_data_valid <= rec_read_fire;
-      rec_data_word <= rec_issued[WORD_IDX_W-1:0];
-
-      // The address is added in two halves over two cycles, which the bitmap reads cover by far
-      rec_addr_low <= (ADDR_LOW_W + 1)'(rec_base[ADDR_LOW_W-1:0])
-          + (ADDR_LOW_W + 1)'(rec_offset[ADDR_LOW_W-1:0]);
-      rec_addr <= {
-        rec_base[AXI_ADDR_W-1:ADDR_LOW_W] + rec_offset[AXI_ADDR_W-1:ADDR_LOW_W]
-            + (AXI_ADDR_W - ADDR_LOW_W)'(rec_addr_low[ADDR_LOW_W]),
-        rec_addr_low[ADDR_LOW_W-1:0]
-      };
-
-      if (rec_data_valid) begin
-        rec_missing[rec_data_word] <= ~rec_word & rec_expect_mask;
-        rec_received <= rec_received + 1'b1;
-      end
-
-      unique case (rec_state)
-        REC_IDLE: begin
-          if (rec_start) begin
-            rec_state <= REC_READ;
-            rec_last_stream <= rec_fetch_stream;
-            rec_context <= rec_fetch_context;
-            rec_issued <= '0;
-            rec_received <= '0;
-            rec_expected <= rec_fetch_header.expected;
-            rec_base <= rec_fetch_base;
-            rec_offset <= {(AXI_ADDR_W - RING_IDX_W)'(0), rec_fetch_slot} << RECORD_SHIFT;
-            rec_header <= rec_fetch_header;
-            rec_header.missing <= rec_fetch_header.expected - rec_fetch_header.written;
-          end
-        end
-        REC_READ: begin
-          if (rec_read_fire) begin
-            rec_issued <= rec_issued + 1'b1;
-          end
-          if (rec_received == (WORD_IDX_W + 1)'(WORDS_PER_FRAME) && !rec_fifo_full) begin
-            rec_state <= REC_SEND;
-            frame.record_valid <= 1'b1;
-          end
-        end
-        REC_SEND: begin
-          if (rec_take) begin
-            rec_state <= REC_IDLE;
-            frame.record_valid <= 1'b0;
-          end
-        end
-        default: rec_state <= REC_IDLE;
-      endcase
-    end
-  end
-
-  assign frame.record_addr = rec_addr;
-  assign frame.record_data[0] = rec_header;
-  for (genvar beat = 1; beat < RECORD_BEATS; beat++) begin : g_record_beat
-    assign frame.record_data[beat] =
-        rec_missing[(beat-1)*(AXI_DATA_W/BITMAP_WORD_W)+:(AXI_DATA_W/BITMAP_WORD_W)];
-  end
-
-  // OUTSTANDING RECORDS
-  context_t [RECORD_FIFO_DEPTH-1:0] rec_fifo;
-  logic     [    RECORD_FIFO_W-1:0] rec_fifo_head;
-  logic     [    RECORD_FIFO_W-1:0] rec_fifo_tail;
-  context_t                         done_record_context;
-  stream_t                          done_record_stream;
-
-  assign done_record_context = rec_fifo[rec_fifo_head];
-  assign done_record_stream  = done_record_context[CONTEXT_W-1:SLOT_W];
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      rec_fifo <= '0;
-      rec_fifo_head <= '0;
-      rec_fifo_tail <= '0;
-      rec_fifo_count <= '0;
-    end else begin
-      if (rec_take) begin
-        rec_fifo[rec_fifo_tail] <= rec_context;
-        rec_fifo_tail <= rec_fifo_tail + 1'b1;
-      end
-      if (frame.record_done) begin
-        rec_fifo_head <= rec_fifo_head + 1'b1;
-      end
-      rec_fifo_count <= rec_fifo_count + (RECORD_FIFO_W + 1)'(rec_take) -
-          (RECORD_FIFO_W + 1)'(frame.record_done);
-    end
-  end
+  assign done_record_stream = done_record_context[CONTEXT_W-1:SLOT_W];
 
   // CONTEXT UPDATE
   always_ff @(posedge clk) begin
@@ -677,7 +459,7 @@ module ytd_frame_sequencer
         automatic logic [SLOT_W-1:0] slot = SLOT_W'(c);
         automatic stream_t stream = stream_t'(c >> SLOT_W);
         automatic logic check_here = c_ok && c_context == context_t'(c);
-        automatic logic done_here = d1_valid && d1_context == context_t'(c);
+        automatic logic done_here = d1_here[c];
 
         // open
         if (w_open && w_stream == stream && w_open_mask[slot]) begin
@@ -691,8 +473,10 @@ module ytd_frame_sequencer
         end
 
         // writes in flight and written tiles
-        if (check_here || done_here) begin
-          ctx_in_flight[c] <= ctx_in_flight[c] + FLIGHT_W'(check_here) - FLIGHT_W'(done_here);
+        if (check_here && !done_here) begin
+          ctx_in_flight[c] <= ctx_in_flight[c] + 1'b1;
+        end else if (done_here && !check_here) begin
+          ctx_in_flight[c] <= ctx_in_flight[c] - 1'b1;
         end
         if (done_here && d1_set) begin
           ctx_written[c] <= ctx_written[c] + 1'b1;
@@ -712,7 +496,7 @@ module ytd_frame_sequencer
         end
 
         // record and release
-        if (rec_start && rec_fetch_context == context_t'(c)) begin
+        if (rec_start && rec_context == context_t'(c)) begin
           ctx_state[c] <= CTX_WRITING;
           ctx_record_index[c] <= ring_issue[stream];
         end
@@ -754,7 +538,7 @@ module ytd_frame_sequencer
           window_start[s] <= window_start[s] + 1'b1;
         end
 
-        if (rec_start && rec_fetch_stream == stream_t'(s)) begin
+        if (rec_start && rec_stream == stream_t'(s)) begin
           record_frame[s] <= record_frame[s] + 1'b1;
           ring_issue[s]   <= ring_issue[s] + 1'b1;
         end
