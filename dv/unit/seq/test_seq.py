@@ -1,0 +1,425 @@
+import random
+from collections import deque
+
+import cocotb
+from cocotb.clock import Clock
+from cocotb.triggers import ReadOnly, RisingEdge
+
+from seq_model import (
+    CONTEXTS_PER_STREAM,
+    RING_MASK,
+    TIME_MASK,
+    ModelError,
+    SequencerModel,
+    StreamConfig,
+    unpack_record,
+)
+from ytd_fields import NUM_STREAMS
+
+NUM_CONTEXTS = NUM_STREAMS * CONTEXTS_PER_STREAM
+SWEEP_PERIOD = NUM_CONTEXTS
+
+# The bench stops this many cycles after the model's first error, so that the checkers bound to the
+# RTL can report the same fault
+ERROR_DRAIN = 4
+
+# Cycles from the moment a record may be written until it is presented. The writer side of this
+# bench takes a record at once or after a short random wait, so the limit covers the sequencer.
+RECORD_LIMIT = 400
+
+
+class CheckError(AssertionError):
+    pass
+
+
+def pack(values, bits):
+    word = 0
+    for index, value in enumerate(values):
+        word |= (value & ((1 << bits) - 1)) << (index * bits)
+    return word
+
+
+def unpack(word, bits, count):
+    return [word >> (index * bits) & ((1 << bits) - 1) for index in range(count)]
+
+
+class Bench:
+    def __init__(self, dut, seed, now_start=0):
+        self.dut = dut
+        self.rng = random.Random(seed)
+        self.model = SequencerModel(NUM_STREAMS)
+        self.now_start = now_start
+        self.now = now_start
+        self.cycle = 0
+        self.ready_rate = 1.0
+        self.b_latency = (20, 80)
+        self.software_delay = (5, 60)
+        self.in_flight = []  # accepted results waiting for their outcome
+        self.b_queue = deque()  # (due cycle, stream) of records taken
+        self.last_b_due = 0
+        self.pending_window = None
+        self.pending_check = None
+        self.done_stream = None
+        self.software = {}  # stream to (cycle, ring read) of its next RING_READ write
+        self.presented = set()
+        self.latencies = []
+        self.outcome_cycles = 0
+        self.first_error = None
+
+    def drive(self, name, value):
+        getattr(self.dut, name).value = value
+
+    def read(self, name):
+        return int(getattr(self.dut, name).value)
+
+    def configure(self, index, config):
+        self.model.streams[index].config = config
+
+    def apply_config(self):
+        streams = [stream.config for stream in self.model.streams]
+        self.drive("stream_enable", pack([int(config.enable) for config in streams], 1))
+        self.drive("stream_budget", pack([config.budget for config in streams], 32))
+        self.drive("stream_grace", pack([config.grace for config in streams], 32))
+        self.drive("ring_base", pack([config.ring_base for config in streams], 40))
+        self.drive("ring_log2", pack([config.ring_log2 for config in streams], 4))
+        self.drive("ring_read", pack([stream.ring_read for stream in self.model.streams], 16))
+        self.drive("expected_tiles", pack([config.expected for config in streams], 11))
+
+    async def start(self):
+        Clock(self.dut.clk, 2, unit="ns").start()
+        self.drive("rst_n", 0)
+        self.drive("now_start", self.now_start)
+        self.apply_config()
+        for name in ("window_req_valid", "window_req_stream", "window_req_frame", "check_valid", "check_stream",
+                     "check_frame", "done_valid", "done_context", "done_tile_index", "done_written",
+                     "record_ready", "record_done"):
+            self.drive(name, 0)
+        for _ in range(6):
+            await RisingEdge(self.dut.clk)
+        self.drive("rst_n", 1)
+        # Cycle 0 is the first cycle out of reset, in which the deadline sweep reads context 0
+        await ReadOnly()
+        self.now = self.read("now")
+        self.cycle = 0
+
+    def sweep_context(self, cycle):
+        return cycle % SWEEP_PERIOD
+
+    # CYCLE
+    async def step(self, window=None, check=None, done=True):
+        """One cycle. window is (stream, frame), check is (stream, frame, tile, written), and done
+        takes an outcome for a result in flight when there is one."""
+        await RisingEdge(self.dut.clk)
+        self.cycle += 1
+        self.now = (self.now + 1) & TIME_MASK
+
+        # SOFTWARE
+        for stream_index, (due, value) in list(self.software.items()):
+            if self.cycle >= due:
+                stream = self.model.streams[stream_index]
+                stream.ring_read = value
+                stream.ring_read_since = self.cycle
+                del self.software[stream_index]
+        self.apply_config()
+
+        # REQUESTS
+        self.drive("window_req_valid", int(window is not None))
+        if window is not None:
+            self.drive("window_req_stream", window[0])
+            self.drive("window_req_frame", window[1])
+        self.drive("check_valid", int(check is not None))
+        if check is not None:
+            self.drive("check_stream", check[0])
+            self.drive("check_frame", check[1])
+        outcome = None
+        if done and self.in_flight:
+            outcome = self.in_flight.pop(self.rng.randrange(len(self.in_flight)))
+        self.drive("done_valid", int(outcome is not None))
+        if outcome is not None:
+            frame, tile, written = outcome
+            self.drive("done_context", frame.context)
+            self.drive("done_tile_index", tile)
+            self.drive("done_written", int(written))
+            self.outcome_cycles += 1
+        self.drive("record_ready", int(self.rng.random() < self.ready_rate))
+        b_stream = None
+        if self.b_queue and self.b_queue[0][0] <= self.cycle:
+            b_stream = self.b_queue.popleft()[1]
+        self.drive("record_done", int(b_stream is not None))
+
+        await ReadOnly()
+        self.observe(window, check, outcome, b_stream)
+        if self.model.errors:
+            if self.first_error is None:
+                self.first_error = self.cycle
+                self.dut._log.error("cycle %d: %s", self.cycle, self.model.errors[0])
+            elif self.cycle - self.first_error >= ERROR_DRAIN:
+                raise ModelError(self.model.errors[0])
+
+    def observe(self, window, check, outcome, b_stream):
+        model = self.model
+        now = self.read("now")
+        if now != self.now:
+            raise CheckError(f"time base reads {now:#x}, expected {self.now:#x}")
+
+        # RING WRITE AND INTERRUPTS, from the B responses of earlier cycles
+        ring_write = unpack(self.read("ring_write"), 16, NUM_STREAMS)
+        irq_set = self.read("irq_set")
+        for stream in model.streams:
+            if ring_write[stream.index] != stream.ring_write:
+                raise CheckError(f"stream {stream.index} RING_WRITE {ring_write[stream.index]}, "
+                                 f"expected {stream.ring_write}")
+        expected_irq = 0 if self.done_stream is None else 1 << self.done_stream
+        if irq_set != expected_irq:
+            raise CheckError(f"interrupt set {irq_set:#x}, expected {expected_irq:#x}")
+        self.done_stream = b_stream
+        if b_stream is not None:
+            model.record_done(b_stream)
+            stream = model.streams[b_stream]
+            delay = self.rng.randint(*self.software_delay)
+            self.software[b_stream] = (self.cycle + delay, stream.ring_write)
+
+        # CLOSES AND CONTEXT RETURNS SEEN IN THIS CYCLE
+        busy_word = self.read("context_busy")
+        closed_word = self.read("frame_closed")
+        busy = {context for context in range(NUM_CONTEXTS) if busy_word >> context & 1}
+        closed = {context for context in range(NUM_CONTEXTS) if closed_word >> context & 1}
+        model.returns(busy, self.cycle)
+        model.closes(closed, now, self.cycle)
+
+        # ANSWERS TO THE REQUESTS OF THE LAST CYCLE
+        if self.pending_window is not None:
+            expected_status, context, deadline = self.pending_window
+            if not self.read("window_resp_valid"):
+                raise CheckError("window request not answered in the next cycle")
+            status = self.read("window_resp_status")
+            if status != expected_status:
+                raise CheckError(f"window answer {status}, expected {expected_status}")
+            if self.read("window_resp_context") != context:
+                raise CheckError(f"window answer context {self.read('window_resp_context')}, expected {context}")
+            if deadline is not None and self.read("window_resp_deadline") != deadline:
+                raise CheckError(f"window answer deadline {self.read('window_resp_deadline'):#x}, "
+                                 f"expected {deadline:#x}")
+        elif self.read("window_resp_valid"):
+            raise CheckError("window answer without a request")
+        if self.pending_check is not None:
+            frame, legal, tile, written = self.pending_check
+            accepted = bool(self.read("check_resp_ok"))
+            if not self.read("check_resp_valid"):
+                raise CheckError("frame check not answered in the next cycle")
+            if accepted != legal:
+                raise CheckError(f"frame check answered {accepted}, expected {legal}")
+            if accepted:
+                frame.in_flight += 1
+                if self.read("check_resp_context") != frame.context:
+                    raise CheckError("frame check answered with another context")
+                self.in_flight.append((frame, tile, written))
+
+        # REQUESTS OF THIS CYCLE, against the state seen in this cycle
+        self.pending_window = None
+        if window is not None:
+            stream_index, number = window
+            status = model.apply_window(stream_index, number, now, self.cycle)
+            frame = model.streams[stream_index].held.get(number)
+            deadline = frame.deadline if frame is not None and status == 0 else None
+            context = stream_index * CONTEXTS_PER_STREAM + number % CONTEXTS_PER_STREAM
+            self.pending_window = (status, context, deadline)
+        self.pending_check = None
+        if check is not None:
+            stream_index, number, tile, written = check
+            frame = model.streams[stream_index].held.get(number)
+            legal = frame is not None and not frame.closed
+            self.pending_check = (frame, legal, tile, written)
+        if outcome is not None:
+            model.outcome(outcome[0], outcome[1], outcome[2], self.cycle)
+
+        # RECORDS
+        for stream in model.streams:
+            for frame in stream.held.values():
+                if frame.recordable_since is None and model.recordable(stream, frame):
+                    frame.recordable_since = self.cycle
+        if self.read("record_valid"):
+            record = unpack_record(self.read("record_addr"), self.read("record_data"))
+            frame = model.streams[record.stream].held.get(record.frame)
+            key = (record.stream, record.frame, frame.opened if frame else None)
+            if key not in self.presented:
+                self.presented.add(key)
+                if frame is None or frame.recordable_since is None:
+                    raise CheckError(f"record for stream {record.stream} frame {record.frame} presented "
+                                     "before it may be written")
+                self.latencies.append(self.cycle - frame.recordable_since)
+            if self.read("record_ready"):
+                model.take_record(record, now, self.cycle)
+                self.last_b_due = max(self.last_b_due + 1, self.cycle + self.rng.randint(*self.b_latency))
+                self.b_queue.append((self.last_b_due, record.stream))
+        for stream in model.streams:
+            for frame in stream.held.values():
+                if (frame.recordable_since is not None and frame.record_index is None
+                        and self.cycle - frame.recordable_since > RECORD_LIMIT):
+                    raise CheckError(f"stream {stream.index} frame {frame.number} may be written since cycle "
+                                     f"{frame.recordable_since} and has no record after {RECORD_LIMIT} cycles")
+
+    async def idle(self, cycles):
+        for _ in range(cycles):
+            await self.step()
+
+
+async def make_bench(dut, seed, now_start=0):
+    bench = Bench(dut, seed, now_start)
+    await bench.start()
+    return bench
+
+
+# RECORDS UNDER A STEADY STREAM OF TILE OUTCOMES
+class FramePlan:
+    def __init__(self, rng, stream, number, expected, complete):
+        self.stream = stream
+        self.number = number
+        tiles = list(range(expected))
+        if complete:
+            sends = [(tile, True) for tile in tiles]
+        else:
+            sends = [(tile, rng.random() < 0.7) for tile in rng.sample(tiles, rng.randint(0, expected - 1))]
+        # Refused and repeated results on the way
+        sends += [(rng.randrange(expected), False) for _ in range(expected // 8)]
+        sends += [(rng.randrange(expected), True) for _ in range(expected // 16)]
+        rng.shuffle(sends)
+        self.sends = deque(sends)
+        self.seen = False
+
+
+@cocotb.test()
+async def test_records_under_outcome_stream(dut):
+    """Stream 0 keeps a result outcome on the port in every cycle while four other streams open,
+    complete or time out frames, and every record must still be presented within the limit."""
+    bench = await make_bench(dut, seed=11, now_start=(1 << 32) - 3000)
+    rng = bench.rng
+    busy_stream = 0
+    record_streams = [1, 2, 3, 4]
+    bench.configure(busy_stream, StreamConfig(enable=True, budget=1 << 28, expected=1024,
+                                              ring_base=0x12_3456_7800))
+    for index, (expected, budget, grace, log2) in zip(record_streams, [(200, 900, 40, 2), (37, 500, 0, 1),
+                                                                       (5, 300, 100, 3), (1024, 400, 20, 2)]):
+        bench.configure(index, StreamConfig(enable=True, budget=budget, grace=grace, expected=expected,
+                                            ring_log2=log2, ring_base=0x40_0000_0000 + index * 0x10_0000))
+    bench.ready_rate = 0.6
+
+    # Results of the busy stream in flight before the measured run
+    await bench.step(window=(busy_stream, 0))
+    for _ in range(128):
+        await bench.step(check=(busy_stream, 0, rng.randrange(512), rng.random() < 0.5), done=False)
+
+    frames_wanted = 8
+    plans = {index: deque() for index in record_streams}
+    next_frame = {index: 0 for index in record_streams}
+    opened = {index: 0 for index in record_streams}
+    start_outcomes = bench.outcome_cycles
+    start_cycle = bench.cycle
+    turn = 0
+    for _ in range(60000):
+        done_streams = [index for index in record_streams
+                        if opened[index] >= frames_wanted and not bench.model.streams[index].held]
+        if len(done_streams) == len(record_streams):
+            break
+
+        # Frames: at most two planned per stream, opened when their context is free
+        window = None
+        turn = (turn + 1) % len(record_streams)
+        index = record_streams[turn]
+        stream = bench.model.streams[index]
+        context_free = next_frame[index] not in stream.held and all(
+            frame.number % CONTEXTS_PER_STREAM != next_frame[index] % CONTEXTS_PER_STREAM
+            for frame in stream.held.values())
+        if opened[index] < frames_wanted and len(plans[index]) < 2 and context_free:
+            window = (index, next_frame[index])
+            plans[index].append(FramePlan(rng, index, next_frame[index], stream.config.expected,
+                                          complete=rng.random() < 0.6 and stream.config.expected < 1024))
+            next_frame[index] += 1
+            opened[index] += 1
+
+        # Results: planned tiles first, the busy stream otherwise
+        check = None
+        for plan_index in rng.sample(record_streams, len(record_streams)):
+            queue = plans[plan_index]
+            if queue and queue[0].sends and (window is None or window[0] != plan_index):
+                plan = queue[0]
+                held = bench.model.streams[plan_index].held.get(plan.number)
+                if held is not None and not held.closed:
+                    tile, written = plan.sends.popleft()
+                    check = (plan_index, plan.number, tile, written)
+                    break
+        if check is None:
+            check = (busy_stream, 0, rng.randrange(512), rng.random() < 0.5)
+        for plan_index in record_streams:
+            queue = plans[plan_index]
+            while queue:
+                held = bench.model.streams[plan_index].held.get(queue[0].number)
+                queue[0].seen |= held is not None
+                if queue[0].sends and not (queue[0].seen and (held is None or held.closed)):
+                    break
+                queue.popleft()
+
+        await bench.step(window=window, check=check)
+        if not bench.in_flight:
+            raise CheckError("bench ran out of results in flight")
+    else:
+        raise CheckError("records still missing after the cycle limit")
+
+    cycles = bench.cycle - start_cycle
+    outcomes = bench.outcome_cycles - start_outcomes
+    records = len(bench.model.records)
+    dut._log.info("%d records in %d cycles with a tile outcome in %d of them, record wait %d to %d cycles",
+                  records, cycles, outcomes, min(bench.latencies), max(bench.latencies))
+    if outcomes != cycles:
+        raise CheckError(f"tile outcome in {outcomes} of {cycles} cycles, the test needs one in every cycle")
+    if records != frames_wanted * len(record_streams):
+        raise CheckError(f"{records} records, expected {frames_wanted * len(record_streams)}")
+    if bench.model.errors:
+        raise ModelError(bench.model.errors[0])
+
+
+# A CONTEXT REOPENED WHILE THE DEADLINE SWEEP HOLDS ITS OLD DEADLINE
+@cocotb.test()
+async def test_reopen_during_sweep(dut):
+    """A stream is disabled and enabled again after its frame closed on its deadline, and the same
+    frame number opens the context again in each cycle around the sweep's read of it. The new
+    frame must stay open until its own deadline."""
+    bench = await make_bench(dut, seed=5)
+    index = 5
+    bench.configure(index, StreamConfig(enable=True, budget=60, grace=10, expected=4, ring_log2=2,
+                                        ring_base=0x7700))
+    model = bench.model
+    stream = model.streams[index]
+    context = index * CONTEXTS_PER_STREAM
+    for offset in (0, 1, 2, 3, 4, 5):
+        # Open at the sweep's read of the context plus offset
+        while bench.sweep_context(bench.cycle + 1) != (context + offset) % SWEEP_PERIOD:
+            await bench.step()
+        await bench.step(window=(index, 0))
+        frame = stream.held[0]
+
+        # One tile written, then the frame must stay open until its deadline
+        await bench.step()
+        await bench.step(check=(index, 0, 1, True))
+        while not frame.closed or model.errors:
+            await bench.step()
+        if frame.close_reason != 1:
+            raise CheckError(f"offset {offset}: frame closed by reason {frame.close_reason}")
+
+        # Record, B, read index and context return
+        while stream.held:
+            await bench.step()
+            if bench.cycle > 200000:
+                raise CheckError("context never returned")
+
+        # Disable and enable, which restarts the window at the next frame opened
+        stream.config.enable = False
+        model.set_enable(index, False)
+        await bench.idle(3)
+        stream.config.enable = True
+        model.set_enable(index, True)
+        await bench.idle(2)
+    if len(model.records) != 6:
+        raise CheckError(f"{len(model.records)} records, expected 6")
+    if model.errors:
+        raise ModelError(model.errors[0])
