@@ -304,6 +304,7 @@ module ytd_frame_sequencer
   logic                         s3_passed;
   ring_idx_t                    s1_ring_distance;
   logic      [ TIME_HIGH_W-1:0] s2_high_left;
+  stream_t                      s2_stream;
   stream_t                      s3_stream;
   logic                         sweep_release;
   logic                         s3_window_match;
@@ -318,6 +319,7 @@ module ytd_frame_sequencer
       - (TIME_LOW_W + 2)'(s1_deadline[TIME_LOW_W-1:0]) - (TIME_LOW_W + 2)'(s1_grace[TIME_LOW_W-1:0]);
   assign s2_high_left = s2_now_high - s2_deadline_high - s2_grace_high
       + {{(TIME_HIGH_W - 2) {s2_borrow[1]}}, s2_borrow};
+  assign s2_stream = s2_context[CONTEXT_W-1:SLOT_W];
   assign s3_stream = s3_context[CONTEXT_W-1:SLOT_W];
   assign s0_open = w_open && w_stream == sweep_pointer[CONTEXT_W-1:SLOT_W] &&
       w_open_mask[sweep_pointer[SLOT_W-1:0]];
@@ -350,6 +352,7 @@ module ytd_frame_sequencer
       s3_context <= '0;
       s3_frame <= '0;
       s3_frame_same <= 1'b0;
+      s3_window_match <= 1'b0;
       s3_here <= '0;
       s3_late <= 1'b0;
       s3_passed <= 1'b0;
@@ -384,14 +387,21 @@ module ytd_frame_sequencer
       end
       s3_late   <= !s2_high_left[TIME_HIGH_W-1];
       s3_passed <= s2_passed;
+
+      // A release in this cycle moves the stream's oldest frame on by one
+      if (sweep_release && s3_stream == s2_stream) begin
+        s3_window_match <= s3_frame + 1'b1 == s2_frame;
+      end else begin
+        s3_window_match <= window_start[s2_stream] == s2_frame;
+      end
     end
   end
 
   // The context is checked again at the action, because the sweep reads it three cycles earlier.
-  // Its frame is compared a cycle ahead, and an open at any time since the read counts as another
-  // frame, because a reopened context can hold the same frame number with a new deadline. The
-  // context updates test their own state against the one-hot context, without a read mux.
-  assign s3_window_match = window_start[s3_stream] == s3_frame;
+  // Its frame and the stream's oldest frame are compared a cycle ahead, and an open at any time
+  // since the read counts as another frame, because a reopened context can hold the same frame
+  // number with a new deadline. The context updates test their own state against the one-hot
+  // context, without a read mux.
   assign sweep_release = s3_valid && s3_passed && ctx_state[s3_context] == CTX_RECORDED &&
       s3_frame_same && s3_window_match;
 
