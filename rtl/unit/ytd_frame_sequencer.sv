@@ -490,6 +490,11 @@ module ytd_frame_sequencer
         end
         if (done_here && d1_set) begin
           ctx_written[c] <= ctx_written[c] + 1'b1;
+        end
+
+        // A written tile marks its word without waiting for the bit test on the RAM data, because
+        // a bit that is already set means that the word was written since the open
+        if (done_here && d1_written) begin
           word_valid[c][d1_word] <= 1'b1;
         end
 
