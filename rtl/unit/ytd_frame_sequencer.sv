@@ -463,7 +463,6 @@ module ytd_frame_sequencer
       ctx_record_index <= '0;
       ctx_reason <= {NUM_CONTEXTS{CLOSE_COMPLETE}};
       ctx_close_time <= '0;
-      word_valid <= '0;
     end else begin
       for (int c = 0; c < NUM_CONTEXTS; c++) begin
         automatic logic [SLOT_W-1:0] slot = SLOT_W'(c);
@@ -479,7 +478,6 @@ module ytd_frame_sequencer
           ctx_expected[c] <= cfg.stream_cfg[stream].expected_tiles;
           ctx_written[c] <= '0;
           ctx_in_flight[c] <= '0;
-          word_valid[c] <= '0;
         end
 
         // writes in flight and written tiles
@@ -490,12 +488,6 @@ module ytd_frame_sequencer
         end
         if (done_here && d1_set) begin
           ctx_written[c] <= ctx_written[c] + 1'b1;
-        end
-
-        // A written tile marks its word without waiting for the bit test on the RAM data, because
-        // a bit that is already set means that the word was written since the open
-        if (done_here && d1_written) begin
-          word_valid[c][d1_word] <= 1'b1;
         end
 
         // close
@@ -522,6 +514,25 @@ module ytd_frame_sequencer
             ctx_state[c] == CTX_RECORDED) begin
           ctx_state[c] <= CTX_FREE;
         end
+      end
+    end
+  end
+
+  // BITMAP WORD VALID FLAGS
+  // The flags have no reset, because every context is opened, which clears them, before an
+  // outcome or a record reads them. A written tile marks its word without waiting for the bit test
+  // on the RAM data, because a bit that is already set means that the word was written since the
+  // open.
+  always_ff @(posedge clk) begin
+    for (int c = 0; c < NUM_CONTEXTS; c++) begin
+      automatic logic [SLOT_W-1:0] slot = SLOT_W'(c);
+      automatic stream_t stream = stream_t'(c >> SLOT_W);
+
+      if (w_open && w_stream == stream && w_open_mask[slot]) begin
+        word_valid[c] <= '0;
+      end
+      if (d1_here[c] && d1_written) begin
+        word_valid[c][d1_word] <= 1'b1;
       end
     end
   end
