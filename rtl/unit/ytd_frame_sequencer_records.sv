@@ -349,8 +349,12 @@ module ytd_frame_sequencer_records
       if (record_done) begin
         rec_fifo_head <= rec_fifo_head + 1'b1;
       end
-      rec_fifo_count <= rec_fifo_count + (RECORD_FIFO_W + 1)'(rec_take) -
-          (RECORD_FIFO_W + 1)'(record_done);
+      // The writer's ready arrives late, so it selects between counts added ahead
+      if (rec_take && !record_done) begin
+        rec_fifo_count <= rec_fifo_count + 1'b1;
+      end else if (record_done && !rec_take) begin
+        rec_fifo_count <= rec_fifo_count - 1'b1;
+      end
     end
   end
 
