@@ -27,6 +27,9 @@ ERROR_DRAIN = 4
 # bench takes a record at once or after a short random wait, so the limit covers the sequencer.
 RECORD_LIMIT = 400
 
+# Records that can wait for their B at once
+RECORD_SLOTS = 16
+
 
 class CheckError(AssertionError):
     pass
@@ -65,6 +68,7 @@ class Bench:
         self.latencies = []
         self.outcome_cycles = 0
         self.first_error = None
+        self.record_limit = RECORD_LIMIT
 
     def drive(self, name, value):
         getattr(self.dut, name).value = value
@@ -255,9 +259,9 @@ class Bench:
         for stream in model.streams:
             for frame in stream.held.values():
                 if (frame.recordable_since is not None and frame.record_index is None
-                        and self.cycle - frame.recordable_since > RECORD_LIMIT):
+                        and self.cycle - frame.recordable_since > self.record_limit):
                     raise CheckError(f"stream {stream.index} frame {frame.number} may be written since cycle "
-                                     f"{frame.recordable_since} and has no record after {RECORD_LIMIT} cycles")
+                                     f"{frame.recordable_since} and has no record after {self.record_limit} cycles")
 
     async def idle(self, cycles):
         for _ in range(cycles):
@@ -288,34 +292,27 @@ class FramePlan:
         self.seen = False
 
 
-@cocotb.test()
-async def test_records_under_outcome_stream(dut):
-    """Stream 0 keeps a result outcome on the port in every cycle while four other streams open,
-    complete or time out frames, and every record must still be presented within the limit."""
-    bench = await make_bench(dut, seed=11, now_start=(1 << 32) - 3000)
+async def record_traffic(bench, record_streams, frames_wanted):
+    """Record streams open, complete or time out frames while stream 0 keeps a result outcome on
+    the port in every cycle. Returns the most records waiting for their B at once."""
     rng = bench.rng
+    dut = bench.dut
     busy_stream = 0
-    record_streams = [1, 2, 3, 4]
     bench.configure(busy_stream, StreamConfig(enable=True, budget=1 << 28, expected=1024,
                                               ring_base=0x12_3456_7800))
-    for index, (expected, budget, grace, log2) in zip(record_streams, [(200, 900, 40, 2), (37, 500, 0, 1),
-                                                                       (5, 300, 100, 3), (1024, 400, 20, 2)]):
-        bench.configure(index, StreamConfig(enable=True, budget=budget, grace=grace, expected=expected,
-                                            ring_log2=log2, ring_base=0x40_0000_0000 + index * 0x10_0000))
-    bench.ready_rate = 0.6
 
     # Results of the busy stream in flight before the measured run
     await bench.step(window=(busy_stream, 0))
     for _ in range(128):
         await bench.step(check=(busy_stream, 0, rng.randrange(512), rng.random() < 0.5), done=False)
 
-    frames_wanted = 8
     plans = {index: deque() for index in record_streams}
     next_frame = {index: 0 for index in record_streams}
     opened = {index: 0 for index in record_streams}
     start_outcomes = bench.outcome_cycles
     start_cycle = bench.cycle
     turn = 0
+    most_waiting = 0
     for _ in range(60000):
         done_streams = [index for index in record_streams
                         if opened[index] >= frames_wanted and not bench.model.streams[index].held]
@@ -360,6 +357,7 @@ async def test_records_under_outcome_stream(dut):
                 queue.popleft()
 
         await bench.step(window=window, check=check)
+        most_waiting = max(most_waiting, len(bench.b_queue))
         if not bench.in_flight:
             raise CheckError("bench ran out of results in flight")
     else:
@@ -376,6 +374,39 @@ async def test_records_under_outcome_stream(dut):
         raise CheckError(f"{records} records, expected {frames_wanted * len(record_streams)}")
     if bench.model.errors:
         raise ModelError(bench.model.errors[0])
+    return most_waiting
+
+
+@cocotb.test()
+async def test_records_under_outcome_stream(dut):
+    """Four streams with frames of 5 to 1,024 tiles, each record within the limit."""
+    bench = await make_bench(dut, seed=11, now_start=(1 << 32) - 3000)
+    record_streams = [1, 2, 3, 4]
+    for index, (expected, budget, grace, log2) in zip(record_streams, [(200, 900, 40, 2), (37, 500, 0, 1),
+                                                                       (5, 300, 100, 3), (1024, 400, 20, 2)]):
+        bench.configure(index, StreamConfig(enable=True, budget=budget, grace=grace, expected=expected,
+                                            ring_log2=log2, ring_base=0x40_0000_0000 + index * 0x10_0000))
+    bench.ready_rate = 0.6
+    await record_traffic(bench, record_streams, frames_wanted=8)
+
+
+@cocotb.test()
+async def test_records_behind_slow_b(dut):
+    """Twelve streams of short frames with B responses 400 to 700 cycles late, so that every
+    outstanding record slot is taken and records wait for a B before they are presented."""
+    bench = await make_bench(dut, seed=23)
+    record_streams = list(range(1, 13))
+    for index in record_streams:
+        bench.configure(index, StreamConfig(enable=True, budget=150, grace=5, expected=1 + index % 3,
+                                            ring_log2=4, ring_base=0x2_0000_0000 + index * 0x1_0000))
+    bench.b_latency = (400, 700)
+    # A record also waits for the B of the oldest outstanding one while every slot is taken
+    bench.record_limit = RECORD_LIMIT + 700
+    bench.ready_rate = 0.9
+    most_waiting = await record_traffic(bench, record_streams, frames_wanted=6)
+    dut._log.info("at most %d records waited for their B", most_waiting)
+    if most_waiting < RECORD_SLOTS:
+        raise CheckError(f"at most {most_waiting} records waited for their B, the test needs {RECORD_SLOTS}")
 
 
 # A CONTEXT REOPENED WHILE THE DEADLINE SWEEP HOLDS ITS OLD DEADLINE
