@@ -5,6 +5,7 @@ interface ytd_acc_status_if;
   // FROM THE DISPATCHER
   logic [NUM_ACCS-1:0][JOB_COUNT_W-1:0] job_credits;
   logic [NUM_ACCS-1:0][CELL_COUNT_W-1:0] cell_credits;
+  logic [NUM_ACCS-1:0][CELL_COUNT_W-1:0] cell_credits_shown;  // with the return being added
   logic [NUM_ACCS-1:0] queue_room;
 
   // FROM THE TRACKER
@@ -14,6 +15,7 @@ interface ytd_acc_status_if;
   modport dispatcher(
       output job_credits,
       output cell_credits,
+      output cell_credits_shown,
       output queue_room,
       input flushing
   );
@@ -36,6 +38,7 @@ interface ytd_acc_status_if;
   modport observer(
       input job_credits,
       input cell_credits,
+      input cell_credits_shown,
       input queue_room,
       input flushing,
       input slot_free

@@ -276,11 +276,14 @@ module ytd_dispatcher
     end
   end
 
-  // Counters read zero from the first cycle of a flush
+  // Counters read zero from the first cycle of a flush. The register view adds a cell return in
+  // the cycle its job credit lands, because the cell clamp takes one cycle more.
   always_comb begin
     for (int acc = 0; acc < NUM_ACCS; acc++) begin
-      acc_status.job_credits[acc]  = flushing[acc] ? '0 : job_credits[acc];
+      acc_status.job_credits[acc] = flushing[acc] ? '0 : job_credits[acc];
       acc_status.cell_credits[acc] = flushing[acc] ? '0 : cell_credits[acc];
+      acc_status.cell_credits_shown[acc] = flushing[acc] ? '0
+          : cell_credits[acc] + (cell_added_valid[acc] ? cell_added[acc] : '0);
     end
   end
 

@@ -275,7 +275,7 @@ module ytd_regs
           acc_read <= '0;
           acc_read[JOB_COUNT_W-1:0] <= acc_status.job_credits[acc];
           acc_read[8] <= acc_status.flushing[acc];
-          acc_read[16+:CELL_COUNT_W] <= acc_status.cell_credits[acc];
+          acc_read[16+:CELL_COUNT_W] <= acc_status.cell_credits_shown[acc];
         end
       endcase
 
