@@ -400,6 +400,11 @@ is taken. On accelerator ``a`` the slack of a head is
 computed in signed arithmetic and saturated to the signed 32-bit range. Ties
 go to the lower stream number.
 
+A decision sees the heads of one cycle. When a commit since then has taken
+the chosen head, the decision takes the next head of the class in slack
+order if its stream still holds it, and otherwise takes nothing in that
+turn.
+
 Each class has a signed deficit in cells, zero after reset. Its quantum is
 ``CLASS_WEIGHT`` cells.
 
@@ -467,9 +472,12 @@ the tile waits on its accelerator:
 - while its result is in progress and ``res_tvalid`` is low.
 
 Each wait starts the timer from zero. Cycles in which the fabric holds
-``res_tready`` low never count. A tile times out when one wait reaches
-``TIMEOUT`` cycles, and the fabric acts on it within 160 cycles after that.
-A wait that ends sooner never times the tile out.
+``res_tready`` low never count, and they pause a wait without restarting it.
+While no result is in progress on a port, the fabric holds ``res_tready``
+high, so the wait for a header counts every cycle in which the port is free.
+A tile times out when one wait reaches ``TIMEOUT`` cycles, and the fabric
+acts on it within 160 cycles after that. A wait that ends sooner never times
+the tile out.
 
 A timed-out tile ends missing and is counted in ``TIMEOUT`` and ``MISSING``.
 Its tag and job slot stay held until its result arrives or its accelerator
@@ -485,9 +493,10 @@ then match the new tile. The link model found this case, so the tag is held
 instead.
 
 A result in progress that times out is handled like a flush of that tile
-alone. The rest of its beats are discarded up to ``tlast``, no further burst
-of it is issued, and its tag ends missing once the B of its last issued burst
-has returned. Bytes already written stay.
+alone. The rest of its beats are discarded up to ``tlast`` and counted in
+no discard counter, no further burst of it is issued, and its tag ends
+missing once the B of its last issued burst has returned. Bytes already
+written stay.
 
 Protocol models
 ~~~~~~~~~~~~~~~
@@ -503,8 +512,9 @@ fabric must both follow.
   the accelerator no longer holds, and the clamp at the advertised value
   would not catch it once a new job was dispatched.
 - A timed-out tag is held until its result or a flush, as Timeouts states.
-- A commit dispatches its winner only when the stream's head still holds the
-  same tag. A head taken by a commit is not seen by a decision that starts in
+- A commit dispatches its winner, or the runner-up of its class when an
+  earlier commit took the winner, only when that stream's head still holds
+  the same tag. A head taken by a commit is not seen by a decision that starts in
   the same cycle, and an enqueue loads an empty head directly only when no
   refill of that head is pending.
 

@@ -365,9 +365,11 @@ class AcceleratorAgent(uvm_component):
                                  f"cycles after its last beat, too close to TIMEOUT {self.timeout} to predict")
 
     def stalled(self, job, rows, cycle, epoch):
-        """The result stops after some rows, so the model forbids the rest and expects the timeout."""
+        """The result stops after some rows, so the model forbids the rest and expects the timeout.
+
+        The rest of a timed-out result counts in no discard counter (interface specification,
+        Timeouts)."""
         self.env.model.forbid_rows(job.tile, rows, self.env.surface)
-        self.env.model.allow("rest of a timed-out result", [{}, {"STALE_RESULT": 1}, {"FLUSH_RESULT": 1}])
         cocotb.start_soon(self.expire(job, cycle, epoch))
         cocotb.start_soon(self.check_stall_expired(job, epoch))
 

@@ -946,7 +946,6 @@ class ReviewS2TimeoutMidResult(DirectedFaultTest):
         env.surface.expect_tile(verdict_tile)
         stall_start = []
         item.on_stall = lambda cycle: stall_start.append(cycle) or model.forbid_rows(tile, 2, env.surface)
-        model.allow("rest of a timed-out result", [{}, {"STALE_RESULT": 1}, {"FLUSH_RESULT": 1}])
         agent.driver.send(item)
         await env.wait_for(lambda: stall_start, step=1)
         due = self.timeout_cycles + TIMEOUT_ACT_CYCLES + 1
