@@ -10,9 +10,8 @@ get the same check.
 
 The last column names the tests that exist for a case, at the unit or the
 top level. Where a test shows only part of a case, the row says which part
-has no test yet. A row marked not built yet has its rule settled and its
-test planned but not written. A test that fails is listed under Known issues
-in the Yvetot-TDF test plan.
+has no test yet. A test that fails is listed under Known issues in the
+Yvetot-TDF test plan.
 
 .. list-table::
    :header-rows: 1
@@ -38,11 +37,13 @@ in the Yvetot-TDF test plan.
        empties the list, losing the new tile, or a refill reads a stale next
        pointer and an old tile is sent twice.
      - data corruption, hang
-     - Entry count per stream. An enqueue that meets the last dequeue or a
-       pending refill loads the head file directly, and the next-tag write
-       is forwarded to the refill read.
+     - Entry count per stream. The head file holds each stream's head and
+       the entry behind it, so a dequeue promotes the next entry at once. An
+       enqueue goes straight into the head file only when every entry of its
+       list is already there.
      - ``test_top.py::test_r2_enqueue_meets_dequeue``,
-       ``test_cbqm.py::test_one_entry_list``
+       ``test_cbqm.py::test_one_entry_list``,
+       ``test_cbqm.py::test_prefetch_edges``
    * - R3
      - An accelerator holding 16 jobs returns a job credit before its result
        starts. A 17th tile is committed with no job slot and escapes
@@ -50,7 +51,7 @@ in the Yvetot-TDF test plan.
      - wrong result
      - Job slot taken at commit. An accelerator has a turn only with a job
        credit and a free job slot.
-     - not built yet, planned ``test_top.py::test_r3_early_credit_return``
+     - ``test_corners.py::test_r3_early_credit_return``
    * - R4
      - Classes A, B and C are mixed on every port at 150 % load. C reaches
        its buffer limit, and every port stalls on a C header with A and B
@@ -61,8 +62,8 @@ in the Yvetot-TDF test plan.
        without room, or outside its frame window is dropped whole and
        counted.
      - ``test_top.py::test_r4_class_limit_no_stall``,
-       ``test_top.py::test_class_limits_and_room``. A port held by a full
-       ring is not built yet, planned ``test_top.py::test_r4_full_ring``
+       ``test_top.py::test_class_limits_and_room``,
+       ``test_corners.py::test_r4_full_ring``
    * - R5
      - The least-slack head needs 384 cells and every accelerator keeps more
        than 128 cells outstanding. Smaller tiles keep winning, and the large
@@ -79,9 +80,9 @@ in the Yvetot-TDF test plan.
      - The job slot is held until the result is received. A flush or
        timeout of a result in progress stops its bursts, and the tag ends
        missing when the B of its last issued burst returns.
-     - ``test_writer.py::test_flush_abandon`` for the writer alone. The
-       top-level case is not built yet, planned
-       ``test_top.py::test_r6_flush_mid_result``
+     - ``test_faults.py::test_r6_flush_mid_result``,
+       ``test_writer.py::test_flush_abandon``,
+       ``test_writer.py::test_result_timeout``
    * - R7
      - The timeout sweep finds tag 5 expired in the cycle a result header
        finds it dispatched. Both act, tag 5 is freed twice, and two new
@@ -90,7 +91,7 @@ in the Yvetot-TDF test plan.
      - Every transition that ends a tag or accepts a result is a
        compare-and-set on state and generation through the tracker's single
        tag-state write port. The loser does nothing and is counted.
-     - not built yet, planned ``test_top.py::test_r7_timeout_meets_result``
+     - ``test_faults.py::test_r7_timeout_meets_result``
    * - R8
      - A register flush of an accelerator that was never reset reloads 16
        job credits while it still holds 16 jobs. A ``tvalid`` drop in the
@@ -101,13 +102,9 @@ in the Yvetot-TDF test plan.
        only after ``acc_reset`` was seen high and low again. Credits read
        zero until then, ``tvalid`` drops only while ``acc_reset`` is high,
        and every accelerator starts in a flush after the fabric's reset.
-     - ``test_top.py::test_flush_mid_tile`` and
-       ``test_top.py::test_error_flush_mid_tile`` flush an accelerator in
-       the middle of a packet through the reset handshake. The checks that
-       credits read zero until the reset ends, that ``tvalid`` drops only
-       under ``acc_reset`` and that an old job's result after the fabric's
-       reset is stale are not built yet, planned
-       ``test_top.py::test_r8_flush_handshake``
+     - ``test_faults.py::test_r8_flush_handshake``,
+       ``test_top.py::test_flush_mid_tile``,
+       ``test_top.py::test_error_flush_mid_tile``
    * - R9
      - A 384-cell tile ends with ``tlast`` after two cells. The walker frees
        two cells and 382 stay reserved. Eleven such tiles lock the class out
@@ -177,8 +174,8 @@ in the Yvetot-TDF test plan.
      - A timed-out result is handled like a flush. The rest is discarded up
        to ``tlast``, no more bursts are issued, and the tag ends missing
        after the B of its last issued burst.
-     - rule settled, not built yet, planned
-       ``test_top.py::test_s2_timeout_mid_result``
+     - ``test_faults.py::test_s2_timeout_mid_result``,
+       ``test_writer.py::test_result_timeout``
    * - S3
      - The fabric is reset with bursts outstanding and W beats owed. The
        interconnect still waits for those beats, and the first burst after
@@ -202,9 +199,8 @@ in the Yvetot-TDF test plan.
        of a class that cannot run.
      - ``test_top.py::test_s4_tag_reservation``,
        ``test_top.py::test_class_limits_and_room``,
-       ``test_sched.py::test_closed_frame_drop``. The top-level case of a
-       head dropped at frame close is planned,
-       ``test_top.py::test_s4_head_drop_at_close``
+       ``test_sched.py::test_closed_frame_drop``,
+       ``test_corners.py::test_s4_head_drop_at_close``
    * - S5
      - Class 1 has a quantum of 64 cells, sends one 384-cell tile and goes
        idle at -320. Clearing the deficit forgives the debt, so a class that
