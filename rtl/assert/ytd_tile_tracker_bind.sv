@@ -57,5 +57,6 @@ bind ytd_tile_tracker ytd_tile_tracker_checker u_checker (
     .report_count      (u_slots.report_count),
     .report_valid      (report_valid),
     .report_ready      (report_ready),
-    .report_tag        (report_tag)
+    .report_tag        (report_tag),
+    .abandon           (result.abandon)
 );

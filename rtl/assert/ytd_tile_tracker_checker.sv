@@ -73,7 +73,10 @@ module ytd_tile_tracker_checker
     input logic [1:0] report_count,
     input logic       report_valid,
     input logic       report_ready,
-    input tag_t       report_tag
+    input tag_t       report_tag,
+
+    // ABANDONS
+    input logic [NUM_ACCS-1:0] abandon
 );
 
   // TAGS IN USE
@@ -230,5 +233,8 @@ module ytd_tile_tracker_checker
   a_grant_backlog_room :
   assert property (@(posedge clk) disable iff (!rst_n)
       grant_valid && !grant_pop |-> grant_backlog < 3'd4);
+
+  a_abandon_one_port :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(abandon));
 
 endmodule

@@ -19,6 +19,7 @@ interface ytd_result_if;
 
   // TILES THE TRACKER ENDED AS MISSING WHILE THEIR RESULT WAS IN PROGRESS
   logic [NUM_ACCS-1:0] abandon;
+  tag_id_t abandon_tag_id;  // the tile of the abandon, for one port at a time
 
   // RESULT PORT ACTIVITY FOR THE TIMEOUTS, one cycle after the port
   logic [NUM_ACCS-1:0] port_ready;  // res_tready
@@ -37,6 +38,7 @@ interface ytd_result_if;
       output end_tag_id,
       output end_reason,
       input abandon,
+      input abandon_tag_id,
       output port_ready,
       output header_valid,
       output header_tag_id
@@ -54,6 +56,7 @@ interface ytd_result_if;
       input end_tag_id,
       input end_reason,
       output abandon,
+      output abandon_tag_id,
       input port_ready,
       input header_valid,
       input header_tag_id

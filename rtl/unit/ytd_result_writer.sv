@@ -127,6 +127,7 @@ module ytd_result_writer
         .tuser            (res_tuser[port]),
         .flushing         (acc_status.flushing[port]),
         .abandon          (result.abandon[port]),
+        .abandon_tag_id   (result.abandon_tag_id),
         .timeout          (cfg.global_cfg.timeout),
         .header_presented (header_presented[port]),
         .header_request   (header_request[port]),

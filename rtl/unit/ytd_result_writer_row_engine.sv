@@ -7,14 +7,15 @@ module ytd_result_writer_row_engine
     input logic rst_n,
 
     // RESULT STREAM
-    input  logic                      tvalid,
-    output logic                      tready,
-    input  logic  [STREAM_DATA_W-1:0] tdata,
-    input  logic                      tlast,
-    input  logic                      tuser,
-    input  logic                      flushing,
-    input  logic                      abandon,
-    input  time_t                     timeout,
+    input  logic                        tvalid,
+    output logic                        tready,
+    input  logic    [STREAM_DATA_W-1:0] tdata,
+    input  logic                        tlast,
+    input  logic                        tuser,
+    input  logic                        flushing,
+    input  logic                        abandon,
+    input  tag_id_t                     abandon_tag_id,
+    input  time_t                       timeout,
 
     // ADMISSION
     output logic       header_presented,
@@ -395,6 +396,39 @@ module ytd_result_writer_row_engine
   assign start_rows = decide && (decide_kind == DECIDE_START);
   assign geom_ready = geom_valid;
 
+  // FLUSH START
+  // A packet whose header was taken and whose tlast was not yet taken is in progress.
+  logic flushing_last;
+  logic in_progress;
+  logic flush_cut;
+  logic abandon_match;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      flushing_last <= 1'b1;
+    end else begin
+      flushing_last <= flushing;
+    end
+  end
+
+  always_comb begin
+    unique case (state)
+      PORT_CHECK: in_progress = !packet_ended;
+      PORT_ROWS: in_progress = 1'b1;
+      PORT_FINAL: in_progress = !packet_ended_row || discard_after;
+      PORT_TOKEN: in_progress = discard_after;
+      PORT_DISCARD: in_progress = !saw_flush;
+      default: in_progress = 1'b0;
+    endcase
+  end
+
+  // A flush cuts the packet in progress at once, so that no beat the port takes during the flush
+  // reaches memory and the port never waits on the tracker's report. The report's abandon is
+  // then only honoured for the packet it names, because it can arrive after the next header.
+  assign flush_cut = flushing && !flushing_last && in_progress
+      && (state inside {PORT_CHECK, PORT_ROWS, PORT_FINAL, PORT_TOKEN});
+  assign abandon_match = abandon && (abandon_tag_id == header_tag);
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       state <= PORT_IDLE;
@@ -411,8 +445,12 @@ module ytd_result_writer_row_engine
         geom_valid <= 1'b1;
       end
 
-      if (abandon && (state inside {PORT_CHECK, PORT_ROWS, PORT_FINAL, PORT_TOKEN})) begin
+      if (flush_cut
+          || (abandon_match && (state inside {PORT_CHECK, PORT_ROWS, PORT_FINAL, PORT_TOKEN}))) begin
         abandon_pending <= 1'b1;
+      end
+      if (flushing && (state != PORT_IDLE)) begin
+        saw_flush <= 1'b1;
       end
       if (timed_out) begin
         abandon_pending <= 1'b1;
@@ -445,7 +483,7 @@ module ytd_result_writer_row_engine
             packet_id <= packet_id + 1'b1;
             unique case (decide_kind)
               DECIDE_START: begin
-                if (abandon_pending || abandon) begin
+                if (abandon_pending || abandon_match || flush_cut) begin
                   kill[packet_id+1'b1] <= 1'b1;
                   state <= PORT_TOKEN;
                 end else if (packet_ended) begin
@@ -507,9 +545,6 @@ module ytd_result_writer_row_engine
         end
 
         PORT_DISCARD: begin
-          if (flushing) begin
-            saw_flush <= 1'b1;
-          end
           if (take && tlast) begin
             state <= PORT_IDLE;
           end else if (saw_flush && !flushing) begin
@@ -535,7 +570,7 @@ module ytd_result_writer_row_engine
         DECIDE_START: begin
           tile_end.send_end  <= 1'b1;
           tile_end.send_done <= 1'b1;
-          tile_end.written   <= !(packet_ended || abandon_pending || abandon);
+          tile_end.written   <= !(packet_ended || abandon_pending || abandon_match || flush_cut);
         end
         DECIDE_STALE: begin
           tile_end.send_end  <= 1'b0;
@@ -623,30 +658,6 @@ module ytd_result_writer_row_engine
         beat_addr <= beat_addr + addr_t'(IN_BYTES);
       end
     end
-  end
-
-  // FLUSH START
-  // A packet whose header was taken and whose tlast was not yet taken is in progress.
-  logic flushing_last;
-  logic in_progress;
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      flushing_last <= 1'b1;
-    end else begin
-      flushing_last <= flushing;
-    end
-  end
-
-  always_comb begin
-    unique case (state)
-      PORT_CHECK: in_progress = !packet_ended;
-      PORT_ROWS: in_progress = 1'b1;
-      PORT_FINAL: in_progress = !packet_ended_row || discard_after;
-      PORT_TOKEN: in_progress = discard_after;
-      PORT_DISCARD: in_progress = !saw_flush;
-      default: in_progress = 1'b0;
-    endcase
   end
 
   // EVENTS

@@ -244,6 +244,7 @@ module ytd_tile_tracker
       .slot_release_acc  (slot_release_acc),
       .slot_release_slot (slot_release_slot),
       .abandon           (result.abandon),
+      .abandon_tag_id    (result.abandon_tag_id),
       .count_missing     (count_missing),
       .count_written     (count_written),
       .count_cas_lost    (count_cas_lost),

@@ -67,6 +67,7 @@ module ytd_tile_tracker_state
     output acc_t                     slot_release_acc,
     output logic    [JOB_SLOT_W-1:0] slot_release_slot,
     output logic    [  NUM_ACCS-1:0] abandon,
+    output tag_id_t                  abandon_tag_id,
     output logic                     count_missing,
     output logic                     count_written,
     output logic                     count_cas_lost,
@@ -386,6 +387,7 @@ module ytd_tile_tracker_state
   logic missing;
   logic quiet;  // ends a timed-out tag, already counted
   logic expire;
+  logic [NUM_ACCS-1:0] abandon_next;
 
   assign held = (current.state == TAG_DISPATCHED) || (current.state == TAG_SENT);
   assign timed_out = current.state == TAG_TIMED_OUT;
@@ -402,7 +404,7 @@ module ytd_tile_tracker_state
     lost = 1'b0;
     quiet = 1'b0;
     expire = 1'b0;
-    abandon = '0;
+    abandon_next = '0;
     check_resp_valid = 1'b0;
     check_resp_ok = 1'b0;
     if (b_valid) begin
@@ -477,7 +479,7 @@ module ytd_tile_tracker_state
             finish = 1'b1;
             quiet  = 1'b1;
           end else if (current.state == TAG_WRITING && same_acc && same_slot) begin
-            abandon[b_acc] = 1'b1;
+            abandon_next[b_acc] = 1'b1;
           end else begin
             lost = 1'b1;
           end
@@ -508,6 +510,18 @@ module ytd_tile_tracker_state
   end
 
   // OUTCOMES
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      abandon <= '0;
+    end else begin
+      abandon <= abandon_next;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    abandon_tag_id <= '{gen: current.gen, tag: b_tag};
+  end
+
   // The freed tag is registered here, one cycle after the record is written, so that the RAM
   // output does not reach the class counts of admission in the same cycle.
   always_ff @(posedge clk) begin
