@@ -138,6 +138,7 @@ class WriterBench:
         self.drain_cycles = 0
         self.flushing = 0
         self.abandon = 0
+        self.abandon_tag_id = 0
         self.timeout = 0
         self.hold = [False] * NUM_ACCS
 
@@ -247,7 +248,7 @@ class WriterBench:
                      "grant_tag_id", "grant_desc", "grant_frame_context", "grant_deadline",
                      "grant_late_time", "grant_admit_time", "result_check_ready",
                      "result_check_resp_valid", "result_check_resp_ok", "result_end_ready",
-                     "result_abandon", "frame_check_ready", "frame_check_resp_valid",
+                     "result_abandon", "result_abandon_tag_id", "frame_check_ready", "frame_check_resp_valid",
                      "frame_check_resp_ok", "frame_check_resp_context", "frame_done_ready",
                      "frame_record_valid", "frame_record_addr", "frame_record_data"):
             self.drive(name, 0)
@@ -395,6 +396,7 @@ class WriterBench:
         self.drive("global_cfg", pack(GLOBAL_CFG, drain=self.drain, timeout=self.timeout))
         self.drive("flushing", self.flushing)
         self.drive("result_abandon", self.abandon)
+        self.drive("result_abandon_tag_id", self.abandon_tag_id)
         self.abandon = 0
 
         tile = self.grant_queue.popleft() if self.grant_queue else None
@@ -710,6 +712,8 @@ class WriterBench:
             if isinstance(owner, ResultTile) and (owner.stream, owner.frame) in self.closed_frames:
                 self.error(f"tag {owner.tag}: bytes written into a closed frame")
             owner.bytes_written += 1
+            if isinstance(owner, ResultTile):
+                owner.last_row = max(getattr(owner, "last_row", -1), row)
             burst.bytes += 1
         self.bytes_total += bin(strobe).count("1")
         burst.beats += 1
@@ -1040,6 +1044,7 @@ async def test_flush_abandon(dut):
                   f"in progress {in_progress}")
     bench.flushing |= 1 << port
     bench.abandon = 1 << port
+    bench.abandon_tag_id = victim.tag_id
     await bench.run(2)
 
     # Results offered during the flush are discarded whole
@@ -1064,6 +1069,134 @@ async def test_flush_abandon(dut):
     dut._log.info(f"abandoned tag {victim.tag}: {victim.bytes_written} of {victim.core_size()} "
                   f"bytes, ends {victim.ends}, outcomes {victim.dones}")
     bench.check_final([victim] + after)
+    bench.check_counts("FLUSH_RESULT")
+    bench.finish()
+
+
+async def wait_in_packet(bench, tile, beats, limit=5000):
+    """Waits until a result has sent a number of beats after its header and is still open."""
+    port = tile.acc
+    waited = 0
+    while not (bench.packet_tile[port] is tile and bench.packet_beats[port] >= beats):
+        waited += 1
+        if waited > limit:
+            raise CheckError(f"watchdog: tag {tile.tag} sent no {beats} beats in {limit} cycles")
+        await bench.step()
+    if not bench.in_packet[port]:
+        raise CheckError(f"tag {tile.tag} ended before the test could act on it")
+
+
+@cocotb.test()
+async def test_late_abandon_new_packet(dut):
+    """An abandon that names an earlier packet or generation leaves the port's current one alone."""
+    bench = await make_bench(dut)
+    bench.add_stream(3, 4, [Level(150, 12, 290, 30, 0x5_0000_0000 + 4096 - 12, 0x40000, 2048)])
+    await bench.release_reset()
+    port = 4
+    level = bench.levels[(3, 0)]
+    tiles = [bench.make_tile(3, 0, 0, x, y, acc=port)
+             for y in range(level.tiles_y) for x in range(level.tiles_x)]
+    tiles.sort(key=lambda tile: tile.row_beats * tile.height, reverse=True)
+    earlier, current, cut, *rest = tiles
+    await bench.send_grants()
+
+    # Abandons of the earlier packet, just after the next header and during its rows
+    await bench.send_result(earlier)
+    await bench.send_result(current)
+    await wait_in_packet(bench, current, 0)
+    bench.abandon = 1 << port
+    bench.abandon_tag_id = earlier.tag_id
+    await wait_in_packet(bench, current, 2 * current.row_beats)
+    bench.abandon = 1 << port
+    await bench.run(3)
+
+    # Same tag, another generation
+    bench.abandon = 1 << port
+    bench.abandon_tag_id = ((current.gen + 1) % 64) << 10 | current.tag
+    await bench.run(3)
+    if not bench.in_packet[port]:
+        dut._log.warning(f"tag {current.tag} ended before the last stale abandon")
+
+    # An abandon that names the packet in progress still cuts it
+    while bench.in_packet[port] or not bench.sources[port].idle():
+        await bench.step()
+    cut.fault = "abandon"
+    bench.expect_bytes(cut)
+    await bench.sources[port].send(AxiStreamFrame(cut.packet(), tuser=0))
+    await wait_in_packet(bench, cut, 2 * cut.row_beats)
+    bench.abandon = 1 << port
+    bench.abandon_tag_id = cut.tag_id
+    await bench.run(2)
+
+    await start_traffic(bench, rest)
+    await bench.run_until_idle(100000)
+    for tile in (earlier, current):
+        if END_WRITTEN not in tile.ends or tile.bytes_written != tile.core_size():
+            bench.error(f"tag {tile.tag}: cut by an abandon of another packet ({tile.ends}, "
+                        f"{tile.bytes_written} of {tile.core_size()} bytes)")
+    if END_WRITTEN in cut.ends or 1 in cut.dones:
+        bench.error(f"tag {cut.tag}: abandoned while in progress but reported written")
+    bench.check_final(tiles)
+    bench.finish()
+
+
+@cocotb.test()
+async def test_flush_cut_late_abandon(dut):
+    """A flush cuts the result in progress at its start, and the report that comes after the
+    flush and after the next header leaves the next result alone."""
+    bench = await make_bench(dut)
+    bench.add_stream(3, 4, [Level(150, 12, 290, 30, 0x5_0000_0000 + 4096 - 12, 0x40000, 2048)])
+    await bench.release_reset()
+    port = 6
+    level = bench.levels[(3, 0)]
+    tiles = [bench.make_tile(3, 0, 0, x, y, acc=port)
+             for y in range(level.tiles_y) for x in range(level.tiles_x)]
+    tiles.sort(key=lambda tile: tile.row_beats * tile.height, reverse=True)
+    victim, following, *rest = tiles
+    await bench.send_grants()
+
+    # Beats before the flush are written, the tail sent during the flush is discarded
+    victim.fault = "abandon"
+    bench.expect_bytes(victim)
+    await bench.sources[port].send(AxiStreamFrame(victim.packet(), tuser=0))
+    await wait_in_packet(bench, victim, 2 * victim.row_beats)
+    bench.flushing |= 1 << port
+    beats_before = bench.packet_beats[port]
+    while not bench.sources[port].idle():
+        await bench.step()
+    await bench.run(4)
+    if bench.in_packet[port]:
+        raise CheckError(f"tag {victim.tag}: tail not taken during the flush")
+    bench.flushing = 0
+    await bench.run(2)
+
+    # The tracker's report reaches the port after the next header
+    await bench.send_result(following)
+    await wait_in_packet(bench, following, 0)
+    bench.abandon = 1 << port
+    bench.abandon_tag_id = victim.tag_id
+    await wait_in_packet(bench, following, victim.row_beats)
+    bench.abandon = 1 << port
+    await start_traffic(bench, rest)
+    await bench.run_until_idle(100000)
+
+    # The beat handshaked in the cycle that first shows the flush may still count
+    last_row = (beats_before + 2) // victim.row_beats
+    written_row = getattr(victim, "last_row", -1) + victim.halo_top
+    dut._log.info(f"flushed tag {victim.tag}: {beats_before} beats before the flush, "
+                  f"{victim.bytes_written} of {victim.core_size()} bytes, last packet row "
+                  f"written {written_row}")
+    if written_row > last_row:
+        bench.error(f"tag {victim.tag}: packet row {written_row} written, sent after the flush "
+                    f"started in row {beats_before // victim.row_beats}")
+    if not victim.bytes_written:
+        bench.error(f"tag {victim.tag}: no byte of the rows before the flush written")
+    if END_WRITTEN in victim.ends or 1 in victim.dones:
+        bench.error(f"tag {victim.tag}: flushed result reported written")
+    if END_WRITTEN not in following.ends or following.bytes_written != following.core_size():
+        bench.error(f"tag {following.tag}: cut by the report of the flushed result "
+                    f"({following.ends}, {following.bytes_written} of {following.core_size()})")
+    bench.check_final(tiles)
     bench.check_counts("FLUSH_RESULT")
     bench.finish()
 

@@ -34,6 +34,7 @@ module ytd_writer_tb
     output tag_id_t                 result_end_tag_id,
     output tag_end_e                result_end_reason,
     input  logic     [NUM_ACCS-1:0] result_abandon,
+    input  tag_id_t                 result_abandon_tag_id,
     output logic     [NUM_ACCS-1:0] result_port_ready,
     output logic     [NUM_ACCS-1:0] result_header_valid,
     output tag_id_t  [NUM_ACCS-1:0] result_header_tag_id,
@@ -207,6 +208,7 @@ module ytd_writer_tb
   assign result_end_tag_id = result.end_tag_id;
   assign result_end_reason = result.end_reason;
   assign result.abandon = result_abandon;
+  assign result.abandon_tag_id = result_abandon_tag_id;
   assign result_port_ready = result.port_ready;
   assign result_header_valid = result.header_valid;
   assign result_header_tag_id = result.header_tag_id;
