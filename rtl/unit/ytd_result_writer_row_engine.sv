@@ -464,6 +464,8 @@ module ytd_result_writer_row_engine
       unique case (state)
         PORT_IDLE: begin
           saw_flush <= 1'b0;
+          // An abandon that met the token's last cycle came too late for that packet
+          abandon_pending <= 1'b0;
           if (take) begin
             packet_ended <= tlast;
             if (header_take) begin
