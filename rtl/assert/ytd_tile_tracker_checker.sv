@@ -234,6 +234,40 @@ module ytd_tile_tracker_checker
   assert property (@(posedge clk) disable iff (!rst_n)
       grant_valid && !grant_pop |-> grant_backlog < 3'd4);
 
+  // URGENT WAITS
+  // Flush reports and timeouts are served within nine reserved turns of two cycles each,
+  // counting only the cycles without a commit, which always takes the port.
+  localparam int unsigned URGENT_WAIT_MAX = 18;
+  localparam int unsigned WAIT_W = 8;
+
+  logic [NUM_ACCS:0] urgent_valid;
+  logic [NUM_ACCS:0] urgent_ready;
+  logic [NUM_ACCS:0][WAIT_W-1:0] urgent_wait;
+
+  assign urgent_valid = {report_valid, timeout_valid};
+  assign urgent_ready = {report_ready, timeout_ready};
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      urgent_wait <= '0;
+    end else begin
+      for (int requester = 0; requester <= NUM_ACCS; requester++) begin
+        if (!urgent_valid[requester] || urgent_ready[requester]) begin
+          urgent_wait[requester] <= '0;
+        end else if (!commit_valid && urgent_wait[requester] != '1) begin
+          urgent_wait[requester] <= urgent_wait[requester] + 1'b1;
+        end
+      end
+    end
+  end
+
+  for (genvar requester = 0; requester <= NUM_ACCS; requester++) begin : g_urgent
+    a_urgent_wait_bounded :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        urgent_wait[requester] < WAIT_W'(URGENT_WAIT_MAX))
+    else $error("urgent requester %0d waited %0d cycles", requester, urgent_wait[requester]);
+  end
+
   a_abandon_one_port :
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(abandon));
 

@@ -145,11 +145,26 @@ module ytd_tile_tracker_state
   end
 
   // ARBITRATION
+  // Commits cannot wait, and grants would otherwise take every cycle the commits leave. The
+  // requesters behind them therefore get at least one in every RESERVE_PERIOD cycles without a
+  // commit, and flush reports and timeouts go first among them, so that their wait is bounded
+  // by the nine urgent requesters and not by the traffic.
+  localparam int unsigned RESERVE_PERIOD = 2;
+  localparam int unsigned RESERVE_W = $clog2(RESERVE_PERIOD);
+
   logic [REQ_SPAN-1:0] request;
+  logic [REQ_SPAN-1:0] urgent_request;
   logic [REQ_SPAN-1:0] served;
   logic [REQ_W-1:0] pointer;
+  logic [REQ_W-1:0] urgent_pointer;
+  logic [REQ_W-1:0] normal_choice;
+  logic [REQ_W-1:0] urgent_choice;
   logic [REQ_W-1:0] choice;
   logic any_request;
+  logic any_urgent;
+  logic [RESERVE_W-1:0] starve_count;
+  logic reserved;
+  logic others_served;
 
   always_comb begin
     request = '0;
@@ -167,23 +182,58 @@ module ytd_tile_tracker_state
   end
 
   always_comb begin
-    choice = '0;
-    any_request = 1'b0;
+    urgent_request = '0;
+    urgent_request[REQ_FLUSH] = flush_valid;
+    urgent_request[REQ_TIMEOUT+:NUM_ACCS] = timeout_valid;
+  end
+
+  always_comb begin
+    normal_choice = '0;
+    any_request   = 1'b0;
     for (int offset = REQ_SPAN - 1; offset >= 0; offset--) begin
       logic [REQ_W-1:0] index;
       index = pointer + REQ_W'(offset);
       if (request[index]) begin
-        choice = index;
-        any_request = 1'b1;
+        normal_choice = index;
+        any_request   = 1'b1;
       end
     end
   end
 
-  assign grant_pop = !commit_valid && (grant_count != '0);
+  always_comb begin
+    urgent_choice = '0;
+    any_urgent = 1'b0;
+    for (int offset = REQ_SPAN - 1; offset >= 0; offset--) begin
+      logic [REQ_W-1:0] index;
+      index = urgent_pointer + REQ_W'(offset);
+      if (urgent_request[index]) begin
+        urgent_choice = index;
+        any_urgent = 1'b1;
+      end
+    end
+  end
+
+  assign choice = any_urgent ? urgent_choice : normal_choice;
+
+  // starve_count counts the cycles in which requesters waited behind a grant. It holds at the
+  // top through commits, so the reserved cycle is the next one without a commit.
+  assign reserved = starve_count == RESERVE_W'(RESERVE_PERIOD - 1);
+  assign grant_pop = !commit_valid && (grant_count != '0) && !(reserved && any_request);
+  assign others_served = !commit_valid && !grant_pop && any_request;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      starve_count <= '0;
+    end else if (others_served || !any_request) begin
+      starve_count <= '0;
+    end else if (!reserved) begin
+      starve_count <= starve_count + 1'b1;
+    end
+  end
 
   always_comb begin
     served = '0;
-    if (!commit_valid && !grant_pop && any_request) begin
+    if (others_served) begin
       served[choice] = 1'b1;
     end
   end
@@ -199,8 +249,13 @@ module ytd_tile_tracker_state
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       pointer <= '0;
-    end else if (served != '0) begin
-      pointer <= choice + 1'b1;
+      urgent_pointer <= '0;
+    end else if (others_served) begin
+      if (any_urgent) begin
+        urgent_pointer <= urgent_choice + 1'b1;
+      end else begin
+        pointer <= normal_choice + 1'b1;
+      end
     end
   end
 
