@@ -93,8 +93,10 @@ module ytd_tile_tracker_timer
   logic [NUM_ACCS-1:0][NUM_SLOTS-1:0] release_hit;
   logic [NUM_ACCS-1:0][NUM_SLOTS-1:0] fire_hit;
   logic [NUM_ACCS-1:0][NUM_SLOTS-1:0] touched;
+  logic [NUM_ACCS-1:0][NUM_SLOTS-1:0] cleared;  // touched or its request raised
   logic [NUM_ACCS-1:0] fire;
-  logic [JOB_SLOT_W-1:0] fire_slot;
+  logic [NUM_ACCS-1:0][JOB_SLOT_W-1:0] pick_slot;
+  logic [JOB_SLOT_W-1:0] fire_slot;  // slot of the sweep's last stage
 
   always_comb begin
     for (int acc = 0; acc < NUM_ACCS; acc++) begin
@@ -107,7 +109,6 @@ module ytd_tile_tracker_timer
             && (slot_tag[acc][slot] == stop_tag_id[acc].tag) && (slot_gen == stop_tag_id[acc].gen);
         release_hit[acc][slot] = release_valid && (release_acc == acc_t'(acc))
             && (release_slot == JOB_SLOT_W'(slot));
-        fire_hit[acc][slot] = fire[acc] && (fire_slot == JOB_SLOT_W'(slot));
         touched[acc][slot] = start_hit[acc][slot] || stop_hit[acc][slot] || release_hit[acc][slot];
       end
     end
@@ -172,9 +173,9 @@ module ytd_tile_tracker_timer
       compare_slot <= elapsed_slot;
       fire_slot    <= compare_slot;
       for (int acc = 0; acc < NUM_ACCS; acc++) begin
-        read_valid[acc] <= waiting[acc][sweep_slot] && !touched[acc][sweep_slot];
-        elapsed_valid[acc] <= read_valid[acc] && !touched[acc][elapsed_slot];
-        expired[acc] <= elapsed_valid[acc] && !touched[acc][compare_slot] && timer_on
+        read_valid[acc] <= waiting[acc][sweep_slot] && !cleared[acc][sweep_slot];
+        elapsed_valid[acc] <= read_valid[acc] && !cleared[acc][elapsed_slot];
+        expired[acc] <= elapsed_valid[acc] && !cleared[acc][compare_slot] && timer_on
             && (elapsed[acc] >= timeout);
       end
     end
@@ -188,12 +189,64 @@ module ytd_tile_tracker_timer
     end
   end
 
-  // TIMEOUT REQUESTS
-  // One request per accelerator waits for the tag state port. An expiry found while it waits is
-  // found again on the next pass.
   always_comb begin
     for (int acc = 0; acc < NUM_ACCS; acc++) begin
-      fire[acc] = expired[acc] && !touched[acc][fire_slot] && !timeout_valid[acc];
+      for (int slot = 0; slot < NUM_SLOTS; slot++) begin
+        fire_hit[acc][slot] = fire[acc] && (pick_slot[acc] == JOB_SLOT_W'(slot));
+        cleared[acc][slot]  = touched[acc][slot] || fire_hit[acc][slot];
+      end
+    end
+  end
+
+  // EXPIRED SLOTS
+  // An expiry found by the sweep is kept in a flag per slot until its request is raised, so
+  // that the expiries of one accelerator go out back to back and not one per sweep pass. The
+  // slot keeps waiting until then, so that a header or release still clears its flag.
+  logic [NUM_ACCS-1:0][NUM_SLOTS-1:0] due;
+  logic [NUM_ACCS-1:0] pick_valid;
+  time_t timeout_last;
+
+  // A new TIMEOUT drops the flags, and the next pass finds the expiries under the new value.
+  always_ff @(posedge clk) begin
+    timeout_last <= timeout;
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      due <= '0;
+    end else if (timeout != timeout_last) begin
+      due <= '0;
+    end else begin
+      for (int acc = 0; acc < NUM_ACCS; acc++) begin
+        for (int slot = 0; slot < NUM_SLOTS; slot++) begin
+          if (cleared[acc][slot]) begin
+            due[acc][slot] <= 1'b0;
+          end else if (expired[acc] && (fire_slot == JOB_SLOT_W'(slot))) begin
+            due[acc][slot] <= 1'b1;
+          end
+        end
+      end
+    end
+  end
+
+  // lowest due slot of each accelerator
+  always_comb begin
+    for (int acc = 0; acc < NUM_ACCS; acc++) begin
+      pick_valid[acc] = due[acc] != '0;
+      pick_slot[acc]  = '0;
+      for (int slot = NUM_SLOTS - 1; slot >= 0; slot--) begin
+        if (due[acc][slot]) begin
+          pick_slot[acc] = JOB_SLOT_W'(slot);
+        end
+      end
+    end
+  end
+
+  // TIMEOUT REQUESTS
+  // One request per accelerator waits for the tag state port.
+  always_comb begin
+    for (int acc = 0; acc < NUM_ACCS; acc++) begin
+      fire[acc] = pick_valid[acc] && !touched[acc][pick_slot[acc]] && !timeout_valid[acc];
     end
   end
 
@@ -214,9 +267,9 @@ module ytd_tile_tracker_timer
   always_ff @(posedge clk) begin
     for (int acc = 0; acc < NUM_ACCS; acc++) begin
       if (fire[acc]) begin
-        timeout_slot[acc] <= fire_slot;
-        timeout_tag[acc]  <= slot_tag[acc][fire_slot];
-        timeout_gen[acc]  <= wait_gen[acc][fire_slot];
+        timeout_slot[acc] <= pick_slot[acc];
+        timeout_tag[acc]  <= slot_tag[acc][pick_slot[acc]];
+        timeout_gen[acc]  <= wait_gen[acc][pick_slot[acc]];
       end
     end
   end
