@@ -242,6 +242,7 @@ module ytd_top
       .frame        (frame),
       .acc_status   (acc_status),
       .status       (status),
+      .acc_reset    (acc_reset),
       .res_tvalid   (res_tvalid),
       .res_tready   (unit_res_tready),
       .res_tdata    (res_tdata),

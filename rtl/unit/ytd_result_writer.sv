@@ -14,6 +14,7 @@ module ytd_result_writer
     ytd_status_if.writer       status,
 
     // RESULT PORTS
+    input  logic [NUM_ACCS-1:0]                    acc_reset,
     input  logic [NUM_ACCS-1:0]                    res_tvalid,
     output logic [NUM_ACCS-1:0]                    res_tready,
     input  logic [NUM_ACCS-1:0][STREAM_DATA_W-1:0] res_tdata,
@@ -126,6 +127,7 @@ module ytd_result_writer
         .tlast            (res_tlast[port]),
         .tuser            (res_tuser[port]),
         .flushing         (acc_status.flushing[port]),
+        .acc_reset        (acc_reset[port]),
         .abandon          (result.abandon[port]),
         .abandon_tag_id   (result.abandon_tag_id),
         .timeout          (cfg.global_cfg.timeout),

@@ -13,6 +13,7 @@ module ytd_result_writer_row_engine
     input  logic                        tlast,
     input  logic                        tuser,
     input  logic                        flushing,
+    input  logic                        acc_reset,
     input  logic                        abandon,
     input  tag_id_t                     abandon_tag_id,
     input  time_t                       timeout,
@@ -402,6 +403,7 @@ module ytd_result_writer_row_engine
   logic in_progress;
   logic flush_cut;
   logic abandon_match;
+  logic reset_seen;  // the accelerator's reset cut the packet, so no tlast will come
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -437,6 +439,7 @@ module ytd_result_writer_row_engine
       discard_after <= 1'b0;
       abandon_pending <= 1'b0;
       saw_flush <= 1'b0;
+      reset_seen <= 1'b0;
       packet_id <= '0;
       geom_valid <= 1'b0;
       kill <= '0;
@@ -452,6 +455,9 @@ module ytd_result_writer_row_engine
       if (flushing && (state != PORT_IDLE)) begin
         saw_flush <= 1'b1;
       end
+      if (acc_reset && (state != PORT_IDLE)) begin
+        reset_seen <= 1'b1;
+      end
       if (timed_out) begin
         abandon_pending <= 1'b1;
       end
@@ -464,6 +470,7 @@ module ytd_result_writer_row_engine
       unique case (state)
         PORT_IDLE: begin
           saw_flush <= 1'b0;
+          reset_seen <= 1'b0;
           // An abandon that met the token's last cycle came too late for that packet
           abandon_pending <= 1'b0;
           if (take) begin
@@ -549,7 +556,7 @@ module ytd_result_writer_row_engine
         PORT_DISCARD: begin
           if (take && tlast) begin
             state <= PORT_IDLE;
-          end else if (saw_flush && !flushing) begin
+          end else if (reset_seen || acc_reset) begin
             state <= PORT_IDLE;
           end
         end

@@ -137,6 +137,7 @@ class WriterBench:
         self.drain = 0
         self.drain_cycles = 0
         self.flushing = 0
+        self.acc_reset = 0
         self.abandon = 0
         self.abandon_tag_id = 0
         self.timeout = 0
@@ -244,7 +245,7 @@ class WriterBench:
         dut = self.dut
         Clock(dut.clk, 2, unit="ns").start()
         self.drive("rst_n", 0)
-        for name in ("global_cfg", "stream_cfg", "level_cfg", "flushing", "grant_valid",
+        for name in ("global_cfg", "stream_cfg", "level_cfg", "flushing", "acc_reset", "grant_valid",
                      "grant_tag_id", "grant_desc", "grant_frame_context", "grant_deadline",
                      "grant_late_time", "grant_admit_time", "result_check_ready",
                      "result_check_resp_valid", "result_check_resp_ok", "result_end_ready",
@@ -395,6 +396,7 @@ class WriterBench:
         rng = self.rng
         self.drive("global_cfg", pack(GLOBAL_CFG, drain=self.drain, timeout=self.timeout))
         self.drive("flushing", self.flushing)
+        self.drive("acc_reset", self.acc_reset)
         self.drive("result_abandon", self.abandon)
         self.drive("result_abandon_tag_id", self.abandon_tag_id)
         self.abandon = 0

@@ -10,6 +10,7 @@ module ytd_writer_tb
     input  stream_cfg_t [NUM_STREAMS-1:0]                 stream_cfg,
     input  level_cfg_t  [NUM_STREAMS-1:0][NUM_LEVELS-1:0] level_cfg,
     input  logic        [   NUM_ACCS-1:0]                 flushing,
+    input  logic        [   NUM_ACCS-1:0]                 acc_reset,
     output time_t                                         now,
     output logic                                          axi_idle,
 
@@ -299,6 +300,7 @@ module ytd_writer_tb
       .frame        (frame),
       .acc_status   (acc_status),
       .status       (status),
+      .acc_reset    (acc_reset),
       .res_tvalid   (res_tvalid),
       .res_tready   (res_tready),
       .res_tdata    (res_tdata),
