@@ -359,6 +359,11 @@ While ``acc_reset`` is high the fabric drops ``acc_tvalid`` and discards the
 rest of the tile in progress. That tile, the tiles queued for the accelerator
 and every tile the accelerator holds are missing, and their tags end.
 
+A result packet in progress when ``acc_reset`` rises ends there without
+``tlast``, and the port takes its next beat after the reset as a header. A
+packet that starts after ``acc_reset`` has fallen, while the flush is still
+on, is discarded whole up to its ``tlast`` and counted once.
+
 Scheduling
 ----------
 
