@@ -1063,15 +1063,13 @@ async def test_fabric_reset_first_cycle(dut):
     await uvm_root().run_test(FirstCycleAfterReset)
 
 
-# Known issue: a result packet whose header is taken as the flush ends counts in FLUSH_RESULT and again in STALE_RESULT
-@cocotb.test(expect_fail=True)
+@cocotb.test()
 async def test_acc_reset_first_cycle(dut):
     """An accelerator resets itself in traffic, then every port is accessed in the cycle its flush ends."""
     await uvm_root().run_test(FirstCycleAfterAcceleratorReset)
 
 
-# Known issue: the same double count as test_acc_reset_first_cycle
-@cocotb.test(expect_fail=True)
+@cocotb.test()
 async def test_acc_error_first_cycle(dut):
     """An accelerator reports an error in traffic, then every port is accessed in the cycle acc_error falls."""
     await uvm_root().run_test(FirstCycleAfterAcceleratorError)
