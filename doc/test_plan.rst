@@ -20,8 +20,9 @@ the record format, and a predictor that must reject a wrong dispatch.
 Unit tests
 ----------
 
-The cell buffer runs with the queue manager (``test_cbqm.py``), and the
-result writer alone (``test_writer.py``).
+The cell buffer runs with the queue manager (``test_cbqm.py``), the result
+writer alone (``test_writer.py``), and the frame sequencer alone
+(``test_seq.py``).
 
 .. list-table::
    :header-rows: 1
@@ -45,6 +46,10 @@ result writer alone (``test_writer.py``).
    * - ``test_cbqm.py::test_one_entry_list``
      - the dequeue of a one-entry list meets an enqueue in the same cycle
        and one and two cycles later, and every tile is read back (R2)
+   * - ``test_cbqm.py::test_prefetch_edges``
+     - one- and two-entry lists, an enqueue meeting a dequeue two cycles
+       before to two cycles after, drops of a promoted head, and a head valid
+       in the cycle after each dequeue
    * - ``test_cbqm.py::test_late_drops_and_fill``
      - dropped chains are reclaimed, then every cell of the buffer is in use
        at once
@@ -76,12 +81,33 @@ result writer alone (``test_writer.py``).
    * - ``test_writer.py::test_flush_abandon``
      - a flush abandons a result in progress and discards the port's beats,
        and the port recovers
+   * - ``test_writer.py::test_late_abandon_new_packet``
+     - a flush report that reaches the port after the next header, or names
+       another generation, leaves the new packet whole
+   * - ``test_writer.py::test_flush_cut_late_abandon``
+     - a flush cuts the result in progress at its start, beats before it are
+       written and beats after it discarded, with the report arriving late
+   * - ``test_writer.py::test_result_timeout``
+     - a stall in a result shorter than ``TIMEOUT`` does not time out, a
+       longer one ends the tag missing after its last issued B, and no burst
+       starts after it
+   * - ``test_writer.py::test_timed_out_result_is_stale``
+     - the late result of a timed-out tag is discarded as stale, and the tag
+       then serves its next generation
    * - ``test_writer.py::test_short_rows_latency_bound``
      - 128-byte rows against 300 cycles of B latency reach at least 80 % of
        the bound set by 64 outstanding bursts (R13)
    * - ``test_writer.py::test_reset_mid_traffic``
      - a reset with bursts in flight, then a grant and a result in the first
        cycles after it
+   * - ``test_seq.py::test_records_under_outcome_stream``
+     - a tile outcome in every cycle does not hold records back, each record
+       reaches the writer 11 cycles after it starts
+   * - ``test_seq.py::test_records_behind_slow_b``
+     - all 16 outstanding records in use behind slow B responses
+   * - ``test_seq.py::test_reopen_during_sweep``
+     - a context reopened while the deadline sweep reads it closes on its
+       new deadline
 
 Top-level tests
 ---------------
@@ -92,6 +118,26 @@ tile written exactly once, the order in which tiles of a stream reach an
 accelerator, ``STREAM_STATUS`` of each enabled stream, the credits of each
 enabled accelerator back and ``STATUS.AXI_IDLE`` set. Records and bursts are checked
 as they arrive. A cycle watchdog ends a test that stalls.
+
+The three invariants of the requirements are checked at the ports as events
+happen, in every top-level test (``dv/env/invariants.py``):
+
+- An admitted tile reaches an accelerator at most once, gets no more bytes
+  than its core, and ends written or missing, never both and never neither.
+  A record's bitmap bit is set exactly when a tile of that index was not
+  written with an OKAY B, and nothing of a frame is written after its
+  record.
+- Jobs and cells in flight on an accelerator, from header beat to credit
+  return, never exceed ``ACC_JOBS`` and ``ACC_CELLS``. No header beat is
+  presented during a flush, and every ``ACC_STATUS`` read stays within the
+  advertised values less what is in flight and reads zero in a flush.
+- Records of a stream arrive in frame order, and each after the B of every
+  burst of its frame.
+
+Each check was shown to fail on a copy of the testbench with its expected
+value corrupted. The credit check counts a tile from its header beat, so up
+to two decided tiles per accelerator that were never presented are not
+counted.
 
 .. list-table::
    :header-rows: 1
@@ -155,6 +201,91 @@ as they arrive. A cycle watchdog ends a test that stalls.
        further tiles are dropped in ``DROP_CLASS_LIMIT`` while tiles of
        classes 1 to 3 are admitted, dispatched and written from all four
        ports. Then class 0 is served.
+
+Corner cases (``test_corners.py``) are the five of the requirements and the
+review cases that need the whole fabric.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Shows
+   * - ``test_late_result_closed_frame``
+     - results of a frame closed by its deadline, once with its context
+       held and once after a later frame reused context and buffer, count
+       in ``LATE_RESULT``, end missing and write no byte
+   * - ``test_flush_half_sent_older_result``
+     - a flush with a tile half sent, just after an older result's ``tlast``.
+       The older tile is written by its own B responses, and the held,
+       queued and cut tiles end missing
+   * - ``test_tag_pool_and_buffer_full``
+     - one class uses up the shared tags and cells while class 1 fills its
+       reservation. Other classes drop in ``DROP_NO_ROOM``, and a tile with
+       no free tag waits on its port and is admitted later
+   * - ``test_edge_tiles_odd_offsets``
+     - edge tiles without halo at 3 bytes per pixel, odd base, stride and
+       pitch, 20 rows crossing 4 KB, every byte read back
+   * - ``test_frame_wrap_four_in_flight``
+     - frames 0xfffe to 0x0001 in flight together and finished newest
+       first, records in frame order, frame 0x0002 dropped as ahead and
+       admitted after the release
+   * - ``test_r3_early_credit_return``
+     - with 16 jobs held and their credits returned early, no 17th tile is
+       sent (R3)
+   * - ``test_r4_full_ring``
+     - a full two-slot ring drops the stream's next frame as ahead and
+       counts ``RING_STALL``, while another stream on the same port completes
+       three frames (R4)
+   * - ``test_s4_head_drop_at_close``
+     - queued heads of a closed frame are dropped with no eligible
+       accelerator, counted in ``MISSING``, and their cells and tags admit a
+       full frame again (S4)
+
+Faults, resets and timeouts (``test_faults.py``) run with accelerator models
+that report errors, reset themselves, stay silent or stall in a result, and
+compare every counter with the model.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Shows
+   * - ``test_random_faults``
+     - random frames on three streams while accelerators raise
+       ``acc_error``, reset themselves or get a register flush (8 faults),
+       with ``tuser`` errors, and results and credit returns during flushes
+   * - ``test_random_faults_short_results``
+     - a second draw with four streams, ten faults and results that end a
+       row early
+   * - ``test_random_timeouts``
+     - ``TIMEOUT`` of 900 with silent, late and stalled results, a held tile
+       stream and flushes
+   * - ``test_timeout_waits``
+     - a held tile stream, waits in the ready list past ``TIMEOUT`` and gaps
+       in results under ``TIMEOUT`` never time a tile out. It can only fail
+       on a design that times out too early
+   * - ``test_fabric_reset_first_cycle``
+     - the fabric's reset in traffic, then in its first cycle a header beat
+       on every ingress port, a result beat and a credit return on every
+       accelerator and an APB read
+   * - ``test_acc_reset_first_cycle``, ``test_acc_error_first_cycle``
+     - the same accesses in the cycle an accelerator's flush ends, after
+       its own reset and after ``acc_error``
+   * - ``test_r6_flush_mid_result``
+     - ``acc_error`` and a self-reset each meet a half-received result. No
+       burst follows the flush start, the tile ends missing, ``FLUSH_RESULT``
+       counts it once and the frame closes (R6)
+   * - ``test_r7_timeout_meets_result``
+     - result headers at 25 offsets around ``TIMEOUT`` each end the tile
+       exactly once (R7)
+   * - ``test_r8_flush_handshake``
+     - ``acc_reset_req`` for register and error causes, credits zero until
+       the reset is released and ``acc_error`` is low, causes that join a
+       running flush, ``acc_tvalid`` dropped only under ``acc_reset``, and an
+       old job's result after the fabric's reset discarded (R8)
+   * - ``test_s2_timeout_mid_result``
+     - a result that stops after two rows times out, its record comes before
+       the rest arrives, and the rest writes nothing (S2)
 
 Cover points
 ------------
@@ -244,14 +375,15 @@ model's legal set, taken over the head-file and configuration states of the
        (S6)
    * - ``test_r12_one_decision_per_acc``
      - one decision per accelerator in the pipeline (R12)
+   * - ``test_decisions_in_flight``
+     - eight accelerators deciding back to back take the runner-up of a
+       class when an earlier commit took the winner, and the dispatch rate
+       is printed
    * - ``test_random_stress``
      - random traffic, credits, flushes, closes and configuration
 
 Planned
 -------
-
-These cases cover parts that are not built yet or checks that are not
-written yet. Their rules are settled in the interface specification.
 
 .. list-table::
    :header-rows: 1
@@ -259,74 +391,28 @@ written yet. Their rules are settled in the interface specification.
    * - Case
      - Planned test
      - Shows
-   * - R3
-     - ``test_top.py::test_r3_early_credit_return``
-     - an accelerator returning job credits before its results gets no more
-       than 16 tiles
-   * - R4
-     - ``test_top.py::test_r4_full_ring``
-     - a stream whose ring is full drops its tiles outside the window, and
-       the other streams on its port keep flowing
-   * - R6
-     - ``test_top.py::test_r6_flush_mid_result``
-     - a flush during a result ends the tag after its last issued B, and the
-       frame closes
-   * - R7
-     - ``test_top.py::test_r7_timeout_meets_result``
-     - a timeout and a result header of one tag end it once
-   * - R8
-     - ``test_top.py::test_r8_flush_handshake``
-     - every flush cause raises ``acc_reset_req``, credits read zero until
-       the reset is released, and a mid-packet reset drops ``tvalid``
-   * - S2
-     - ``test_top.py::test_s2_timeout_mid_result``
-     - a result that stops and times out is discarded to ``tlast``, and no
-       byte reaches the surface after its last issued burst
-   * - S4
-     - ``test_top.py::test_s4_head_drop_at_close``
-     - queued heads of a closed frame are dropped without an eligible
-       accelerator and give their tags back
-   * - sharing target
-     - ``test_top.py::test_sharing_weights``
-     - three backlogged classes weighted 4:2:1 at 150 % load stay within 3
-       percentage points in every 8,192-cell window
-   * - deadline target
-     - ``test_top.py::test_deadlines``
-     - at 85 % load with feasible deadlines, 99 % of tiles go out on time,
-       and misses are printed
    * - late policy
      - ``test_top.py::test_late_policy``
      - late tiles run and count with ``LATE_DROP`` clear, and are dropped
-       with it set
-   * - timeouts
-     - ``test_top.py::test_timeout_waits``
-     - only waits on the accelerator count, and a wait under ``TIMEOUT``
-       never times out
-   * - fabric reset
-     - ``test_top.py::test_reset_under_traffic``, extended
-     - an access on every port and register in the first cycle after the
-       reset ends, where the test makes one register access today
-   * - link protocol
-     - ``make model``
-     - the Murphi models of the accelerator link and of the scheduler
-       pipeline find no broken credit bound, double outcome or deadlock
+       with it set. The scheduler's unit tests check both today
+   * - result cut by ``acc_reset``
+     - ``test_faults.py::test_result_cut_by_reset``
+     - a result packet cut by the accelerator's reset without ``tlast``, and
+       the next result after the flush written whole. The accelerator model
+       finishes a packet it has started today
+   * - tag state port under load
+     - ``test_faults.py::test_timeouts_under_commits``
+     - timeouts and flush reports act within their bounds while commits and
+       grants use the tag state port in most cycles
 
-Once every unit runs at the top level, CI adds ``make coverage`` (90 % of
-lines and branches, and the cover points above), ``make formal`` and
-``make mutants``. None of these targets exists yet.
+Line and branch coverage (``make coverage``, 90 % and the cover points
+above) and formal proofs (``make formal``) do not exist yet.
 
 Known issues
 ------------
 
-- ``test_top.py::test_sharing_weights`` fails and is marked as an expected
-  failure. With one stream per class, classes weighted 4:2:1 at 150 % load
-  get 40.8, 39.5 and 19.7 % of the cells, and the worst 8,192-cell window is
-  17.5 points off, against the target of 3. After a dispatch the class's
-  only head is refilled from the ready list and is not eligible for a few
-  cycles. Decisions in that time find no eligible class with a positive
-  deficit, so they add the quanta and serve another class. With two streams
-  per class the same run stays within 0.42 points.
-- ``test_sched.py::test_dwrr_zero_deficit``, ``test_dwrr_share`` and
-  ``test_random_stress`` fail for the same reason and are marked as
-  expected failures. The model asks for the class with the larger deficit
-  while its head is being refilled.
+- ``test_sched.py::test_random_stress`` fails and is marked as an expected
+  failure. 636 of 1,551 commits fall outside the model's legal set, because
+  the model cannot follow the many turns that add quanta without
+  committing. Whether the scheduler is wrong at any of those commits is not
+  settled.
