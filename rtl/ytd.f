@@ -31,6 +31,7 @@ rtl/unit/ytd_tile_tracker_pool.sv
 rtl/unit/ytd_tile_tracker_admit.sv
 rtl/unit/ytd_tile_tracker_state.sv
 rtl/unit/ytd_tile_tracker_slots.sv
+rtl/unit/ytd_tile_tracker_timer.sv
 rtl/unit/ytd_tile_tracker.sv
 rtl/unit/ytd_scheduler_min_tree.sv
 rtl/unit/ytd_scheduler.sv
@@ -43,5 +44,6 @@ rtl/unit/ytd_result_writer_burst_buffer.sv
 rtl/unit/ytd_result_writer_issue.sv
 rtl/unit/ytd_result_writer_outstanding.sv
 rtl/unit/ytd_result_writer.sv
+rtl/unit/ytd_frame_sequencer_records.sv
 rtl/unit/ytd_frame_sequencer.sv
 rtl/top/ytd_top.sv

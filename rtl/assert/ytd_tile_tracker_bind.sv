@@ -38,6 +38,12 @@ bind ytd_tile_tracker ytd_tile_tracker_checker u_checker (
     .flushing          (acc_status.flushing),
     .slot_free         (acc_status.slot_free),
     .acc_reset_req     (acc_reset_req),
+    .timeout_valid     (timeout_valid),
+    .timeout_ready     (timeout_ready),
+    .timeout_slot      (timeout_slot),
+    .timeout_tag       (timeout_tag),
+    .slot_occupied     (slot_occupied),
+    .slot_waiting      (u_timer.waiting),
     .return_push       (u_pool.return_valid),
     .return_pop        (u_pool.take_return),
     .return_count      (u_pool.return_count),
@@ -51,5 +57,6 @@ bind ytd_tile_tracker ytd_tile_tracker_checker u_checker (
     .report_count      (u_slots.report_count),
     .report_valid      (report_valid),
     .report_ready      (report_ready),
-    .report_tag        (report_tag)
+    .report_tag        (report_tag),
+    .abandon           (result.abandon)
 );

@@ -51,6 +51,14 @@ module ytd_tile_tracker_checker
     input logic [NUM_ACCS-1:0] slot_free,
     input logic [NUM_ACCS-1:0] acc_reset_req,
 
+    // TIMEOUTS
+    input logic [NUM_ACCS-1:0]                 timeout_valid,
+    input logic [NUM_ACCS-1:0]                 timeout_ready,
+    input logic [NUM_ACCS-1:0][JOB_SLOT_W-1:0] timeout_slot,
+    input tag_t [NUM_ACCS-1:0]                 timeout_tag,
+    input logic [NUM_ACCS-1:0][ NUM_SLOTS-1:0] slot_occupied,
+    input logic [NUM_ACCS-1:0][ NUM_SLOTS-1:0] slot_waiting,
+
     // INTERNAL QUEUES
     input logic       return_push,
     input logic       return_pop,
@@ -65,7 +73,10 @@ module ytd_tile_tracker_checker
     input logic [1:0] report_count,
     input logic       report_valid,
     input logic       report_ready,
-    input tag_t       report_tag
+    input tag_t       report_tag,
+
+    // ABANDONS
+    input logic [NUM_ACCS-1:0] abandon
 );
 
   // TAGS IN USE
@@ -178,6 +189,18 @@ module ytd_tile_tracker_checker
 
     a_reset_request_in_flush :
     assert property (@(posedge clk) disable iff (!rst_n) acc_reset_req[acc] |-> flushing[acc]);
+
+    a_timeout_held :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        timeout_valid[acc] && !timeout_ready[acc] |=> timeout_valid[acc] && $stable(
+        timeout_slot[acc]
+    ) && $stable(
+        timeout_tag[acc]
+    ));
+
+    a_waiting_slot_occupied :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        (slot_waiting[acc] & ~slot_occupied[acc]) == '0);
   end
 
   // QUEUES
@@ -210,5 +233,42 @@ module ytd_tile_tracker_checker
   a_grant_backlog_room :
   assert property (@(posedge clk) disable iff (!rst_n)
       grant_valid && !grant_pop |-> grant_backlog < 3'd4);
+
+  // URGENT WAITS
+  // Flush reports and timeouts are served within nine reserved turns of two cycles each,
+  // counting only the cycles without a commit, which always takes the port.
+  localparam int unsigned URGENT_WAIT_MAX = 18;
+  localparam int unsigned WAIT_W = 8;
+
+  logic [NUM_ACCS:0] urgent_valid;
+  logic [NUM_ACCS:0] urgent_ready;
+  logic [NUM_ACCS:0][WAIT_W-1:0] urgent_wait;
+
+  assign urgent_valid = {report_valid, timeout_valid};
+  assign urgent_ready = {report_ready, timeout_ready};
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      urgent_wait <= '0;
+    end else begin
+      for (int requester = 0; requester <= NUM_ACCS; requester++) begin
+        if (!urgent_valid[requester] || urgent_ready[requester]) begin
+          urgent_wait[requester] <= '0;
+        end else if (!commit_valid && urgent_wait[requester] != '1) begin
+          urgent_wait[requester] <= urgent_wait[requester] + 1'b1;
+        end
+      end
+    end
+  end
+
+  for (genvar requester = 0; requester <= NUM_ACCS; requester++) begin : g_urgent
+    a_urgent_wait_bounded :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        urgent_wait[requester] < WAIT_W'(URGENT_WAIT_MAX))
+    else $error("urgent requester %0d waited %0d cycles", requester, urgent_wait[requester]);
+  end
+
+  a_abandon_one_port :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(abandon));
 
 endmodule

@@ -7,15 +7,19 @@ module ytd_result_writer_row_engine
     input logic rst_n,
 
     // RESULT STREAM
-    input  logic                     tvalid,
-    output logic                     tready,
-    input  logic [STREAM_DATA_W-1:0] tdata,
-    input  logic                     tlast,
-    input  logic                     tuser,
-    input  logic                     flushing,
-    input  logic                     abandon,
+    input  logic                        tvalid,
+    output logic                        tready,
+    input  logic    [STREAM_DATA_W-1:0] tdata,
+    input  logic                        tlast,
+    input  logic                        tuser,
+    input  logic                        flushing,
+    input  logic                        acc_reset,
+    input  logic                        abandon,
+    input  tag_id_t                     abandon_tag_id,
+    input  time_t                       timeout,
 
     // ADMISSION
+    output logic       header_presented,
     output logic       header_request,
     input  logic       header_take,
     input  logic       geom_load,
@@ -41,7 +45,8 @@ module ytd_result_writer_row_engine
     // EVENTS
     output logic flush_result,
     output logic result_error,
-    output logic result_length
+    output logic result_length,
+    output logic timed_out
 );
 
   localparam int unsigned REM_W = ROW_BYTE_W + 1;
@@ -165,6 +170,8 @@ module ytd_result_writer_row_engine
   end
 
   // STREAM HANDSHAKE
+  // An idle port holds tready high until a header beat is presented, so that the cycles in which
+  // the accelerator owes a result count as ready ones for its tiles' timers.
   logic room;
   logic take;
   logic early_last;
@@ -173,13 +180,14 @@ module ytd_result_writer_row_engine
 
   assign room = (buffer_used <= BUFFER_COUNT_W'(BUFFER_BEATS - 2)) &&
       (queue_count <= QUEUE_COUNT_W'(QUEUE_DEPTH - 2));
-  assign header_request = (state == PORT_IDLE) && tvalid && !flushing;
+  assign header_presented = (state == PORT_IDLE) && tvalid;
+  assign header_request = header_presented && !flushing;
 
   always_comb begin
     tready = 1'b0;
     if (rst_n) begin
       unique case (state)
-        PORT_IDLE: tready = header_take || flushing;
+        PORT_IDLE: tready = !tvalid || header_take || flushing;
         PORT_ROWS: tready = room && !abandon_pending;
         PORT_DISCARD: tready = 1'b1;
         default: tready = 1'b0;
@@ -362,6 +370,25 @@ module ytd_result_writer_row_engine
     end
   end
 
+  // RESULT TIMEOUT
+  // The wait counts the cycles in which the result in progress offers no beat while the port
+  // is ready. wait_next holds the count that the current cycle makes if it counts, so the
+  // abandon starts in the cycle in which the wait reaches the limit and no later beat is taken.
+  time_t wait_next;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      wait_next <= time_t'(1);
+    end else if (state != PORT_ROWS || tvalid) begin
+      wait_next <= time_t'(1);
+    end else if (tready) begin
+      wait_next <= wait_next + 1'b1;
+    end
+  end
+
+  assign timed_out = (state == PORT_ROWS) && !tvalid && tready && (timeout != '0)
+      && (wait_next >= timeout);
+
   // PORT STATE
   logic start_rows;
   logic geom_valid;
@@ -369,6 +396,40 @@ module ytd_result_writer_row_engine
 
   assign start_rows = decide && (decide_kind == DECIDE_START);
   assign geom_ready = geom_valid;
+
+  // FLUSH START
+  // A packet whose header was taken and whose tlast was not yet taken is in progress.
+  logic flushing_last;
+  logic in_progress;
+  logic flush_cut;
+  logic abandon_match;
+  logic reset_seen;  // the accelerator's reset cut the packet, so no tlast will come
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      flushing_last <= 1'b1;
+    end else begin
+      flushing_last <= flushing;
+    end
+  end
+
+  always_comb begin
+    unique case (state)
+      PORT_CHECK: in_progress = !packet_ended;
+      PORT_ROWS: in_progress = 1'b1;
+      PORT_FINAL: in_progress = !packet_ended_row || discard_after;
+      PORT_TOKEN: in_progress = discard_after;
+      PORT_DISCARD: in_progress = !saw_flush;
+      default: in_progress = 1'b0;
+    endcase
+  end
+
+  // A flush cuts the packet in progress at once, so that no beat the port takes during the flush
+  // reaches memory and the port never waits on the tracker's report. The report's abandon is
+  // then only honoured for the packet it names, because it can arrive after the next header.
+  assign flush_cut = flushing && !flushing_last && in_progress
+      && (state inside {PORT_CHECK, PORT_ROWS, PORT_FINAL, PORT_TOKEN});
+  assign abandon_match = abandon && (abandon_tag_id == header_tag);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -378,6 +439,7 @@ module ytd_result_writer_row_engine
       discard_after <= 1'b0;
       abandon_pending <= 1'b0;
       saw_flush <= 1'b0;
+      reset_seen <= 1'b0;
       packet_id <= '0;
       geom_valid <= 1'b0;
       kill <= '0;
@@ -386,7 +448,17 @@ module ytd_result_writer_row_engine
         geom_valid <= 1'b1;
       end
 
-      if (abandon && (state inside {PORT_CHECK, PORT_ROWS, PORT_FINAL, PORT_TOKEN})) begin
+      if (flush_cut
+          || (abandon_match && (state inside {PORT_CHECK, PORT_ROWS, PORT_FINAL, PORT_TOKEN}))) begin
+        abandon_pending <= 1'b1;
+      end
+      if (flushing && (state != PORT_IDLE)) begin
+        saw_flush <= 1'b1;
+      end
+      if (acc_reset && (state != PORT_IDLE)) begin
+        reset_seen <= 1'b1;
+      end
+      if (timed_out) begin
         abandon_pending <= 1'b1;
       end
 
@@ -398,6 +470,9 @@ module ytd_result_writer_row_engine
       unique case (state)
         PORT_IDLE: begin
           saw_flush <= 1'b0;
+          reset_seen <= 1'b0;
+          // An abandon that met the token's last cycle came too late for that packet
+          abandon_pending <= 1'b0;
           if (take) begin
             packet_ended <= tlast;
             if (header_take) begin
@@ -417,7 +492,7 @@ module ytd_result_writer_row_engine
             packet_id <= packet_id + 1'b1;
             unique case (decide_kind)
               DECIDE_START: begin
-                if (abandon_pending || abandon) begin
+                if (abandon_pending || abandon_match || flush_cut) begin
                   kill[packet_id+1'b1] <= 1'b1;
                   state <= PORT_TOKEN;
                 end else if (packet_ended) begin
@@ -479,12 +554,9 @@ module ytd_result_writer_row_engine
         end
 
         PORT_DISCARD: begin
-          if (flushing) begin
-            saw_flush <= 1'b1;
-          end
           if (take && tlast) begin
             state <= PORT_IDLE;
-          end else if (saw_flush && !flushing) begin
+          end else if (reset_seen || acc_reset) begin
             state <= PORT_IDLE;
           end
         end
@@ -507,7 +579,7 @@ module ytd_result_writer_row_engine
         DECIDE_START: begin
           tile_end.send_end  <= 1'b1;
           tile_end.send_done <= 1'b1;
-          tile_end.written   <= !(packet_ended || abandon_pending || abandon);
+          tile_end.written   <= !(packet_ended || abandon_pending || abandon_match || flush_cut);
         end
         DECIDE_STALE: begin
           tile_end.send_end  <= 1'b0;
@@ -598,8 +670,9 @@ module ytd_result_writer_row_engine
   end
 
   // EVENTS
-  assign flush_result  = (state == PORT_IDLE) && take && !header_take;
-  assign result_error  = (state == PORT_ROWS) && take && tlast && packet_last_beat && tuser;
+  assign flush_result  = ((state == PORT_IDLE) && take && !header_take)
+      || (flushing && !flushing_last && in_progress);
+  assign result_error = (state == PORT_ROWS) && take && tlast && packet_last_beat && tuser;
   assign result_length = early_last || late_last || (start_rows && packet_ended);
 
 endmodule

@@ -52,6 +52,13 @@ module ytd_tile_tracker_state
     output logic [NUM_ACCS-1:0] discard_ready,
     input  tag_t [NUM_ACCS-1:0] discard_tag,
 
+    // TIMEOUTS
+    input  logic [NUM_ACCS-1:0]                 timeout_valid,
+    output logic [NUM_ACCS-1:0]                 timeout_ready,
+    input  logic [NUM_ACCS-1:0][JOB_SLOT_W-1:0] timeout_slot,
+    input  tag_t [NUM_ACCS-1:0]                 timeout_tag,
+    input  gen_t [NUM_ACCS-1:0]                 timeout_gen,
+
     // OUTCOMES
     output logic                     free_valid,
     output tag_id_t                  free_tag,
@@ -60,9 +67,11 @@ module ytd_tile_tracker_state
     output acc_t                     slot_release_acc,
     output logic    [JOB_SLOT_W-1:0] slot_release_slot,
     output logic    [  NUM_ACCS-1:0] abandon,
+    output tag_id_t                  abandon_tag_id,
     output logic                     count_missing,
     output logic                     count_written,
-    output logic                     count_cas_lost
+    output logic                     count_cas_lost,
+    output logic                     count_timeout
 );
 
   typedef enum logic [3:0] {
@@ -74,7 +83,8 @@ module ytd_tile_tracker_state
     EVENT_FLUSH,
     EVENT_ADMIT_END,
     EVENT_SENT,
-    EVENT_DISCARD
+    EVENT_DISCARD,
+    EVENT_TIMEOUT
   } event_e;
 
   typedef struct packed {
@@ -96,7 +106,8 @@ module ytd_tile_tracker_state
   localparam int unsigned REQ_ADMIT = 3;
   localparam int unsigned REQ_SENT = REQ_ADMIT + NUM_PORTS;
   localparam int unsigned REQ_DISCARD = REQ_SENT + NUM_ACCS;
-  localparam int unsigned NUM_REQS = REQ_DISCARD + NUM_ACCS;
+  localparam int unsigned REQ_TIMEOUT = REQ_DISCARD + NUM_ACCS;
+  localparam int unsigned NUM_REQS = REQ_TIMEOUT + NUM_ACCS;
   localparam int unsigned REQ_W = $clog2(NUM_REQS);
   localparam int unsigned REQ_SPAN = 2 ** REQ_W;  // requester slots, unused ones never request
 
@@ -134,11 +145,26 @@ module ytd_tile_tracker_state
   end
 
   // ARBITRATION
+  // Commits cannot wait, and grants would otherwise take every cycle the commits leave. The
+  // requesters behind them therefore get at least one in every RESERVE_PERIOD cycles without a
+  // commit, and flush reports and timeouts go first among them, so that their wait is bounded
+  // by the nine urgent requesters and not by the traffic.
+  localparam int unsigned RESERVE_PERIOD = 2;
+  localparam int unsigned RESERVE_W = $clog2(RESERVE_PERIOD);
+
   logic [REQ_SPAN-1:0] request;
+  logic [REQ_SPAN-1:0] urgent_request;
   logic [REQ_SPAN-1:0] served;
   logic [REQ_W-1:0] pointer;
+  logic [REQ_W-1:0] urgent_pointer;
+  logic [REQ_W-1:0] normal_choice;
+  logic [REQ_W-1:0] urgent_choice;
   logic [REQ_W-1:0] choice;
   logic any_request;
+  logic any_urgent;
+  logic [RESERVE_W-1:0] starve_count;
+  logic reserved;
+  logic others_served;
 
   always_comb begin
     request = '0;
@@ -151,27 +177,63 @@ module ytd_tile_tracker_state
     for (int acc = 0; acc < NUM_ACCS; acc++) begin
       request[REQ_SENT+acc] = sent_valid[acc];
       request[REQ_DISCARD+acc] = discard_valid[acc];
+      request[REQ_TIMEOUT+acc] = timeout_valid[acc];
     end
   end
 
   always_comb begin
-    choice = '0;
-    any_request = 1'b0;
+    urgent_request = '0;
+    urgent_request[REQ_FLUSH] = flush_valid;
+    urgent_request[REQ_TIMEOUT+:NUM_ACCS] = timeout_valid;
+  end
+
+  always_comb begin
+    normal_choice = '0;
+    any_request   = 1'b0;
     for (int offset = REQ_SPAN - 1; offset >= 0; offset--) begin
       logic [REQ_W-1:0] index;
       index = pointer + REQ_W'(offset);
       if (request[index]) begin
-        choice = index;
-        any_request = 1'b1;
+        normal_choice = index;
+        any_request   = 1'b1;
       end
     end
   end
 
-  assign grant_pop = !commit_valid && (grant_count != '0);
+  always_comb begin
+    urgent_choice = '0;
+    any_urgent = 1'b0;
+    for (int offset = REQ_SPAN - 1; offset >= 0; offset--) begin
+      logic [REQ_W-1:0] index;
+      index = urgent_pointer + REQ_W'(offset);
+      if (urgent_request[index]) begin
+        urgent_choice = index;
+        any_urgent = 1'b1;
+      end
+    end
+  end
+
+  assign choice = any_urgent ? urgent_choice : normal_choice;
+
+  // starve_count counts the cycles in which requesters waited behind a grant. It holds at the
+  // top through commits, so the reserved cycle is the next one without a commit.
+  assign reserved = starve_count == RESERVE_W'(RESERVE_PERIOD - 1);
+  assign grant_pop = !commit_valid && (grant_count != '0) && !(reserved && any_request);
+  assign others_served = !commit_valid && !grant_pop && any_request;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      starve_count <= '0;
+    end else if (others_served || !any_request) begin
+      starve_count <= '0;
+    end else if (!reserved) begin
+      starve_count <= starve_count + 1'b1;
+    end
+  end
 
   always_comb begin
     served = '0;
-    if (!commit_valid && !grant_pop && any_request) begin
+    if (others_served) begin
       served[choice] = 1'b1;
     end
   end
@@ -182,12 +244,18 @@ module ytd_tile_tracker_state
   assign admit_end_ready = served[REQ_ADMIT+:NUM_PORTS];
   assign sent_ready = served[REQ_SENT+:NUM_ACCS];
   assign discard_ready = served[REQ_DISCARD+:NUM_ACCS];
+  assign timeout_ready = served[REQ_TIMEOUT+:NUM_ACCS];
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       pointer <= '0;
-    end else if (served != '0) begin
-      pointer <= choice + 1'b1;
+      urgent_pointer <= '0;
+    end else if (others_served) begin
+      if (any_urgent) begin
+        urgent_pointer <= urgent_choice + 1'b1;
+      end else begin
+        pointer <= normal_choice + 1'b1;
+      end
     end
   end
 
@@ -244,10 +312,16 @@ module ytd_tile_tracker_state
       select_kind = EVENT_SENT;
       select_acc  = acc_t'(32'(choice) - REQ_SENT);
       select_tag  = sent_tag[select_acc];
-    end else begin
+    end else if (32'(choice) < REQ_TIMEOUT) begin
       select_kind = EVENT_DISCARD;
       select_acc  = acc_t'(32'(choice) - REQ_DISCARD);
       select_tag  = discard_tag[select_acc];
+    end else begin
+      select_kind = EVENT_TIMEOUT;
+      select_acc  = acc_t'(32'(choice) - REQ_TIMEOUT);
+      select_tag  = timeout_tag[select_acc];
+      select_gen  = timeout_gen[select_acc];
+      select_slot = timeout_slot[select_acc];
     end
   end
 
@@ -358,6 +432,7 @@ module ytd_tile_tracker_state
   end
 
   logic held;  // dispatched or sent
+  logic timed_out;
   logic holds_slot;
   logic same_gen;
   logic same_acc;
@@ -365,9 +440,13 @@ module ytd_tile_tracker_state
   logic finish;
   logic lost;
   logic missing;
+  logic quiet;  // ends a timed-out tag, already counted
+  logic expire;
+  logic [NUM_ACCS-1:0] abandon_next;
 
   assign held = (current.state == TAG_DISPATCHED) || (current.state == TAG_SENT);
-  assign holds_slot = held || (current.state == TAG_WRITING);
+  assign timed_out = current.state == TAG_TIMED_OUT;
+  assign holds_slot = held || timed_out || (current.state == TAG_WRITING);
   assign same_gen = (current.gen == b_gen);
   assign same_acc = (current.acc == b_acc);
   assign same_slot = (current.slot == b_slot);
@@ -378,7 +457,9 @@ module ytd_tile_tracker_state
     finish = 1'b0;
     missing = 1'b1;
     lost = 1'b0;
-    abandon = '0;
+    quiet = 1'b0;
+    expire = 1'b0;
+    abandon_next = '0;
     check_resp_valid = 1'b0;
     check_resp_ok = 1'b0;
     if (b_valid) begin
@@ -425,6 +506,19 @@ module ytd_tile_tracker_state
             check_resp_ok = 1'b1;
             write = 1'b1;
             write_record.state = TAG_WRITING;
+          end else if (timed_out && same_gen && same_acc) begin
+            // The late result of a timed-out tile is refused and gives back its tag and slot
+            finish = 1'b1;
+            quiet  = 1'b1;
+          end
+        end
+        EVENT_TIMEOUT: begin
+          if (held && same_gen && same_acc && same_slot) begin
+            expire = 1'b1;
+            write = 1'b1;
+            write_record.state = TAG_TIMED_OUT;
+          end else begin
+            lost = 1'b1;
           end
         end
         EVENT_END: begin
@@ -435,8 +529,12 @@ module ytd_tile_tracker_state
         default: begin  // EVENT_FLUSH
           if (held && same_acc && same_slot) begin
             finish = 1'b1;
+          end else if (timed_out && same_acc && same_slot) begin
+            // Counted missing when it timed out
+            finish = 1'b1;
+            quiet  = 1'b1;
           end else if (current.state == TAG_WRITING && same_acc && same_slot) begin
-            abandon[b_acc] = 1'b1;
+            abandon_next[b_acc] = 1'b1;
           end else begin
             lost = 1'b1;
           end
@@ -467,6 +565,18 @@ module ytd_tile_tracker_state
   end
 
   // OUTCOMES
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      abandon <= '0;
+    end else begin
+      abandon <= abandon_next;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    abandon_tag_id <= '{gen: current.gen, tag: b_tag};
+  end
+
   // The freed tag is registered here, one cycle after the record is written, so that the RAM
   // output does not reach the class counts of admission in the same cycle.
   always_ff @(posedge clk) begin
@@ -518,8 +628,9 @@ module ytd_tile_tracker_state
     end
   end
 
-  assign count_missing  = finish && missing;
+  assign count_missing  = (finish && missing && !quiet) || expire;
   assign count_written  = finish && !missing;
   assign count_cas_lost = lost;
+  assign count_timeout  = expire;
 
 endmodule

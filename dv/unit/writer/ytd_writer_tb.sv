@@ -10,6 +10,7 @@ module ytd_writer_tb
     input  stream_cfg_t [NUM_STREAMS-1:0]                 stream_cfg,
     input  level_cfg_t  [NUM_STREAMS-1:0][NUM_LEVELS-1:0] level_cfg,
     input  logic        [   NUM_ACCS-1:0]                 flushing,
+    input  logic        [   NUM_ACCS-1:0]                 acc_reset,
     output time_t                                         now,
     output logic                                          axi_idle,
 
@@ -34,6 +35,10 @@ module ytd_writer_tb
     output tag_id_t                 result_end_tag_id,
     output tag_end_e                result_end_reason,
     input  logic     [NUM_ACCS-1:0] result_abandon,
+    input  tag_id_t                 result_abandon_tag_id,
+    output logic     [NUM_ACCS-1:0] result_port_ready,
+    output logic     [NUM_ACCS-1:0] result_header_valid,
+    output tag_id_t  [NUM_ACCS-1:0] result_header_tag_id,
 
     // SEQUENCER SIDE
     output logic                                         frame_check_valid,
@@ -204,6 +209,10 @@ module ytd_writer_tb
   assign result_end_tag_id = result.end_tag_id;
   assign result_end_reason = result.end_reason;
   assign result.abandon = result_abandon;
+  assign result.abandon_tag_id = result_abandon_tag_id;
+  assign result_port_ready = result.port_ready;
+  assign result_header_valid = result.header_valid;
+  assign result_header_tag_id = result.header_tag_id;
 
   // SEQUENCER SIDE
   assign frame_check_valid = frame.check_valid;
@@ -291,6 +300,7 @@ module ytd_writer_tb
       .frame        (frame),
       .acc_status   (acc_status),
       .status       (status),
+      .acc_reset    (acc_reset),
       .res_tvalid   (res_tvalid),
       .res_tready   (res_tready),
       .res_tdata    (res_tdata),
