@@ -43,8 +43,8 @@ elab:
 	cat $(BUILD)/elab/elab.log
 
 # TEST: model self-checks, then every cocotb bench on Verilator and on the team's
-# simulator, benches side by side. A bench that crashes leaves no results and
-# fails in the summary.
+# simulator, benches side by side, then the mutants' CI share. A bench that
+# crashes leaves no results and fails in the summary.
 BENCHES := $(shell awk '!/^\#/ && NF { print $$1 }' dv/benches.txt)
 TEST_JOBS ?= 4
 

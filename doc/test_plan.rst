@@ -408,6 +408,34 @@ Planned
 Line and branch coverage (``make coverage``, 90 % and the cover points
 above) and formal proofs (``make formal``) do not exist yet.
 
+Mutants
+-------
+
+One-line faults planted in copies of the RTL judge the testbenches. They are
+deliberate test bugs, described with their table, proofs and results in
+``dv/mutants/README.rst``. ``make test`` ends with ``make mutants-ci``, which
+runs every mutant of the units in its list against the test that kills it
+and fails unless each is killed. Survivors of a row's own test were given
+directed tests in their own benches:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Shows
+   * - ``test_sched_mutants.py::test_counter_events``
+     - dispatch, late and drop counts of mixed traffic, with closed frames on
+       streams of both late policies
+   * - ``test_writer_mutants.py::test_w_held_off``
+     - W held off for hundreds of cycles at a time while AW and B run, with
+       the memory taking AW far ahead of W, and every byte still in place
+   * - ``test_writer_mutants.py::test_flush_with_bursts_queued``
+     - a flush while AW is held and the result's bursts wait in the writer,
+       after which none of them is issued
+   * - ``test_mutants.py::test_tag_reuse``
+     - every tag held at once, twice, with the results kept back, then new
+       tiles once they end
+
 Known issues
 ------------
 
