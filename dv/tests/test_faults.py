@@ -738,17 +738,21 @@ class ReviewR7TimeoutMeetsResult(DirectedFaultTest):
             await ClockCycles(env.dut.clk, TIMEOUT_ACT_CYCLES + 40)
             await env.wait_for(lambda: env.memory.idle(), step=4)
             delta = await self.counters_delta(before)
-            delta.pop("CAS_LOST", None)
+            lost = delta.pop("CAS_LOST", 0)
             waited = item.presented - job.last_beat
             counted = agent.wait_history[item.presented] - agent.wait_history[job.last_beat]
             taken = delta == {"WRITTEN": 1}
             timed_out = delta == {"STALE_RESULT": 1, "TIMEOUT": 1, "MISSING": 1}
-            outcomes.append((offset, waited, "taken" if taken else "timed out" if timed_out else delta))
+            outcomes.append((offset, waited, lost, "taken" if taken else "timed out" if timed_out else delta))
             if not (taken or timed_out):
                 model.error(f"offset {offset}: header presented {waited} cycles after the last beat, counters "
                             f"moved by {delta}, neither one outcome nor the other")
             elif waited < self.timeout_cycles and not taken:
                 model.error(f"offset {offset}: header presented after {waited} cycles, under TIMEOUT, timed out")
+            # Only a timeout that found the tile already taken loses its compare-and-set
+            if lost > 1 or (lost and (timed_out or waited < self.timeout_cycles)):
+                model.error(f"offset {offset}: CAS_LOST moved by {lost} with the tile "
+                            f"{'timed out' if timed_out else 'taken'} after {waited} cycles")
             elif counted > self.timeout_cycles + TIMEOUT_ACT_CYCLES + 2 and not timed_out:
                 model.error(f"offset {offset}: header presented after {waited} cycles ({counted} not held back "
                             f"by res_tready), past the time the fabric must have acted, was taken")
