@@ -14,7 +14,7 @@ POPPY_SEED ?= 1
 
 # $(1) is one line of dv/benches.txt: name, toplevel, test module, Python
 # folder and extra sources
-define poppy_bench
+define sim_bench
 	@echo "simulator: bench $(word 1,$(1))"
 	@rm -rf $(BUILD)/test/sim/$(word 1,$(1)) && mkdir -p $(BUILD)/test/sim/$(word 1,$(1))
 	@cd $(BUILD)/test/sim/$(word 1,$(1)) && \
