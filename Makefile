@@ -63,7 +63,7 @@ verilator-%: venv
 	-$(PYTHON) dv/run.py --build $(BUILD)/test/verilator --bench $* --jobs 2
 
 sim-%: venv
-	$(call poppy_bench,$(shell awk '$$1 == "$*"' dv/benches.txt))
+	$(call sim_bench,$(shell awk '$$1 == "$*"' dv/benches.txt))
 
 # MODEL: protocol models of the accelerator link and the scheduler pipeline, outside CI
 MODELS := link scheduler
