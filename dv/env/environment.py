@@ -90,8 +90,10 @@ class YtdEnv(uvm_env):
         self.invariants.start(dut, self)
         await self.reset_fabric(classes, accs, streams)
 
-    async def reset_fabric(self, classes, accs, streams):
-        """Resets the fabric, mid-traffic or not, then programs it and waits for the accelerators."""
+    async def reset_fabric(self, classes, accs, streams, first_cycle=None):
+        """Resets the fabric, mid-traffic or not, then programs it and waits for the accelerators.
+
+        A first_cycle coroutine is started in the first cycle after the reset."""
         dut = self.dut
         async with self.regs.lock:
             dut.rst_n.value = 0
@@ -111,8 +113,10 @@ class YtdEnv(uvm_env):
             self.surface = SurfaceChecker(self.model, self.log)
             dut.rst_n.value = 1
             self.reset_time = get_sim_time("ns")
+            if first_cycle is not None:
+                await first_cycle()
 
-        # First access right after reset
+        # First register access after reset
         block_id = await self.regs.read(REG_ID)
         if block_id != BLOCK_ID:
             self.model.error(f"ID {block_id:#x} in the first access after reset")

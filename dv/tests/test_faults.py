@@ -1,25 +1,21 @@
 """Top-level tests of accelerator faults, flushes, resets and timeouts under traffic."""
 
 import itertools
-import logging
 import random
 from dataclasses import replace
 
 import cocotb
 from cocotb.triggers import ClockCycles, RisingEdge
-from cocotb.utils import get_sim_time
 from cocotbext.axi import AxiStreamFrame
 from pyuvm import uvm_root
 
 from env.accelerator import FLUSH_START_CYCLES, TIMEOUT_ACT_CYCLES, Packet, packet_beats
 from env.environment import Settings, TopTest, YtdEnv
 from env.traffic import FrameTraffic, random_stream
-from model.fabric import FabricModel
 from model.spec import (
     ACC_CTRL, ACC_STATUS, BLOCK_ID, COUNTER_INDEX, COUNTER_NAMES, NUM_ACCS, NUM_PORTS, NUM_STREAMS, REG_ID,
-    REG_IRQ_ENABLE, REG_TIMEOUT, AccConfig, ClassConfig, StreamConfig, payload_beats, reg_acc, reg_counter,
+    REG_TIMEOUT, AccConfig, ClassConfig, payload_beats, reg_acc, reg_counter,
 )
-from model.surface import SurfaceChecker
 from model.ytd_model import ADMITTED, result_image, result_packet
 from test_top import plain_stream, streams_of, tile_header
 
@@ -31,44 +27,6 @@ class FaultEnv(YtdEnv):
     """The top-level environment with flush accounting in the accelerators and open outcomes settled."""
 
     fault_accounting = True
-
-    async def reset_fabric(self, classes, accs, streams, first_cycle=None):
-        """As the base reset, with an optional coroutine started in the first cycle after the reset."""
-        dut = self.dut
-        async with self.regs.lock:
-            dut.rst_n.value = 0
-            for agent in self.ingress + self.accs:
-                agent.forget()
-            self.memory.forget()
-            self.ingress_monitor.beats = [0] * NUM_PORTS
-            self.software.forget()
-            await ClockCycles(dut.clk, 2)
-            self.check_reset_outputs()
-            await ClockCycles(dut.clk, 8)
-            self.check_reset_outputs()
-            errors = self.model.errors
-            self.model = FabricModel([StreamConfig(enable=False) for _ in range(NUM_STREAMS)], classes, accs,
-                                     logging.getLogger("cocotb.ytd.model"))
-            self.model.errors = errors
-            self.surface = SurfaceChecker(self.model, self.log)
-            dut.rst_n.value = 1
-            self.reset_time = get_sim_time("ns")
-            if first_cycle is not None:
-                await first_cycle()
-
-        block_id = await self.regs.read(REG_ID)
-        if block_id != BLOCK_ID:
-            self.model.error(f"ID {block_id:#x} after reset")
-        for index, config in enumerate(classes):
-            await self.regs.write_all(config.register_writes(index))
-        for index, config in enumerate(accs):
-            await self.regs.write_all(config.register_writes(index))
-        for index, config in enumerate(streams):
-            if config is not None:
-                await self.program_stream(index, config)
-        enabled = [index for index, config in enumerate(streams) if config is not None]
-        await self.regs.write(REG_IRQ_ENABLE, sum(1 << index for index in enabled))
-        await self.wait_accelerators([index for index, config in enumerate(accs) if config.enable])
 
     async def counter_values(self, names):
         return {name: await self.regs.read(reg_counter(COUNTER_INDEX[name])) for name in names}
