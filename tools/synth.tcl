@@ -39,6 +39,10 @@ foreach lib [setting SYNTH_MACRO_LIBS] {
 read_lef [setting SYNTH_LEFS]
 
 # DESIGN
+# Every module keeps its cells under its own path, so that the summary can
+# count cells per unit. Logic is still optimized across module borders.
+set_keep_hierarchy -all -across
+set_flatten_separator .
 read_rtl -top $top -ignore_assertions [list_files [setting SYNTH_FILE_LIST] $root]
 set_reset_inputs [setting SYNTH_RESET]
 set_design_rules -same_polarity
@@ -52,12 +56,13 @@ read_sdc [setting SYNTH_SDC]
 synthesize
 
 # NETLIST
-write_netlist $out/$top.v
+write_netlist -flat -paths $out/$top.v
 
 # REPORTS
 report_results > $out/results.rpt
 report_design_area > $out/area.rpt
 report_cell_usage -flat >> $out/area.rpt
+report_cell_usage > $out/modules.rpt
 report_memories > $out/memories.rpt
 report_estimate > $out/estimate.rpt
 
@@ -112,27 +117,57 @@ foreach entry [lrange $ranked 0 9] {
   lappend table [path_line [lindex $entry 1] $out/worst_paths.rpt]
 }
 
-# Worst path to each unit, by the longest unit prefix of the endpoint
-set unit_worst [dict create]
-foreach entry $ranked {
-  set name [get_full_name [lindex $entry 1]]
-  set owner ""
+# Unit of a cell or pin name, by its longest unit prefix, or "top"
+proc unit_of {name} {
+  set owner top
+  set length 0
   foreach unit [setting SYNTH_UNITS] {
-    if {[string match "$unit*" $name] && [string length $unit] > [string length $owner]} {
+    if {[string match "$unit*" $name] && [string length $unit] > $length} {
       set owner $unit
+      set length [string length $unit]
     }
   }
-  if {$owner ne "" && ![dict exists $unit_worst $owner]} {
+  return $owner
+}
+
+# Worst path to each unit
+set unit_worst [dict create]
+foreach entry $ranked {
+  set owner [unit_of [get_full_name [lindex $entry 1]]]
+  if {![dict exists $unit_worst $owner]} {
     dict set unit_worst $owner [lindex $entry 1]
   }
 }
+
+# Cells, registers, macros and area per unit
+set unit_names [concat [setting SYNTH_UNITS] top]
+foreach unit $unit_names {
+  dict set unit_cells $unit 0
+  dict set unit_registers $unit 0
+  dict set unit_macros $unit 0
+  dict set unit_area $unit 0.0
+}
+foreach cell [get_cells *] {
+  set unit [unit_of [get_full_name $cell]]
+  dict incr unit_cells $unit
+  dict set unit_area $unit [expr {[dict get $unit_area $unit] + [get_property $cell area]}]
+}
+foreach cell [all_registers -cells] {
+  dict incr unit_registers [unit_of [get_full_name $cell]]
+}
+foreach cell $macros {
+  dict incr unit_macros [unit_of [get_full_name $cell]]
+}
+
 set unit_table {}
 close [open $out/unit_paths.rpt w]
-foreach unit [setting SYNTH_UNITS] {
+foreach unit $unit_names {
+  set counts [format "%8d %8d %4d %10.1f" [dict get $unit_cells $unit] [dict get $unit_registers $unit] \
+    [dict get $unit_macros $unit] [dict get $unit_area $unit]]
   if {[dict exists $unit_worst $unit]} {
-    lappend unit_table "[format %-28s $unit] [path_line [dict get $unit_worst $unit] $out/unit_paths.rpt]"
+    lappend unit_table "[format %-22s $unit] $counts [path_line [dict get $unit_worst $unit] $out/unit_paths.rpt]"
   } else {
-    lappend unit_table "[format %-28s $unit] no endpoint"
+    lappend unit_table "[format %-22s $unit] $counts       no endpoint"
   }
 }
 
@@ -145,7 +180,7 @@ report_results >> $out/summary.rpt
 set channel [open $out/summary.rpt a]
 puts $channel "\nworst paths to distinct endpoints (slack ps, logic levels, start -> end)"
 puts $channel [join $table "\n"]
-puts $channel "\nworst path to each unit"
+puts $channel "\nper unit: cells, registers, macros, area (um2), worst slack (ps), logic levels, start -> end"
 puts $channel [join $unit_table "\n"]
 close $channel
 
