@@ -26,7 +26,7 @@ export SYNTH_LEFS = $(ASAP7)/lef/asap7_tech_1x_201209.lef $(ASAP7)/lef/asap7sc7p
   $(SYNTH_MACROS:%=$(ASAP7)/lef/%.lef)
 export SYNTH_DONT_USE = *x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*
 export SYNTH_UNITS = u_regs g_ingress u_cell_buffer u_queue_manager u_tile_tracker u_scheduler \
-  u_dispatcher.g_engine u_dispatcher u_result_writer u_frame_sequencer
+  u_dispatcher/g_engine u_dispatcher u_result_writer u_frame_sequencer
 
 .PHONY: synth
 
