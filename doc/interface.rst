@@ -354,6 +354,9 @@ the accelerator gets no tile, its credit counters read zero, its credit
 returns are ignored and counted in ``FLUSH_CREDIT``, and its result beats are
 discarded and counted in ``FLUSH_RESULT`` once per packet. Every flush other
 than those that follow the fabric's reset is counted in ``FLUSH``.
+``ACC_STATUS`` keeps its flushing bit one cycle past the end of the flush, the
+cycle in which the counters load, so a read never shows a finished flush with
+zero credits.
 
 While ``acc_reset`` is high the fabric drops ``acc_tvalid`` and discards the
 rest of the tile in progress. That tile, the tiles queued for the accelerator

@@ -79,6 +79,7 @@ module ytd_regs
   global_cfg_t global_q;
   logic [NUM_STREAMS-1:0] irq_status;
   logic [NUM_STREAMS-1:0] irq_enable;
+  logic [NUM_ACCS-1:0] flushing_before;
   class_cfg_t [NUM_CLASSES-1:0] class_q;
   acc_cfg_t [NUM_ACCS-1:0] acc_q;
   stream_cfg_t [NUM_STREAMS-1:0] stream_q;
@@ -242,6 +243,17 @@ module ytd_regs
     end
   end
 
+  // FLUSH VIEW
+  // The credit counters load one cycle after the tracker ends a flush, so the status keeps its
+  // flush bit for that cycle. A read then never shows a finished flush with zero credits.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      flushing_before <= '1;
+    end else begin
+      flushing_before <= acc_status.flushing;
+    end
+  end
+
   // The first mux level is registered at the setup edge to halve the read path. These words
   // have no reset, which would be one more input on that path, and are only used under hit_q.
   always_ff @(posedge clk) begin
@@ -274,7 +286,7 @@ module ytd_regs
         default: begin
           acc_read <= '0;
           acc_read[JOB_COUNT_W-1:0] <= acc_status.job_credits[acc];
-          acc_read[8] <= acc_status.flushing[acc];
+          acc_read[8] <= acc_status.flushing[acc] || flushing_before[acc];
           acc_read[16+:CELL_COUNT_W] <= acc_status.cell_credits_shown[acc];
         end
       endcase
