@@ -65,7 +65,7 @@ class YtdEnv(uvm_env):
         self.rng = random.Random(settings.seed)
         self.log = logging.getLogger("cocotb.ytd")
         self.model = FabricModel([StreamConfig(enable=False) for _ in range(NUM_STREAMS)], classes, accs,
-                                 logging.getLogger("cocotb.ytd.model"))
+                                 logging.getLogger("cocotb.ytd.model"), self.cycle)
         self.surface = SurfaceChecker(self.model, self.log)
         Clock(dut.clk, CLOCK_NS, unit="ns").start()
         logging.getLogger(f"cocotb.{dut._name}").setLevel(logging.WARNING)
@@ -108,7 +108,7 @@ class YtdEnv(uvm_env):
             self.check_reset_outputs()
             errors = self.model.errors
             self.model = FabricModel([StreamConfig(enable=False) for _ in range(NUM_STREAMS)], classes, accs,
-                                     logging.getLogger("cocotb.ytd.model"))
+                                     logging.getLogger("cocotb.ytd.model"), self.cycle)
             self.model.errors = errors
             self.surface = SurfaceChecker(self.model, self.log)
             dut.rst_n.value = 1

@@ -91,6 +91,7 @@ class InvariantChecker(uvm_component):
         self.live_tags = {}
         self.accs = [AccEntry() for _ in range(NUM_ACCS)]
         self.held = [set() for _ in range(NUM_ACCS)]
+        self.request_before = 0
         self.bursts = deque()                         # AW taken, W beats still owed
         self.early = deque()                          # W beats taken ahead of their AW
         self.outstanding = deque()                    # AW taken, B not yet
@@ -360,6 +361,8 @@ class InvariantChecker(uvm_component):
                 bit = 1 << acc
 
                 # Flush state as seen at the ports
+                if request & bit and not self.request_before & bit:
+                    self.env.model.flush_requested(acc, cycle)
                 if request & bit and (not entry.flushing or entry.request_cycle is None):
                     entry.flushing = True
                     entry.reset_seen = False
@@ -387,6 +390,8 @@ class InvariantChecker(uvm_component):
                         self.dispatch(acc, int(tdata[acc].value), cycle)
                     entry.in_packet = tlast[acc].value != 1
                     entry.presented = False
+
+            self.request_before = request
 
             if dut.m_axi_awvalid.value == 1 and dut.m_axi_awready.value == 1:
                 self.aw(int(dut.m_axi_awaddr.value), int(dut.m_axi_awlen.value))

@@ -4,11 +4,11 @@ import logging
 from dataclasses import dataclass, field
 
 from .spec import (
-    INGRESS_MASK, NUM_ACCS, NUM_STREAMS, AccConfig, ClassConfig, Header, StreamConfig, payload_beats,
+    INGRESS_MASK, NUM_ACCS, NUM_STREAMS, NUM_TAGS, AccConfig, ClassConfig, Header, StreamConfig, payload_beats,
     signed32, tile_cells, unpack_acc_header,
 )
 from .ytd_model import (
-    ADMITTED, CLOSE_COMPLETE, CLOSE_DEADLINE, CLOSED, CLOSING, MALFORMED, OPEN, ClassLedger, Counters,
+    ADMITTED, WAITING, CLOSE_COMPLETE, CLOSE_DEADLINE, CLOSED, CLOSING, MALFORMED, OPEN, ClassLedger, Counters,
     StreamFrames, core_writes, decode_record, encode_record, header_drop, missing_bitmap,
     RECORD_NOW_MASK, result_image,
 )
@@ -18,6 +18,9 @@ NOW_TOLERANCE = 4
 
 # Tiles of two ports whose last beats are this far apart reach the ready list in that order
 READY_ORDER_CYCLES = 64
+
+# Cycles after acc_reset_req rises in which a tile that ended on its port can still have been decided
+FLUSH_DECISION_CYCLES = 8
 
 
 @dataclass
@@ -43,12 +46,13 @@ class Tile:
     timed_out: bool = False
     tag_ended: bool = False
     lost: bool = False
+    head_dropped: bool = False
 
 
 class FabricModel:
     """Expected state, checks and counters for one test."""
 
-    def __init__(self, streams=None, classes=None, accs=None, log=None):
+    def __init__(self, streams=None, classes=None, accs=None, log=None, clock=None):
         self.streams = streams or [StreamConfig(enable=False) for _ in range(NUM_STREAMS)]
         self.classes = classes or [ClassConfig() for _ in range(4)]
         self.accs = accs or [AccConfig() for _ in range(NUM_ACCS)]
@@ -65,6 +69,9 @@ class FabricModel:
         self.failed_records = set()                   # (stream, ring index) of records whose B was an error
         self.flush_events = []                        # (accelerator, cause cycle) of every counted flush
         self.choices = []                             # (what, counter increments of each legal outcome)
+        self.clock = clock or (lambda: 0)             # testbench cycle, for admissions that wait for a tag
+        self.waiting = []                             # tiles whose port waits for a free tag, oldest first
+        self.flush_requests = []                      # (accelerator, cycle) of every rise of acc_reset_req
 
     # REPORTING
     def error(self, text):
@@ -99,22 +106,45 @@ class FabricModel:
             return tile
 
         stream = self.streams[header.stream]
-        frames = self.frames[header.stream]
         tile.cells = tile_cells(header.length)
         tile.index = stream.tile_index(header.level, header.tile_x, header.tile_y)
+
+        # No tag free: the port holds the tile and asks again once a tag ends
+        if self.tags_held() >= NUM_TAGS:
+            tile.outcome = WAITING
+            self.waiting.append(tile)
+            return tile
+        self.admit(tile, cycle)
+        return tile
+
+    def tags_held(self):
+        return sum(self.ledger.tags)
+
+    def admit(self, tile, cycle):
+        header = tile.header
+        stream = self.streams[header.stream]
+        frames = self.frames[header.stream]
         window_drop, to_open, restart = frames.window(header.frame)
         class_drop = self.ledger.check(header.tile_class, tile.cells)
         tile.outcome = class_drop or window_drop or ADMITTED
         if tile.outcome != ADMITTED:
-            return tile
-
+            return
         frames.open(to_open, stream.expected_tiles(), cycle)
         if restart:
             self.counters["FRAMES_SKIPPED"] += 1
         self.ledger.take(header.tile_class, tile.cells)
         self.counters[f"ADMIT_TILES{header.tile_class}"] += 1
         self.counters[f"ADMIT_CELLS{header.tile_class}"] += tile.cells
-        return tile
+
+    def release_tag(self, tile_class):
+        """A tag went back to the pool, so a waiting port is checked against the counts as they are now.
+
+        The model ends a tag no later than the fabric does, so a tile admitted here is never admitted
+        later than the fabric admits it. Which of several waiting ports goes first is free, and the model
+        takes them in header order."""
+        self.ledger.release_tag(tile_class)
+        while self.waiting and self.tags_held() < NUM_TAGS:
+            self.admit(self.waiting.pop(0), self.clock())
 
     def ingress_end(self, port, beats, cycle):
         """The tlast beat of a port's tile was taken, after the given number of beats."""
@@ -124,6 +154,11 @@ class FabricModel:
         tile = self.open_tiles[port].pop(0)
         tile.end_cycle = cycle
         tile.payload_beats_sent = beats - 1
+        if tile.outcome == WAITING:
+            self.error(f"port {port}: tile {tile.uid} (stream {tile.header.stream} frame {tile.header.frame:#x}) "
+                       f"taken to tlast at {cycle} while no tag was free")
+            self.waiting.remove(tile)
+            return tile
         if tile.outcome != ADMITTED:
             self.counters[tile.outcome] += 1
             return tile
@@ -133,7 +168,13 @@ class FabricModel:
             self.counters["DROP_MALFORMED"] += 1
             self.counters["MISSING"] += 1
             self.ledger.release_cells(tile.header.tile_class, tile.cells)
-            self.ledger.release_tag(tile.header.tile_class)
+            self.release_tag(tile.header.tile_class)
+            return tile
+
+        # A tile that ends after its frame closed is dropped as a head
+        state = self.frames[tile.header.stream].frames.get(tile.header.frame)
+        if state is None or state.status == CLOSED:
+            self.head_drop(tile)
         return tile
 
     # DISPATCH
@@ -142,12 +183,15 @@ class FabricModel:
         word = int.from_bytes(data[:16], "little")
         fields = unpack_acc_header(word)
         candidates = [tile for tile in self.tiles
-                      if tile.outcome == ADMITTED and tile.acc is None
+                      if tile.outcome == ADMITTED and tile.acc is None and (tile.final is None or tile.head_dropped)
                       and (tile.header.pack() & INGRESS_MASK) == (word & INGRESS_MASK)]
         if not candidates:
             self.error(f"acc {acc}: dispatched a tile that no admitted tile matches: {fields}")
             return None
+        candidates.sort(key=lambda tile: tile.head_dropped)
         tile = candidates[0]
+        if tile.head_dropped:
+            self.undo_head_drop(tile)
         header = tile.header
         stream = self.streams[header.stream]
         tile.acc = acc
@@ -279,6 +323,49 @@ class FabricModel:
         elif tile is not None and tile.timed_out:
             self._end_tag(tile)
 
+    # HEAD DROPS
+    def flush_requested(self, acc, cycle):
+        self.flush_requests.append((acc, cycle))
+
+    def maybe_decided(self, tile, cycle):
+        """A flush before the given cycle could have taken the tile as a decision it never presented."""
+        return any(self.accs[acc].accepts(tile.header.model, tile.cells)
+                   and tile.end_cycle <= start + FLUSH_DECISION_CYCLES and start <= cycle
+                   for acc, start in self.flush_requests)
+
+    def drop_closed_heads(self, state, cycle):
+        """The frame has closed, so its tiles still queued are dropped as heads.
+
+        A tile that a flush may have taken as a decision is left to the flush accounting, because a
+        lost decision is charged to its accelerator and a head drop is not."""
+        dropped = []
+        for tile in self.tiles:
+            if tile.outcome != ADMITTED or tile.acc is not None or tile.final is not None or tile.end_cycle is None:
+                continue
+            if (tile.header.stream, tile.header.frame) != (state.stream, state.frame):
+                continue
+            if self.maybe_decided(tile, cycle):
+                continue
+            self.head_drop(tile)
+            dropped.append(tile)
+        return dropped
+
+    def head_drop(self, tile):
+        tile.head_dropped = True
+        tile.final = "missing"
+        self.counters["MISSING"] += 1
+        self.ledger.release_cells(tile.header.tile_class, tile.cells)
+        self._end_tag(tile)
+
+    def undo_head_drop(self, tile):
+        """A head decided in the cycles before its frame closed is sent after all, and its result comes late."""
+        tile.head_dropped = False
+        tile.final = None
+        tile.tag_ended = False
+        self.counters["MISSING"] -= 1
+        self.ledger.cells[tile.header.tile_class] += tile.cells
+        self.ledger.tags[tile.header.tile_class] += 1
+
     # FAULTS
     def tile_timeout(self, tile):
         """A wait of the tile on its accelerator reached TIMEOUT and the fabric has acted on it."""
@@ -346,7 +433,7 @@ class FabricModel:
             self.counters[f"DISPATCH_CELLS{tile.header.tile_class}"] += tile.cells
             self.counters["MISSING"] += 1
             self.ledger.release_cells(tile.header.tile_class, tile.cells)
-            self.ledger.release_tag(tile.header.tile_class)
+            self.release_tag(tile.header.tile_class)
         return tiles
 
     def flushed_queue(self, acc):
@@ -362,7 +449,7 @@ class FabricModel:
             self.counters[f"ACC_TILES{acc}"] += 1
             self.counters["MISSING"] += 1
             self.ledger.release_cells(tile.header.tile_class, tile.cells)
-            self.ledger.release_tag(tile.header.tile_class)
+            self.release_tag(tile.header.tile_class)
         return tiles
 
     def _end_tag(self, tile):
@@ -371,7 +458,7 @@ class FabricModel:
         tile.tag_ended = True
         if self.tags.get(tile.tag) is tile:
             del self.tags[tile.tag]
-        self.ledger.release_tag(tile.header.tile_class)
+        self.release_tag(tile.header.tile_class)
 
     # RECORDS
     def record(self, stream, slot, data, cycle, last_write_cycle):
@@ -415,6 +502,7 @@ class FabricModel:
         state.status = CLOSED
         state.reason = reason
         state.record_index = frames.ring_write
+        self.drop_closed_heads(state, cycle)
         self.record_data[(stream, frames.ring_write)] = data
         frames.ring_write = (frames.ring_write + 1) & 0xFFFF
         self.counters["RECORDS"] += 1

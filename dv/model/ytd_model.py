@@ -14,6 +14,7 @@ from .spec import (
 # TILE OUTCOMES
 ADMITTED = "ADMITTED"
 MALFORMED = "MALFORMED"
+WAITING = "WAITING"                   # header taken while no tag was free, admission still to come
 
 OPEN, CLOSING, CLOSED = "open", "closing", "closed"
 CLOSE_COMPLETE, CLOSE_DEADLINE = 0, 1

@@ -9,7 +9,7 @@ from model.spec import (
     ACC_CTRL, ACC_STATUS, COUNTER_INDEX, NUM_ACCS, NUM_CELLS, NUM_STREAMS, NUM_TAGS, STREAM_STATUS, AccConfig,
     ClassConfig, LevelConfig, StreamConfig, reg_acc, reg_counter, reg_stream,
 )
-from model.ytd_model import ADMITTED
+from model.ytd_model import ADMITTED, WAITING
 from test_top import plain_stream, streams_of, tile_header, tiles_of
 
 
@@ -31,29 +31,6 @@ def check_readback(env, tile, what):
         if env.memory.read(address, len(data)) != data:
             env.model.error(f"{what}: memory at {address:#x} differs from the tile's row")
             return
-
-
-def admit_in_model(env, tile, cycle):
-    """Admits a tile whose header beat the model saw while no tag was free, as the port's wait ends."""
-    model = env.model
-    header = tile.header
-    frames = model.frames[header.stream]
-    _, to_open, _ = frames.window(header.frame)
-    frames.open(to_open, model.streams[header.stream].expected_tiles(), cycle)
-    model.ledger.take(header.tile_class, tile.cells)
-    model.counters[f"ADMIT_TILES{header.tile_class}"] += 1
-    model.counters[f"ADMIT_CELLS{header.tile_class}"] += tile.cells
-    tile.outcome = ADMITTED
-
-
-def drop_in_model(env, tiles):
-    """Queued heads of a closed frame, dropped by the scheduler: cells freed, tags ended, counted missing."""
-    model = env.model
-    for tile in tiles:
-        tile.final = "missing"
-        model.counters["MISSING"] += 1
-        model.ledger.release_cells(tile.header.tile_class, tile.cells)
-        model.ledger.release_tag(tile.header.tile_class)
 
 
 # (i) RESULT FOR A FRAME CLOSED BY ITS DEADLINE
@@ -276,12 +253,20 @@ class TagPoolAndBufferFull(TopTest):
             model.error(f"tile taken whole on port 0 while no tag was free: {waiting.outcome}")
         elif waiting is not None:
             env.log.info("header beat taken while no tag was free, the payload waits")
-            admit_in_model(env, waiting, env.cycle())
+            if waiting.outcome != WAITING or model.waiting != [waiting]:
+                model.error(f"model verdict on a header taken with every tag held: {waiting.outcome}")
+        if model.tags_held() != NUM_TAGS:
+            model.error(f"{model.tags_held()} tags held while the port waits, expected all {NUM_TAGS}")
         await self.enable(range(4))
         await env.wait_for(lambda: len(model.tiles) > count and model.tiles[count].end_cycle is not None, step=16)
         waiting = model.tiles[count]
-        if waiting.outcome != ADMITTED:
+        if waiting.outcome != ADMITTED or model.waiting:
             model.error(f"tile that waited for a tag: {waiting.outcome}")
+        first_write = min((entry.written_cycle for entry in env.invariants.tiles.values()
+                           if entry.written_cycle is not None), default=None)
+        if first_write is None or waiting.end_cycle <= first_write:
+            model.error(f"tile that waited for a tag taken to tlast at {waiting.end_cycle}, before any tile ended "
+                        f"(first written at {first_write})")
 
         # The rest of frame 1 goes in once the tags of frame 0 are back, so none of it waits
         reserved = tiles_of(env, stream=4, frame=0)
@@ -555,7 +540,11 @@ class ReviewS4HeadDropAtClose(TopTest):
             await ClockCycles(env.dut.clk, 16)
         else:
             model.error("MISSING did not reach 4 after the frame closed with 4 heads queued")
-        drop_in_model(env, queued)
+        if [tile.final for tile in queued] != ["missing"] * 4 or not all(tile.head_dropped for tile in queued):
+            model.error(f"model outcome of the queued heads: {[(tile.final, tile.head_dropped) for tile in queued]}")
+        if model.ledger.cells[2] or model.ledger.tags[2] or model.counters["MISSING"] != 4:
+            model.error(f"class 2 holds {model.ledger.cells[2]} cells and {model.ledger.tags[2]} tags after the "
+                        f"drops, MISSING {model.counters['MISSING']} in the model")
         await ClockCycles(env.dut.clk, 32)
 
         # Cells and tags are back, so a full frame of the class is admitted again
