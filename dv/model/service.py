@@ -13,6 +13,7 @@ class Arrival:
     ready: int                     # cycle the tile reaches its ready list
     deadline: int
     model: int
+    beats: int = 1                 # beats on the accelerator port, header included
 
 
 @dataclass
@@ -23,10 +24,12 @@ class Server:
 
 
 def replay(arrivals, servers, order):
-    """Dispatch cycle and accelerator of every arrival, one decision per free job slot.
+    """Cycle the header is presented and accelerator of every arrival, one decision per free job slot.
 
     A free slot takes the oldest waiting tile in admission order, or the one with the least slack on
     that accelerator in slack order. Slots are taken in the order they free, lower accelerator first.
+    A tile is presented once the port has sent the tiles decided before it, and its slot frees a
+    service time after that.
     """
     pending = sorted(arrivals, key=lambda arrival: arrival.ready)
     slots = [(0, index) for index, server in enumerate(servers) for _ in range(server.jobs)]
@@ -34,6 +37,7 @@ def replay(arrivals, servers, order):
     waiting = []
     cursor = 0
     outcome = {}
+    port_free = [0] * len(servers)
     while cursor < len(pending) or waiting:
         free, index = heapq.heappop(slots)
         if not waiting and pending[cursor].ready > free:
@@ -47,8 +51,10 @@ def replay(arrivals, servers, order):
         else:
             chosen = min(waiting, key=lambda arrival: arrival.deadline - estimates[arrival.model])
         waiting.remove(chosen)
-        outcome[chosen.key] = (free, index)
-        heapq.heappush(slots, (free + servers[index].service, index))
+        presented = max(free, port_free[index])
+        port_free[index] = presented + chosen.beats
+        outcome[chosen.key] = (presented, index)
+        heapq.heappush(slots, (presented + servers[index].service, index))
     return outcome
 
 

@@ -14,8 +14,10 @@ from env.traffic import FrameTraffic, random_stream
 from model.spec import (
     ACC_CTRL, CLASS_WEIGHT, COUNTER_NAMES, LEVEL_BASE, NUM_ACCS, NUM_COUNTERS, NUM_MODELS, NUM_STREAMS, NUM_TAGS,
     REG_CTRL, REG_ID, REG_IRQ_STATUS, REG_NOW, REG_STATUS, REG_TIMEOUT, RING_READ, STREAM_CTRL, STREAM_STATUS,
-    AccConfig, ClassConfig, Header, LevelConfig, StreamConfig, reg_acc, reg_class, reg_counter, reg_level, reg_stream,
+    AccConfig, ClassConfig, Header, LevelConfig, StreamConfig, payload_beats, reg_acc, reg_class, reg_counter,
+    reg_level, reg_stream,
 )
+from model.service import ADMISSION_ORDER, SLACK_ORDER, Arrival, Server, on_time, replay
 from model.ytd_model import ADMITTED, MALFORMED
 
 
@@ -1026,13 +1028,15 @@ class SharingWeights(TargetTest):
 
 
 class Deadlines(TargetTest):
-    """Four streams at 85% of what the accelerators take, two with tight and two with loose budgets."""
+    """Frames of four streams arrive in bursts at 85% of what the accelerators take. The frames of the two loose
+    streams come first and the frames of the two tight streams right behind them, on the same models, so tiles
+    queue and the dispatch order decides which deadlines are met."""
 
-    settings = Settings(seed="deadlines", watchdog=200_000, result_latency=(600, 600))
+    settings = Settings(seed="deadlines", watchdog=240_000, result_latency=(600, 600))
     slow_latency = 900                                # accelerators 4 to 7
     load = 0.85
-    frames = 16
-    margins = {24: 1000, 25: 1000, 26: 4000, 27: 4000}   # stream to slack after its last tile arrives
+    groups = 12                                       # bursts, one frame of every stream each
+    budgets = {24: 6000, 25: 6000, 26: 2400, 27: 2400}
     models = (1, 2)
     target = 0.99
 
@@ -1044,73 +1048,93 @@ class Deadlines(TargetTest):
         return [fast if index < NUM_ACCS // 2 else self.slow_latency for index in range(NUM_ACCS)]
 
     def configuration(self):
-        classes = [ClassConfig() for _ in range(4)]
+        # A quantum below the largest tile (16 cells) costs one decision per missing cell after each dispatch,
+        # which would hold a burst back by hundreds of cycles, so the quantum covers it
+        classes = [ClassConfig(weight=16)] + [ClassConfig() for _ in range(3)]
         accs = []
         for latency in self.latencies():
             estimates = [0] * NUM_MODELS
             for model in self.models:
                 estimates[model] = latency
             accs.append(AccConfig(jobs=self.jobs, cells=self.acc_cells, estimates=estimates))
-
-        # Budgets cover one frame period of arrivals, the slowest estimate and the stream's margin
-        rate = self.load * self.capacity(self.latencies()) / len(self.margins)
-        self.interval = 1 / rate
         tiles = self.target_stream(0).expected_tiles()
-        self.period = tiles * self.interval
-        self.budgets = {stream: int(self.period) + max(self.latencies()) + margin
-                        for stream, margin in self.margins.items()}
+        self.period = len(self.budgets) * tiles / (self.load * self.capacity(self.latencies()))
         streams = streams_of(**{f"s{stream}": self.target_stream(stream, budget=budget, grace=20_000)
                                 for stream, budget in self.budgets.items()})
         return classes, accs, streams
 
-    def tile_fields(self):
-        return {"model": self.rng.choice(self.models)}
-
     async def record_opens(self):
         frames = self.env.model.frames
         while True:
-            for stream in self.margins:
+            for stream in self.budgets:
                 for frame, state in frames[stream].frames.items():
                     self.opens.setdefault((stream, frame), state.opened_after)
             await ClockCycles(self.env.dut.clk, 32)
+
+    async def burst(self, stream, frame):
+        """One whole frame queued on the four ports at once."""
+        env = self.env
+        for number, (level, tile_x, tile_y) in enumerate(env.model.streams[stream].tiles()):
+            count = len(env.model.tiles)
+            header = tile_header(stream, frame, tile_x, tile_y, length=self.rng.randint(1, 1024),
+                                 model=self.rng.choice(self.models))
+            await env.send(self.rng.randrange(4), header)
+            if frame == 0 and number == 0:
+                # The first tile opens the window alone, so the rest wait for it
+                await env.wait_for(lambda: any(tile.header == header for tile in env.model.tiles[count:]), step=1)
 
     async def scenario(self):
         env = self.env
         self.rng = random.Random("deadline-traffic")
         for index in range(NUM_ACCS // 2, NUM_ACCS):
             env.accs[index].settings = replace(self.settings, result_latency=(self.slow_latency, self.slow_latency))
-        env.log.info("%.1f cycles per tile on each of %d streams, frame period %.0f cycles, budgets %s",
-                     self.interval, len(self.margins), self.period, self.budgets)
+        env.log.info("a burst of %d frames every %.0f cycles, budgets %s", len(self.budgets), self.period,
+                     self.budgets)
         self.opens = {}
         recorder = cocotb.start_soon(self.record_opens())
-        senders = []
-        for stream in self.margins:
-            await ClockCycles(env.dut.clk, int(self.interval / len(self.margins)))
-            senders.append(cocotb.start_soon(self.offer(stream, self.interval, self.frames, self.tile_fields)))
-        for sender in senders:
-            await sender
+        start = env.cycle()
+        for group in range(self.groups):
+            due = start + int(group * self.period)
+            if env.cycle() < due:
+                await ClockCycles(env.dut.clk, due - env.cycle())
+            elif group:
+                env.log.warning("burst %d starts %d cycles behind its time", group, env.cycle() - due)
+            for stream in self.budgets:
+                if group >= 4:
+                    await self.wait_released(stream, group - 4)
+                await self.burst(stream, group)
         await env.wait_quiet()
         recorder.cancel()
         await self.measure()
+
+    def replayed_on_time(self, admitted, deadlines, order):
+        """On-time tiles when the accelerators take the same arrivals in the given order (see model.service)."""
+        model = self.env.model
+        servers = [Server(config.jobs, self.jobs_time(index), config.estimates)
+                   for index, config in enumerate(model.accs)]
+        arrivals = [Arrival(tile.uid, tile.end_cycle, deadlines[tile.uid], tile.header.model,
+                            1 + payload_beats(tile.header.length)) for tile in admitted]
+        return len(on_time(arrivals, servers, replay(arrivals, servers, order)))
 
     async def measure(self):
         env = self.env
         model = env.model
         fastest = {model_number: min(config.estimates[model_number] for config in model.accs if config.enable)
                    for model_number in self.models}
-        tiles = [tile for tile in model.tiles if tile.header.stream in self.margins]
+        tiles = [tile for tile in model.tiles if tile.header.stream in self.budgets]
         admitted = [tile for tile in tiles if tile.outcome == ADMITTED]
-        sent = self.frames * len(self.margins) * self.target_stream(0).expected_tiles()
+        sent = self.groups * len(self.budgets) * self.target_stream(0).expected_tiles()
         if len(admitted) != len(tiles) or len(tiles) != sent:
             model.error(f"{len(admitted)} of {len(tiles)} tiles admitted, {sent} sent")
 
-        on_time = 0
+        on_time_count = 0
         late_bound = 0
         misses = []
-        closest = {stream: None for stream in self.margins}
+        closest = {stream: None for stream in self.budgets}
+        deadlines = {}
         for tile in admitted:
             header = tile.header
-            deadline = self.opens[(header.stream, header.frame)] + self.budgets[header.stream]
+            deadline = deadlines[tile.uid] = self.opens[(header.stream, header.frame)] + self.budgets[header.stream]
             if tile.dispatch_cycle is None:
                 misses.append((tile, None, deadline))
                 continue
@@ -1119,7 +1143,7 @@ class Deadlines(TargetTest):
             if closest[header.stream] is None or spare < closest[header.stream]:
                 closest[header.stream] = spare
             if tile.dispatch_cycle <= latest:
-                on_time += 1
+                on_time_count += 1
             else:
                 misses.append((tile, latest, deadline))
             if tile.dispatch_cycle > deadline - fastest[header.model]:
@@ -1134,10 +1158,17 @@ class Deadlines(TargetTest):
                                 "latest start %d, %d cycles late", header.stream, header.frame, header.tile_x,
                                 header.tile_y, header.model, tile.acc, tile.dispatch_cycle, latest,
                                 tile.dispatch_cycle - latest)
-        fraction = on_time / max(len(admitted), 1)
+
+        # The same arrivals replayed in the model, in admission order and in least-slack order
+        total = max(len(admitted), 1)
+        fraction = on_time_count / total
+        admission = self.replayed_on_time(admitted, deadlines, ADMISSION_ORDER) / total
+        least_slack = self.replayed_on_time(admitted, deadlines, SLACK_ORDER) / total
         env.log.info("%d of %d tiles dispatched by their latest start, %.2f%% (target %.0f%%), %d misses",
-                     on_time, len(admitted), 100 * fraction, 100 * self.target, len(misses))
-        for stream in self.margins:
+                     on_time_count, len(admitted), 100 * fraction, 100 * self.target, len(misses))
+        env.log.info("replay of the same arrivals: admission order %.2f%% on time, least slack %.2f%%",
+                     100 * admission, 100 * least_slack)
+        for stream in self.budgets:
             own = [tile for tile in admitted if tile.header.stream == stream]
             missed = sum(1 for tile, _, _ in misses if tile.header.stream == stream)
             env.log.info("stream %d: budget %d, %d of %d tiles missed, least spare %s cycles", stream,
@@ -1152,6 +1183,12 @@ class Deadlines(TargetTest):
         if fraction < self.target:
             model.error(f"{100 * fraction:.2f}% of tiles dispatched by their latest start, below "
                         f"{100 * self.target:.0f}%")
+        if admission >= self.target:
+            model.error(f"admission order would also reach {100 * admission:.2f}%, so the workload does not test "
+                        f"the order")
+        if least_slack < self.target:
+            model.error(f"least-slack order reaches only {100 * least_slack:.2f}% in the replay, so the budgets "
+                        f"are not feasible")
 
         # A tile late at its decision is presented after its late time, so that count bounds LATE_DISPATCH
         late = dict(zip(COUNTER_NAMES, await env.regs.counters()))["LATE_DISPATCH"]
@@ -1284,5 +1321,5 @@ async def test_sharing_weights(dut):
 
 @cocotb.test()
 async def test_deadlines(dut):
-    """Four streams at 85% load with feasible budgets, every miss and the on-time fraction printed against 99%."""
+    """Bursts of loose and tight frames at 85% load: on-time fraction against 99%, admission order replayed below it."""
     await uvm_root().run_test(Deadlines)
