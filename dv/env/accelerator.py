@@ -1,5 +1,6 @@
 """Behavioral accelerator: takes tiles under its credits, returns credits and a result for each tile."""
 
+import random
 from collections import deque
 from dataclasses import dataclass, field
 
@@ -18,6 +19,9 @@ FLUSH_START_CYCLES = 4
 
 # Cycles within which the fabric acts on a timeout
 TIMEOUT_ACT_CYCLES = 160
+
+# A result cut by the accelerator's reset stays off the port until the reset aborts it
+CUT_HOLD_CYCLES = 1 << 20
 
 
 @dataclass
@@ -42,6 +46,8 @@ class Packet:
     stall_cycles: int = 0
     on_present: object = None      # called with the cycle the header beat is first presented
     on_stall: object = None        # called with the first cycle of the stall
+    cut_beat: int = None           # beats taken before the accelerator resets itself
+    on_cut: object = None          # called when cut_beat beats are taken
     done: Event = field(default_factory=Event)
     presented: int = None
     position: int = 0
@@ -111,6 +117,10 @@ class ResultDriver:
 
             if packet is None and self.packets:
                 packet = self.current = self.packets.popleft()
+            if packet is not None and packet.cut_beat is not None and packet.position == packet.cut_beat:
+                packet.cut_beat = None
+                self.stall_left = CUT_HOLD_CYCLES
+                packet.on_cut()
             paused = next(self.pauses) if self.pauses else False
             if packet is not None and packet.position == packet.stall_beat and packet.stall_cycles:
                 self.stall_left = packet.stall_cycles
@@ -187,6 +197,9 @@ class AcceleratorAgent(uvm_component):
         self.timeout = 0                       # TIMEOUT as programmed, for the timeout plans
         self.frozen = False                    # no new result and no credit return
         self.finish_before_reset = False       # a result on the port goes out to tlast before the reset
+        self.cut_rate = settings.reset_cut     # chance that the accelerator resets itself inside a result
+        self.cut_rng = random.Random(f"{settings.seed}:cut{index}")
+        self.cuts = []                         # (tile, result rows taken) of every result cut by a reset
         self.reset_delay = (1, 4)              # cycles from acc_reset_req to acc_reset
         self.in_reset = False
         self.sending = None                    # job whose result is on the port
@@ -342,6 +355,10 @@ class AcceleratorAgent(uvm_component):
                 if verdict in ("ok", "error", "length"):
                     self.env.surface.expect_tile(tile)
                 item.on_present = lambda cycle, job=job: self.check_wait(job, cycle)
+                if self.accounting and verdict in ("ok", "error", "length") and len(item.beats) > 2 \
+                        and self.cut_rng.random() < self.cut_rate:
+                    item.cut_beat = self.cut_rng.randint(2, len(item.beats) - 1)
+                    item.on_cut = lambda job=job, epoch=epoch: cocotb.start_soon(self.cut_by_reset(job, epoch))
                 plan = job.plan
                 if plan is not None and plan != "silent" and plan[0] in ("stall", "gap") and verdict == "ok":
                     rows, cycles = plan[1], plan[2]
@@ -380,6 +397,20 @@ class AcceleratorAgent(uvm_component):
         if epoch == self.epoch and not job.tile.timed_out:
             self.env.model.error(f"acc {self.index}: result of tag {job.tag} resumed before its wait was surely "
                                  f"past TIMEOUT")
+
+    async def cut_by_reset(self, job, epoch):
+        """The accelerator resets itself with a result half taken, so the packet ends without tlast.
+
+        The reset rises one cycle after the last beat taken, so the flush accounting has seen the header."""
+        await RisingEdge(self.dut.clk)
+        if epoch != self.epoch or self.in_reset or self.flushing or self.sending is not job:
+            self.driver.stall_left = 0
+            return
+        rows = self.rows_taken()
+        self.cuts.append((job.tile, rows))
+        self.env.log.info("acc %d: reset with %d rows of tag %d taken at %d", self.index, rows, job.tag,
+                          self.env.cycle())
+        await self.pulse_reset(self.rng.randint(2, 8))
 
     async def send_result(self, tag, generation, beats, error=False):
         """A result packet the model predicts nothing for but its verdict."""

@@ -38,6 +38,7 @@ class Settings:
     memory_latency: tuple = (1, 1)
     result_latency: tuple = (4, 40)
     credit_delay: tuple = (1, 6)
+    reset_cut: float = 0.0               # chance that an accelerator resets itself inside a result
 
 
 class YtdEnv(uvm_env):

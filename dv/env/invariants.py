@@ -16,6 +16,12 @@ from model.ytd_model import ADMITTED, MALFORMED, decode_record
 # A tile is held from its dispatch until its tag ends
 MAX_HELD_TILES = 16
 
+# Decided tiles of one accelerator whose header beat is not presented yet, at most
+MAX_DECIDED_UNSENT = 2
+
+# Cycles before an APB access starts in which ACC_STATUS can have been sampled
+STATUS_LAG_CYCLES = 2
+
 
 @dataclass
 class TileEntry:
@@ -40,6 +46,11 @@ class AccEntry:
     presented: bool = False            # header beat of the current packet is on the port
     request_cycle: int = None          # cycle acc_reset_req rose
     floor: list = None                 # smallest jobs and cells in flight while ACC_STATUS is read
+    sent_cells: list = field(default_factory=list)   # cells of every header presented since the last reset
+    exact: bool = True                 # no credit return beyond what was in flight since the last reset
+    history: deque = field(default_factory=lambda: deque(maxlen=STATUS_LAG_CYCLES + 1))
+    samples: list = None               # (jobs, cells, headers presented) in each cycle of an ACC_STATUS read
+    deficits: list = field(default_factory=list)     # open checks of decided tiles, one list of choices each
 
 
 @dataclass
@@ -74,9 +85,12 @@ class InvariantChecker(uvm_component):
                 return await read(address, error)
             entry = self.accs[acc]
             entry.floor = [entry.jobs, entry.cells]
+            entry.samples = list(entry.history) + [(entry.jobs, entry.cells, len(entry.sent_cells))]
             value = await read(address, error)
             self.check_status(acc, value, entry.floor)
+            self.open_deficit(acc, value, entry.samples)
             entry.floor = None
+            entry.samples = None
             return value
 
         env.regs.read = watched_read
@@ -92,6 +106,7 @@ class InvariantChecker(uvm_component):
         self.accs = [AccEntry() for _ in range(NUM_ACCS)]
         self.held = [set() for _ in range(NUM_ACCS)]
         self.request_before = 0
+        self.reset_before = 0
         self.bursts = deque()                         # AW taken, W beats still owed
         self.early = deque()                          # W beats taken ahead of their AW
         self.outstanding = deque()                    # AW taken, B not yet
@@ -205,11 +220,50 @@ class InvariantChecker(uvm_component):
             self.error(f"acc {acc}: ACC_STATUS {value:#x} with at least {floor[0]} jobs and {floor[1]} cells "
                        f"in flight, above the advertised {config.jobs} and {config.cells}")
 
+    def open_deficit(self, acc, value, samples):
+        """What the counters lack against the credits in flight are the tiles decided and not yet presented.
+
+        The next headers presented on the port are those tiles, in decision order, so they must carry exactly
+        the missing cells. The read can have sampled the counters in any cycle of its access."""
+        entry = self.accs[acc]
+        config = self.env.model.accs[acc]
+        if value >> 8 & 1 or entry.flushing or not entry.exact:
+            return
+        jobs, cells = value & 0x1F, value >> 16 & 0x7FFF
+        choices = [(config.jobs - jobs - held_jobs, config.cells - cells - held_cells, sent)
+                   for held_jobs, held_cells, sent in samples]
+        legal = [choice for choice in choices if 0 <= choice[0] <= MAX_DECIDED_UNSENT and choice[1] >= 0]
+        if not legal:
+            self.error(f"acc {acc}: ACC_STATUS {value:#x} leaves {[choice[:2] for choice in choices]} jobs and cells "
+                       f"to decided tiles not yet presented, which must be 0 to {MAX_DECIDED_UNSENT} tiles")
+            return
+        entry.deficits.append(legal)
+        self.settle_deficits(acc)
+
+    def settle_deficits(self, acc, final=False):
+        entry = self.accs[acc]
+        sent = entry.sent_cells
+        still = []
+        for choices in entry.deficits:
+            decided = [choice for choice in choices if len(sent) >= choice[2] + choice[0]]
+            if any(sum(sent[choice[2]:choice[2] + choice[0]]) == choice[1] for choice in decided):
+                self.checks["decided tiles"] += 1
+                self.checks["decided tiles seen"] += int(all(choice[0] for choice in decided))
+            elif len(decided) == len(choices) or final:
+                self.error(f"acc {acc}: decided tiles {[choice[:2] for choice in choices]} (jobs, cells) at an "
+                           f"ACC_STATUS read, then headers of {sent[choices[0][2]:]} cells presented")
+            else:
+                still.append(choices)
+        entry.deficits = still
+
     def credit_return(self, acc, jobs, cells):
         entry = self.accs[acc]
         self.checks["credit return"] += 1
         if entry.flushing:
             return
+        if jobs > entry.jobs or cells > entry.cells:
+            entry.exact = False
+            entry.deficits.clear()
         entry.jobs = max(0, entry.jobs - jobs)
         entry.cells = max(0, entry.cells - cells)
         if entry.floor is not None:
@@ -223,6 +277,8 @@ class InvariantChecker(uvm_component):
             self.error(f"acc {acc}: header presented at {cycle}, during the flush that started by {entry.request_cycle}")
         entry.jobs += 1
         entry.cells += tile_cells(unpack_acc_header(word)["length"])
+        entry.sent_cells.append(tile_cells(unpack_acc_header(word)["length"]))
+        self.settle_deficits(acc)
         self.checks["credit"] += 1
         self.peak[acc] = [max(self.peak[acc][0], entry.jobs), max(self.peak[acc][1], entry.cells)]
         if entry.jobs > config.jobs or entry.cells > config.cells:
@@ -360,8 +416,9 @@ class InvariantChecker(uvm_component):
                 entry = self.accs[acc]
                 bit = 1 << acc
 
-                # Flush state as seen at the ports
-                if request & bit and not self.request_before & bit:
+                # Flush state as seen at the ports. A reset of the accelerator's own starts a flush that may
+                # never raise acc_reset_req, so the model hears of its rise too.
+                if (request & ~self.request_before | reset & ~self.reset_before) & bit:
                     self.env.model.flush_requested(acc, cycle)
                 if request & bit and (not entry.flushing or entry.request_cycle is None):
                     entry.flushing = True
@@ -373,6 +430,13 @@ class InvariantChecker(uvm_component):
                     entry.in_packet = entry.presented = False
                     if entry.floor is not None:
                         entry.floor = [0, 0]
+                    # Decided tiles are lost with the flush, so open checks end and counting starts again
+                    entry.deficits.clear()
+                    entry.sent_cells = []
+                    entry.exact = True
+                    entry.history.clear()
+                    if entry.samples is not None:
+                        entry.samples = []
                 elif entry.flushing and entry.reset_seen and not error & bit and not request & bit:
                     entry.flushing = False
                     entry.request_cycle = None
@@ -392,6 +456,12 @@ class InvariantChecker(uvm_component):
                     entry.presented = False
 
             self.request_before = request
+            self.reset_before = reset
+            for entry in self.accs:
+                state = (entry.jobs, entry.cells, len(entry.sent_cells))
+                entry.history.append(state)
+                if entry.samples is not None:
+                    entry.samples.append(state)
 
             if dut.m_axi_awvalid.value == 1 and dut.m_axi_awready.value == 1:
                 self.aw(int(dut.m_axi_awaddr.value), int(dut.m_axi_awlen.value))
@@ -403,6 +473,8 @@ class InvariantChecker(uvm_component):
     # END OF A DRAINED TEST
     def final_check(self):
         self.follow_model()
+        for acc in range(NUM_ACCS):
+            self.settle_deficits(acc, final=True)
         for uid, entry in self.tiles.items():
             tile = self.model.tiles[uid]
             if entry.dispatches > 1:

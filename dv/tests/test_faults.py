@@ -228,6 +228,7 @@ class RandomFaults(FaultTest):
         await env.wait_quiet()
         model = env.model
         flushes = len(model.flush_events)
+        self.flushes_caused += sum(len(agent.cuts) for agent in env.accs)
         if flushes != self.flushes_caused:
             model.error(f"{flushes} flushes seen for {self.flushes_caused} faults")
         missing = sum(1 for tile in model.tiles if tile.final == "missing")
@@ -251,6 +252,52 @@ class RandomFaultsShortResults(RandomFaults):
         for agent in self.env.accs:
             agent.short_when = lambda job, rng=random.Random(f"{self.settings.seed}-short{agent.index}"): \
                 rng.random() < self.short_rate
+
+
+class RandomResetCuts(RandomFaults):
+    """Random traffic in which accelerators reset themselves in the middle of a result."""
+
+    settings = replace(RandomFaults.settings, seed="reset-cuts", reset_cut=0.05)
+    fault_count = 0
+    frame_count = 6
+
+    async def prepare(self, rng):
+        await super().prepare(rng)
+        self.polling = True
+        self.poller = cocotb.start_soon(self.poll_status(random.Random(f"{self.settings.seed}-poll")))
+
+    async def poll_status(self, rng):
+        """ACC_STATUS reads in traffic, each checked against the credits in flight and the decided tiles."""
+        while self.polling:
+            await ClockCycles(self.env.dut.clk, rng.randint(60, 240))
+            await self.env.regs.read(reg_acc(rng.randrange(NUM_ACCS), ACC_STATUS))
+
+    async def finish(self, rng):
+        self.polling = False
+        await self.poller
+
+    async def scenario(self):
+        await super().scenario()
+        env = self.env
+        model = env.model
+        checks = env.invariants.checks
+        env.log.info("%d ACC_STATUS reads in traffic matched the next headers, %d of them with decided tiles "
+                     "not yet presented", checks["decided tiles"], checks["decided tiles seen"])
+        if not checks["decided tiles seen"]:
+            model.error("no ACC_STATUS read caught a decided tile before its header")
+        cuts = [(agent.index, tile, rows) for agent in env.accs for tile, rows in agent.cuts]
+        env.log.info("%d results cut by a reset: %s", len(cuts),
+                     [(index, tile.uid, rows) for index, tile, rows in cuts])
+        if len(cuts) < 4 or len({index for index, _, _ in cuts}) < 2:
+            model.error(f"{len(cuts)} results cut on {len({index for index, _, _ in cuts})} accelerators, "
+                        f"too few for the test")
+        if not any(rows > 1 for _, _, rows in cuts):
+            model.error("no result was cut after its first row")
+        for index, tile, rows in cuts:
+            entry = env.invariants.tiles.get(tile.uid)
+            if tile.final != "missing" or entry is None or entry.written_cycle is not None:
+                model.error(f"acc {index}: tile {tile.uid} cut after {rows} rows ends {tile.final}, written at "
+                            f"{entry.written_cycle if entry else None}")
 
 
 class RandomTimeouts(RandomFaults):
@@ -936,6 +983,76 @@ class ReviewS2TimeoutMidResult(DirectedFaultTest):
             await self.send_tile(frame, 1, 0, 1, length=300)
 
 
+class FlushMidTileAndMidResult(DirectedFaultTest):
+    """Accelerator 3 is flushed with a tile half sent to it and the result of an older tile half written."""
+
+    settings = Settings(seed="flush-tile-result", watchdog=60_000, memory_latency=(4, 30), result_latency=(4, 20))
+    budget = 4000
+    index = 3
+
+    async def scenario(self):
+        env = self.env
+        model = env.model
+        dut = env.dut
+        self.watch_bursts()
+        agent = env.accs[self.index]
+        agent.hold = lambda job: True
+
+        # The older tile's result stops after three rows
+        older = await self.send_tile(0, 0, 0, self.index)
+        await env.wait_for(lambda: any(job.tile is older for job in agent.jobs), step=4)
+        job, item = await self.result_of(self.index, older, rows_before_stall=3, stall=20_000)
+        verdict_tile, verdict = model.result(self.index, job.tag, job.generation)
+        env.surface.expect_tile(verdict_tile)
+        agent.sending = job
+        agent.driver.send(item)
+        await env.wait_for(lambda: agent.driver.stall_left > 0, step=1)
+        await ClockCycles(dut.clk, 60)
+        rows_written = len({row for burst in self.issued for uid, row in burst.tiles if uid == older.uid})
+        if verdict != "ok" or not rows_written:
+            model.error(f"older result {verdict} with {rows_written} rows written before the flush")
+
+        # A second tile stops half way on the tile stream
+        count = len(model.tiles)
+        await env.send(1, tile_header(20, 0, 1, 0, length=1500, model=self.index, halo_bottom=2))
+        await env.wait_for(lambda: agent.sink.active, step=1)
+        agent.sink.pause = True
+        await ClockCycles(dut.clk, 4)
+        half = model.tiles[count]
+        if not agent.sink.active:
+            model.error("the second tile was not half sent at the flush")
+
+        # Flush by register, then the accelerator's reset cuts both
+        env.log.info("acc %d: flush at %d with %d rows of tile %d written and tile %d half sent", self.index,
+                     env.cycle(), rows_written, older.uid, half.uid)
+        await env.regs.write(reg_acc(self.index, ACC_CTRL), 0b11)
+        agent.start_flush(env.cycle())
+        cause = agent.flush_cause
+        await env.wait_for(lambda: agent.reset.value == 1, step=1)
+        agent.sink.pause = False
+        await env.wait_for(lambda: not agent.flushing, step=4)
+        if not item.done.is_set():
+            model.error("the reset left the older result on the port")
+        agent.sending = None
+        self.check_no_burst_after(older, cause + 2 + FLUSH_START_CYCLES + 1, "the flush")
+        if older.final != "missing":
+            model.error(f"older tile {older.uid} ends {older.final}")
+
+        # The accelerator works again with every credit back
+        agent.hold = None
+        again = await self.send_tile(0, 2, 0, self.index)
+        await env.wait_for(lambda: again.final is not None, step=16)
+        await self.settle_lost()
+        if half.final != "missing" or half.dispatch_cycle is not None or not half.lost:
+            model.error(f"half sent tile {half.uid}: {half.final}, presented whole at {half.dispatch_cycle}")
+        await self.wait_record(0)
+        fields = [fields for stream, fields in model.records if stream == 20][0]
+        expected = model.streams[20].expected_tiles()
+        if again.final != "written" or (fields["written"], fields["missing"]) != (1, expected - 1):
+            model.error(f"tile after the flush {again.final}, record {fields['written']} written and "
+                        f"{fields['missing']} missing")
+
+
 class TimeoutOnlyWhileWaiting(DirectedFaultTest):
     """Waits in the ready list, on a held tile stream and inside results, each under TIMEOUT, never time out."""
 
@@ -1035,6 +1152,18 @@ async def test_acc_reset_first_cycle(dut):
 async def test_acc_error_first_cycle(dut):
     """An accelerator reports an error in traffic, then every port is accessed in the cycle acc_error falls."""
     await uvm_root().run_test(FirstCycleAfterAcceleratorError)
+
+
+@cocotb.test()
+async def test_reset_cuts_results(dut):
+    """Accelerators reset themselves inside results at random: each tile written once or missing, credits back."""
+    await uvm_root().run_test(RandomResetCuts)
+
+
+@cocotb.test()
+async def test_flush_mid_tile_and_result(dut):
+    """A flush meets a tile half sent and a result half written on one accelerator."""
+    await uvm_root().run_test(FlushMidTileAndMidResult)
 
 
 @cocotb.test()
