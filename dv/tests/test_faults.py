@@ -1053,6 +1053,35 @@ class FlushMidTileAndMidResult(DirectedFaultTest):
                         f"{fields['missing']} missing")
 
 
+class StatusAtFlushEnd(FaultTest):
+    """Every accelerator starts disabled, so its flush ends at the write that sets ENABLE. ACC_STATUS is read
+    back to back from the cycle after that write, with no tile anywhere."""
+
+    settings = Settings(seed="status-flush-end", watchdog=20_000)
+    reads = 6
+
+    def configuration(self):
+        classes, _, streams = super().configuration()
+        return classes, [AccConfig(enable=False, jobs=4, cells=256) for _ in range(NUM_ACCS)], streams
+
+    async def scenario(self):
+        env = self.env
+        model = env.model
+        for index in range(NUM_ACCS):
+            model.accs[index].enable = True
+            await env.regs.write(reg_acc(index, ACC_CTRL), 1)
+            values = [await env.regs.read(reg_acc(index, ACC_STATUS)) for _ in range(self.reads)]
+            env.log.info("acc %d: ACC_STATUS after the write of ENABLE %s", index, [hex(value) for value in values])
+
+            # In a flush the counters read zero with bit 8 set, after it they read the advertised values
+            wrong = [hex(value) for value in values if value not in (0x100, 256 << 16 | 4)]
+            if wrong:
+                model.error(f"acc {index}: ACC_STATUS {wrong} at the end of its flush, neither in the flush nor "
+                            f"with the credits loaded")
+            if values[-1] != 256 << 16 | 4:
+                model.error(f"acc {index}: ACC_STATUS {values[-1]:#x} {self.reads} reads after the flush end")
+
+
 class TimeoutOnlyWhileWaiting(DirectedFaultTest):
     """Waits in the ready list, on a held tile stream and inside results, each under TIMEOUT, never time out."""
 
@@ -1164,6 +1193,12 @@ async def test_reset_cuts_results(dut):
 async def test_flush_mid_tile_and_result(dut):
     """A flush meets a tile half sent and a result half written on one accelerator."""
     await uvm_root().run_test(FlushMidTileAndMidResult)
+
+
+@cocotb.test(expect_fail=True)
+async def test_status_at_flush_end(dut):
+    """Known issue: one ACC_STATUS read after the write of ENABLE shows no flush and zero credits."""
+    await uvm_root().run_test(StatusAtFlushEnd)
 
 
 @cocotb.test()
