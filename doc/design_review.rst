@@ -8,6 +8,12 @@ to S6). Every fault led to a change in the plan or the specification, except
 where the table gives the reason for none. Later changes to the architecture
 get the same check.
 
+Cases T1 to T4 were worked through when the top-level tests were extended.
+Each is a case that a design built against the plan could get wrong and that
+no earlier test could catch. The specification already held the rule for each
+of them, so they changed the testbench and not the plan. T5 is a fault that
+the new credit check found in the fabric.
+
 The last column names the tests that exist for a case, at the unit or the
 top level. Where a test shows only part of a case, the row says which part
 has no test yet. A test that fails is listed under Known issues in the
@@ -219,3 +225,57 @@ Yvetot-TDF test plan.
      - A positive deficit saturates at ``CLASS_WEIGHT`` plus 128 cells, at
        most 1.6 percentage points of an 8,192-cell window.
      - ``test_sched.py::test_s6_saturation``
+   * - T1
+     - Accelerator 5 is reset by its own logic after three rows of a
+       result. The packet stops without ``tlast``. A result port that waits
+       for ``tlast`` takes the next result's header as a row beat, and the
+       cut tile can end written or hold its tag for good.
+     - data corruption, hang
+     - None in the plan. The packet ends at the reset and the next beat is
+       a header (interface specification, Flush and accelerator reset). The
+       accelerator model now cuts results at random under its own reset.
+     - ``test_faults.py::test_reset_cuts_results``,
+       ``test_faults.py::test_r6_flush_mid_result``
+   * - T2
+     - Accelerator 3 is flushed while a tile is half sent to it and the
+       result of an older tile is half written. Both tiles must end missing
+       once, no burst of the older result may follow the flush start, and
+       the credits must come back to the advertised values.
+     - invariant broken
+     - None in the plan (interface specification, Concurrent requests,
+       Accelerators).
+     - ``test_faults.py::test_flush_mid_tile_and_result``
+   * - T3
+     - Two loose frames arrive in a burst with two tight frames right behind
+       them on the same models. Taken in admission order, the tight tiles
+       wait behind the loose backlog and about one tile in six misses its
+       latest start, at 85 % load with budgets that least slack meets. The
+       old deadline test offered smooth arrivals, which admission order
+       also passes.
+     - target missed
+     - None in the plan, which takes the least slack within a class. The
+       deadline test now queues tiles this way and fails when admission
+       order would reach 99 % on the same arrivals.
+     - ``test_top.py::test_deadlines``
+   * - T4
+     - A decision takes its credits up to two tiles before their header
+       beats. A credit check that counts a tile from its header beat passes
+       a fabric that takes the wrong cell count at the decision, or holds a
+       third decided tile.
+     - invariant unchecked
+     - None in the plan. Every ``ACC_STATUS`` read in traffic now leaves
+       what the counters lack to decided tiles, at most two, whose header
+       beats must then carry exactly the missing cells.
+     - every top-level test, with status reads in traffic in
+       ``test_faults.py::test_reset_cuts_results``
+   * - T5
+     - Accelerator 0 starts disabled, so its flush ends at the write of
+       ``ENABLE``. The first ``ACC_STATUS`` read after that write returns 0,
+       the flush bit clear and both counters at zero, and the next one the
+       advertised credits. Software that waits for the flush end can see no
+       credits.
+     - minor
+     - Open. The counters load in the cycle the flush ends (interface
+       specification, Flush and accelerator reset), so the status should
+       show the flush or the loaded counters.
+     - ``test_faults.py::test_status_at_flush_end`` (expected failure)

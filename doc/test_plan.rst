@@ -17,6 +17,24 @@ clipping, tile indices and level bases, the header checks, the class rules
 for cells and tags, the frame window with wrap and restart, result placement,
 the record format, and a predictor that must reject a wrong dispatch.
 
+The model follows the fabric's waits and drops from what it sees at the
+ports:
+
+- A header taken while every tag is held leaves the tile waiting. It is
+  checked against the class rules and the frame window when a tag ends, and
+  its ``tlast`` before that is an error. The model ends a tag when the
+  result starts, so it never admits later than the fabric.
+- When a frame's record arrives, its tiles still queued are dropped as
+  heads, counted in ``MISSING`` and give back their cells and tags. A tile
+  that a flush could have taken as a decision is left to the flush
+  accounting, and a dropped head that is presented after all is taken back
+  as a dispatch, whose result then comes late.
+
+``dv/model/service.py`` replays an arrival trace on the accelerators with
+fixed service times, in admission order or in least-slack order. The
+deadline test uses it to show what admission order would reach on the same
+arrivals.
+
 Unit tests
 ----------
 
@@ -134,10 +152,19 @@ happen, in every top-level test (``dv/env/invariants.py``):
 - Records of a stream arrive in frame order, and each after the B of every
   burst of its frame.
 
+The credit check counts a tile from its header beat, and each ``ACC_STATUS``
+read covers the tiles decided before it. What the counters lack against the
+credits in flight, in some cycle of the read, must be zero to two tiles, and
+the next header beats on that port must carry exactly those jobs and cells.
+A flush ends the open checks, and so does a return of more credits than are
+in flight, until the next flush. A read with the flush bit clear, both
+counters at zero and nothing in flight is counted and not checked, because
+the fabric shows it once at the end of a flush (Known issues).
+
 Each check was shown to fail on a copy of the testbench with its expected
-value corrupted. The credit check counts a tile from its header beat, so up
-to two decided tiles per accelerator that were never presented are not
-counted.
+value corrupted. For the check at ``ACC_STATUS`` reads the copy counted one
+cell more for every header beat, and ``test_reset_cuts_results`` failed on
+it at its first read with a decided tile.
 
 .. list-table::
    :header-rows: 1
@@ -201,6 +228,13 @@ counted.
        further tiles are dropped in ``DROP_CLASS_LIMIT`` while tiles of
        classes 1 to 3 are admitted, dispatched and written from all four
        ports. Then class 0 is served.
+   * - ``test_top.py::test_deadlines``
+     - the deadline target at 85 % load. Twelve bursts each bring a frame
+       of two loose streams (budget 6,000 cycles) and then of two tight
+       streams (2,400) on the same models, so tiles queue. Every miss and
+       the on-time fraction are printed, and the test fails below 99 %. The
+       same arrivals are replayed in the model, and the test also fails when
+       admission order would reach 99 %, or least slack would not
 
 Corner cases (``test_corners.py``) are the five of the requirements and the
 review cases that need the whole fabric.
@@ -221,7 +255,8 @@ review cases that need the whole fabric.
    * - ``test_tag_pool_and_buffer_full``
      - one class uses up the shared tags and cells while class 1 fills its
        reservation. Other classes drop in ``DROP_NO_ROOM``, and a tile with
-       no free tag waits on its port and is admitted later
+       no free tag waits on its port, in the model too, and is admitted
+       after the first tile ends
    * - ``test_edge_tiles_odd_offsets``
      - edge tiles without halo at 3 bytes per pixel, odd base, stride and
        pitch, 20 rows crossing 4 KB, every byte read back
@@ -238,8 +273,8 @@ review cases that need the whole fabric.
        three frames (R4)
    * - ``test_s4_head_drop_at_close``
      - queued heads of a closed frame are dropped with no eligible
-       accelerator, counted in ``MISSING``, and their cells and tags admit a
-       full frame again (S4)
+       accelerator, in the model as in ``MISSING``, and their cells and tags
+       admit a full frame again (S4)
 
 Faults, resets and timeouts (``test_faults.py``) run with accelerator models
 that report errors, reset themselves, stay silent or stall in a result, and
@@ -286,6 +321,21 @@ compare every counter with the model.
    * - ``test_s2_timeout_mid_result``
      - a result that stops after two rows times out, its record comes before
        the rest arrives, and the rest writes nothing (S2)
+   * - ``test_reset_cuts_results``
+     - random frames on three streams while each accelerator resets itself
+       inside one result in twenty, at a random beat after the header. Each
+       cut tile ends missing and unwritten, the next results are written
+       whole, and ``ACC_STATUS`` is read in traffic every 60 to 240 cycles
+       (T1, T4)
+   * - ``test_flush_mid_tile_and_result``
+     - a register flush of accelerator 3 with a tile half sent and an older
+       result half written. No burst of the older result follows the flush
+       start, both tiles end missing, and the next tile is written (T2)
+   * - ``test_status_at_flush_end``
+     - ``ACC_STATUS`` read six times back to back after the write of
+       ``ENABLE`` that ends each accelerator's flush. Every read shows the
+       flush with zero credits or the advertised credits, and the last one
+       the advertised credits
 
 Cover points
 ------------
@@ -395,11 +445,6 @@ Planned
      - ``test_top.py::test_late_policy``
      - late tiles run and count with ``LATE_DROP`` clear, and are dropped
        with it set. The scheduler's unit tests check both today
-   * - result cut by ``acc_reset``
-     - ``test_faults.py::test_result_cut_by_reset``
-     - a result packet cut by the accelerator's reset without ``tlast``, and
-       the next result after the flush written whole. The accelerator model
-       finishes a packet it has started today
    * - tag state port under load
      - ``test_faults.py::test_timeouts_under_commits``
      - timeouts and flush reports act within their bounds while commits and
@@ -438,6 +483,14 @@ directed tests in their own benches:
 
 Known issues
 ------------
+
+- ``test_faults.py::test_status_at_flush_end`` fails and is marked as an
+  expected failure. The first ``ACC_STATUS`` read after the write of
+  ``ENABLE`` reads 0 on every accelerator, the flush bit clear and no
+  credits, before the advertised credits show.
+- ``test_deadlines`` meets 99 % by a small margin, with misses on the slow
+  accelerators that the least-slack replay does not have. The cause is not
+  settled.
 
 - ``test_sched.py::test_random_stress`` fails and is marked as an expected
   failure. 636 of 1,551 commits fall outside the model's legal set, because
