@@ -19,7 +19,7 @@ NOW_TOLERANCE = 4
 # Tiles of two ports whose last beats are this far apart reach the ready list in that order
 READY_ORDER_CYCLES = 64
 
-# Cycles after acc_reset_req rises in which a tile that ended on its port can still have been decided
+# Cycles after a flush shows at the ports in which a tile that ended on its ingress port can still have been decided
 FLUSH_DECISION_CYCLES = 8
 
 
@@ -71,7 +71,7 @@ class FabricModel:
         self.choices = []                             # (what, counter increments of each legal outcome)
         self.clock = clock or (lambda: 0)             # testbench cycle, for admissions that wait for a tag
         self.waiting = []                             # tiles whose port waits for a free tag, oldest first
-        self.flush_requests = []                      # (accelerator, cycle) of every rise of acc_reset_req
+        self.flush_requests = []                      # (accelerator, cycle) of every rise of acc_reset_req or acc_reset
 
     # REPORTING
     def error(self, text):
@@ -109,7 +109,7 @@ class FabricModel:
         tile.cells = tile_cells(header.length)
         tile.index = stream.tile_index(header.level, header.tile_x, header.tile_y)
 
-        # No tag free: the port holds the tile and asks again once a tag ends
+        # The port waits while no tag is free
         if self.tags_held() >= NUM_TAGS:
             tile.outcome = WAITING
             self.waiting.append(tile)
