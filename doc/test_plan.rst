@@ -35,6 +35,10 @@ fixed service times, in admission order or in least-slack order. The
 deadline test uses it to show what admission order would reach on the same
 arrivals.
 
+Model checks of their own cover a port waiting for a tag, a close that drops
+a queued head and takes it back when it is presented, a close that leaves a
+possible flush loss to the flush, and the two replay orders.
+
 Unit tests
 ----------
 

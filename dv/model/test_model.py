@@ -4,12 +4,13 @@ import numpy as np
 import pytest
 
 from model.fabric import FabricModel
+from model.service import ADMISSION_ORDER, SLACK_ORDER, Arrival, Server, on_time, replay
 from model.spec import (
-    NUM_STREAMS, AccConfig, ClassConfig, Header, LevelConfig, StreamConfig, payload_beats, tile_cells,
+    NUM_STREAMS, NUM_TAGS, AccConfig, ClassConfig, Header, LevelConfig, StreamConfig, payload_beats, tile_cells,
 )
 from model.surface import SurfaceChecker
 from model.ytd_model import (
-    CLOSED, ClassLedger, StreamFrames, core_writes, decode_record, encode_record, header_drop,
+    ADMITTED, CLOSED, WAITING, ClassLedger, StreamFrames, core_writes, decode_record, encode_record, header_drop,
     missing_bitmap, result_image, result_packet,
 )
 
@@ -313,3 +314,75 @@ def test_timeout_in_progress_counts_once():
     model.tile_timeout(tile)
     model.tile_timeout(tile)
     assert (model.counters["WRITTEN"], model.counters["MISSING"], model.counters["TIMEOUT"]) == (0, 1, 1)
+
+
+# WAITS AND DROPS
+def test_port_waits_for_a_tag():
+    model, _, _ = small_fabric()
+    model.ledger.tags[1] = NUM_TAGS
+    header = Header(stream=2, frame=4, model=3, length=64)
+    tile = model.ingress_header(0, header.pack(), bytes(64), 10)
+    assert tile.outcome == WAITING and model.waiting == [tile]
+    model.release_tag(1)
+    assert tile.outcome == ADMITTED and not model.waiting
+    assert model.counters["ADMIT_TILES0"] == 1 and model.tags_held() == NUM_TAGS
+    model.ingress_end(0, 5, 40)
+    assert not model.errors
+
+    early = model.ingress_header(1, Header(stream=2, frame=4, tile_x=1, model=3, length=64).pack(), bytes(64), 50)
+    assert early.outcome == WAITING
+    model.ingress_end(1, 5, 60)
+    assert any("while no tag was free" in text for text in model.errors)
+
+
+def closed_by_deadline(model, written, cycle):
+    """Record of frame 9 of stream 2 closed at its deadline with the given tiles written."""
+    state = model.frames[2].frames[9]
+    bitmap = missing_bitmap(state.expected, {tile.index for tile in written})
+    data = encode_record(2, 9, 1, len(written), state.expected, bitmap, cycle)
+    return model.record(2, 0, data, cycle, None)
+
+
+def test_closed_frame_drops_queued_heads():
+    model, checker, config = small_fabric()
+    config.budget = 100
+    sent = send(model, 0, Header(stream=2, frame=9, model=3, length=64), 5, 0)
+    queued = send(model, 1, Header(stream=2, frame=9, tile_x=1, model=3, length=200), 14, 0)
+    model.dispatch(0, dispatch_packet(sent, 3), None, 20)
+    tile, verdict = model.result(0, 3, 0)
+    assert verdict == "ok"
+    closed_by_deadline(model, [sent], 200)
+    assert not model.errors
+    assert queued.final == "missing" and queued.head_dropped and model.counters["MISSING"] == 1
+    assert model.ledger.cells == [0] * 4 and model.tags_held() == 0
+
+    # A head decided just before the close is sent after all, and its result is late
+    assert model.dispatch(1, dispatch_packet(queued, 7), None, 210) is queued
+    assert queued.final is None and model.counters["MISSING"] == 0
+    assert model.result(1, 7, 0)[1] == "late"
+    assert model.counters["MISSING"] == 1 and model.counters["LATE_RESULT"] == 1 and model.tags_held() == 0
+
+
+def test_close_leaves_a_flushed_decision_to_the_flush():
+    model, _, config = small_fabric()
+    config.budget = 100
+    queued = send(model, 1, Header(stream=2, frame=9, model=3, length=64), 5, 0)
+    model.flush_requested(4, 30)
+    closed_by_deadline(model, [], 200)
+    assert queued.final is None
+    assert model.declare_lost() == [queued] and model.counters["DISPATCH_TILES0"] == 1
+
+
+def test_replay_orders():
+    servers = [Server(jobs=1, service=100, estimates=[0] * 16)]
+    arrivals = [Arrival("loose", 0, 1000, 0, 4), Arrival("tight", 0, 50, 0, 4)]
+    admission = replay(arrivals, servers, ADMISSION_ORDER)
+    slack = replay(arrivals, servers, SLACK_ORDER)
+    assert admission == {"loose": (0, 0), "tight": (100, 0)}
+    assert slack == {"tight": (0, 0), "loose": (100, 0)}
+    assert [arrival.key for arrival in on_time(arrivals, servers, admission)] == ["loose"]
+    assert len(on_time(arrivals, servers, slack)) == 2
+
+    # A second slot on the same port waits for the first tile's beats
+    servers = [Server(jobs=2, service=100, estimates=[0] * 16)]
+    assert replay(arrivals, servers, SLACK_ORDER) == {"tight": (0, 0), "loose": (4, 0)}
