@@ -38,6 +38,7 @@ class Settings:
     memory_latency: tuple = (1, 1)
     result_latency: tuple = (4, 40)
     credit_delay: tuple = (1, 6)
+    reset_cut: float = 0.0               # chance that an accelerator resets itself inside a result
 
 
 class YtdEnv(uvm_env):
@@ -65,7 +66,7 @@ class YtdEnv(uvm_env):
         self.rng = random.Random(settings.seed)
         self.log = logging.getLogger("cocotb.ytd")
         self.model = FabricModel([StreamConfig(enable=False) for _ in range(NUM_STREAMS)], classes, accs,
-                                 logging.getLogger("cocotb.ytd.model"))
+                                 logging.getLogger("cocotb.ytd.model"), self.cycle)
         self.surface = SurfaceChecker(self.model, self.log)
         Clock(dut.clk, CLOCK_NS, unit="ns").start()
         logging.getLogger(f"cocotb.{dut._name}").setLevel(logging.WARNING)
@@ -108,7 +109,7 @@ class YtdEnv(uvm_env):
             self.check_reset_outputs()
             errors = self.model.errors
             self.model = FabricModel([StreamConfig(enable=False) for _ in range(NUM_STREAMS)], classes, accs,
-                                     logging.getLogger("cocotb.ytd.model"))
+                                     logging.getLogger("cocotb.ytd.model"), self.cycle)
             self.model.errors = errors
             self.surface = SurfaceChecker(self.model, self.log)
             dut.rst_n.value = 1
