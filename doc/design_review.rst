@@ -275,7 +275,8 @@ Yvetot-TDF test plan.
        advertised credits. Software that waits for the flush end can see no
        credits.
      - minor
-     - Open. The counters load in the cycle the flush ends (interface
-       specification, Flush and accelerator reset), so the status should
-       show the flush or the loaded counters.
-     - ``test_faults.py::test_status_at_flush_end`` (expected failure)
+     - ``ACC_STATUS`` keeps its flush bit for the cycle in which the
+       counters load, so a read shows the flush or the loaded counters
+       (interface specification, Flush and accelerator reset).
+     - ``test_faults.py::test_status_at_flush_end``, and the credit check
+       at every status read

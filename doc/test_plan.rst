@@ -488,10 +488,6 @@ directed tests in their own benches:
 Known issues
 ------------
 
-- ``test_faults.py::test_status_at_flush_end`` fails and is marked as an
-  expected failure. The first ``ACC_STATUS`` read after the write of
-  ``ENABLE`` reads 0 on every accelerator, the flush bit clear and no
-  credits, before the advertised credits show.
 - ``test_deadlines`` meets 99 % by a small margin, with misses on the slow
   accelerators that the least-slack replay does not have. The cause is not
   settled.

@@ -230,11 +230,6 @@ class InvariantChecker(uvm_component):
         if value >> 8 & 1 or entry.flushing or not entry.exact:
             return
         jobs, cells = value & 0x1F, value >> 16 & 0x7FFF
-        if value == 0 and all(held[:2] == (0, 0) for held in samples):
-            # The fabric shows this for one read at the end of a flush, before the counters load. It is a known
-            # issue with a test of its own (test_faults.py::test_status_at_flush_end), so it is counted here.
-            self.checks["status zero outside a flush"] += 1
-            return
         choices = [(config.jobs - jobs - held_jobs, config.cells - cells - held_cells, sent)
                    for held_jobs, held_cells, sent in samples]
         legal = [choice for choice in choices if 0 <= choice[0] <= MAX_DECIDED_UNSENT and choice[1] >= 0]

@@ -1195,9 +1195,9 @@ async def test_flush_mid_tile_and_result(dut):
     await uvm_root().run_test(FlushMidTileAndMidResult)
 
 
-@cocotb.test(expect_fail=True)
+@cocotb.test()
 async def test_status_at_flush_end(dut):
-    """Known issue: one ACC_STATUS read after the write of ENABLE shows no flush and zero credits."""
+    """ACC_STATUS read back to back at the end of a flush shows the flush or the loaded credits, never neither."""
     await uvm_root().run_test(StatusAtFlushEnd)
 
 

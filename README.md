@@ -146,11 +146,6 @@ tests in the `make test` run on Verilator.
 - The scheduler bench's model also flags class choices outside its legal
   set when about 200 tiles are queued at once (`test_counter_events` only
   logs them), for the same reason as `test_random_stress`.
-- `test_faults.py::test_status_at_flush_end` fails and is marked as an
-  expected failure. The first `ACC_STATUS` read after the write of `ENABLE`
-  that ends a flush shows the flush over with both credit counters at zero,
-  which is neither the state before the flush end nor the state after it.
-  The credit check at status reads counts this pattern instead of failing.
 - `test_deadlines` passes by a small margin (99.22% on Verilator, 99.15% on
   the simulator). Its misses are tight tiles presented on the slow
   accelerators up to 149 cycles late, while the model's least-slack replay
