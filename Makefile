@@ -14,6 +14,8 @@ SLANG ?= slang
 
 include tools/tools.mk
 include syn/synth.mk
+include tools/pnr.mk
+include pnr/units.mk
 
 .PHONY: all lint elab test test-verilator test-sim model mutants mutants-ci mutants-prove venv clean
 
@@ -95,6 +97,72 @@ mutants-ci: venv
 # must come out different, outside CI for their run time
 mutants-prove: venv
 	$(PYTHON) dv/mutants/prove.py --checker "$(MUTANT_EQUIV)" --build $(BUILD)/mutants-prove
+
+# LAYOUT: each unit of pnr/units.mk is synthesized alone, laid out under the
+# OpenROAD flow scripts from pnr/config.mk and timed at both corners, one unit
+# at a time. The flow's own synthesis is skipped because its inputs are made
+# here and marked old.
+PNR_BUILD = $(BUILD)/pnr
+PNR_CORES ?= 2
+PNR_RESULTS = $(PNR_BUILD)/$*/results/asap7/$*/base
+PNR_FLOW = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(ROOT)/pnr/config.mk \
+  PNR_UNIT=$* PNR_NETLIST=$(PNR_BUILD)/$*/synth/$(PNR_TOP_$*).v WORK_HOME=$(PNR_BUILD)/$* \
+  OPENROAD_EXE=$(LAYOUT_EXE) NUM_CORES=$(PNR_CORES)
+
+.PHONY: pnr pnr-report pnr-equiv netlist-test netlist-reset-x
+
+pnr:
+	@for unit in $(PNR_UNITS); do $(MAKE) --no-print-directory pnr-$$unit pnr-equiv-$$unit || status=1; done; \
+	  $(MAKE) --no-print-directory pnr-report && exit $${status:-0}
+
+pnr-report:
+	python3 pnr/report.py $(PNR_BUILD) $(PNR_UNITS)
+
+pnr-synth-%:
+	@test -d "$(FLOW_HOME)/platforms/asap7" || { echo "pnr: FLOW_HOME must name the OpenROAD flow scripts"; exit 1; }
+	rm -rf $(PNR_BUILD)/$*/synth && mkdir -p $(PNR_BUILD)/$*/synth
+	UNIT_TOP=$(PNR_TOP_$*) UNIT_PARAMETERS="$(PNR_PARAMETERS_$*)" UNIT_RESET="$(PNR_RESET_$*)" \
+	UNIT_SDC=$(ROOT)/pnr/ytd.sdc UNIT_OUT=$(PNR_BUILD)/$*/synth \
+	  $(UNIT_SYNTH_CMD) > $(PNR_BUILD)/$*/synth/synth.log 2>&1 || { tail -20 $(PNR_BUILD)/$*/synth/synth.log; exit 1; }
+	cat $(PNR_BUILD)/$*/synth/results.rpt
+
+pnr-%: pnr-synth-%
+	rm -rf $(PNR_BUILD)/$*/results $(PNR_BUILD)/$*/logs $(PNR_BUILD)/$*/reports $(PNR_BUILD)/$*/objects
+	mkdir -p $(PNR_RESULTS)
+	cp $(PNR_BUILD)/$*/synth/$(PNR_TOP_$*).v $(PNR_RESULTS)/1_2_yosys.v
+	cp pnr/ytd.sdc $(PNR_RESULTS)/1_2_yosys.sdc
+	$(PNR_FLOW) -o $(PNR_RESULTS)/1_2_yosys.v -o $(PNR_RESULTS)/1_2_yosys.sdc finish \
+	  > $(PNR_BUILD)/$*/flow.log 2>&1 || { tail -30 $(PNR_BUILD)/$*/flow.log; exit 1; }
+	$(PNR_FLOW) run RUN_SCRIPT=$(ROOT)/pnr/signoff.tcl RUN_LOG_NAME_STEM=signoff \
+	  > $(PNR_BUILD)/$*/signoff.rpt 2>&1 || { tail -30 $(PNR_BUILD)/$*/signoff.rpt; exit 1; }
+	python3 pnr/report.py $(PNR_BUILD) $*
+
+# NETLIST CHECKS
+# Routed netlist of each laid-out unit against its RTL
+pnr-equiv: $(PNR_UNITS:%=pnr-equiv-%)
+
+pnr-equiv-%:
+	$(ROUTED_EQUIV) $(PNR_TOP_$*) $(ROOT)/$(DESIGN_F) $(PNR_RESULTS)/6_final.v $(PNR_BUILD)/$*/synth/stages \
+	  $(PNR_BUILD)/$*/equiv "$(PNR_RESET_$*)" $(PNR_PARAMETERS_$*)
+
+# The full synthesized netlist of make synth in the simulator: one top-level
+# test, and a start from unknown state
+NETLIST = $(SYNTH_DIR)/$(TOP).v
+NETLIST_TEST ?= test_registers_after_reset
+NETLIST_SOURCES = $(ROOT)/rtl/pkg/ytd_pkg.sv $(NETLIST) $(NETLIST_CELL_MODELS) $(ROOT)/dv/gate/ytd_macro_models.sv
+
+netlist-test: venv
+	@test -f $(NETLIST) || { echo "netlist-test: $(NETLIST) is missing, run make synth"; exit 1; }
+	rm -rf $(BUILD)/netlist/test && mkdir -p $(BUILD)/netlist/test
+	$(call netlist_cocotb,$(BUILD)/netlist/test,$(NETLIST_SOURCES) $(ROOT)/dv/tb/ytd_tb_top.sv)
+	$(PYTHON) dv/summary.py $(BUILD)/netlist
+
+netlist-reset-x:
+	@test -f $(NETLIST) || { echo "netlist-reset-x: $(NETLIST) is missing, run make synth"; exit 1; }
+	rm -rf $(BUILD)/netlist/reset_x && mkdir -p $(BUILD)/netlist/reset_x
+	$(call netlist_sim,ytd_reset_x_tb,$(BUILD)/netlist/reset_x,$(NETLIST_SOURCES) $(ROOT)/dv/gate/ytd_reset_x_tb.sv)
+	tail -5 $(BUILD)/netlist/reset_x/sim.log
+	@test "$$(cat $(BUILD)/netlist/reset_x/exit.code)" = 0
 
 clean:
 	rm -rf $(BUILD)

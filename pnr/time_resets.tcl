@@ -1,0 +1,6 @@
+# Time the reset input again once placement has buffered it
+set reset_ports [get_ports -quiet rst_n]
+if {[llength $reset_ports] > 0} {
+  unset_path_exceptions -from $reset_ports
+  puts "time_resets: rst_n is timed from here on"
+}

@@ -1,0 +1,29 @@
+# CLOCK
+create_clock -name clk -period 1667 [get_ports clk]
+
+# PORT DELAYS
+# Every port of the top and of a unit laid out alone meets a register on clk
+# in the neighbouring block, which takes a fifth of the period on its side.
+# For hold, an input changes no sooner than the neighbour's fastest
+# clock-to-output, and an output must stay for the neighbour's hold time.
+set port_max_delay 333
+set input_min_delay 40
+set output_hold_time 30
+
+set data_inputs [all_inputs -no_clocks]
+
+set_input_delay -max $port_max_delay -clock clk $data_inputs
+set_input_delay -min $input_min_delay -clock clk $data_inputs
+set_output_delay -max $port_max_delay -clock clk [all_outputs]
+set_output_delay -min [expr {-$output_hold_time}] -clock clk [all_outputs]
+
+# RESET BEFORE PLACEMENT
+# The reset input drives every register of a unit through one unbuffered net
+# until placement builds its buffer tree, so its paths are not timed through
+# floorplan and global placement. pnr/time_resets.tcl takes this exception
+# back before the clock tree, and every later step and report times rst_n with
+# the delays above.
+set reset_ports [get_ports -quiet rst_n]
+if {[llength $reset_ports] > 0} {
+  set_false_path -from $reset_ports
+}
