@@ -13,9 +13,14 @@ PNR_TOP_egress = ytd_egress_engine
 PNR_PARAMETERS_egress =
 PNR_UTILIZATION_egress = 50
 
+# The scheduler's ports carry whole configuration and head interfaces, 36,712
+# bits of which most are never read. Their pins, one track apart, set the die.
 PNR_TOP_scheduler = ytd_scheduler
 PNR_PARAMETERS_scheduler =
-PNR_UTILIZATION_scheduler = 50
+PNR_DIE_scheduler = 0 0 470 470
+PNR_CORE_scheduler = 2 2 468 468
+PNR_PIN_ARGS_scheduler = -min_distance 1 -min_distance_in_tracks
+PNR_DENSITY_scheduler = 0.60
 
 # Reset input of each unit, none for the bank
 PNR_RESET_bank =
