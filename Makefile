@@ -155,7 +155,7 @@ netlist-test: venv
 	@test -f $(NETLIST) || { echo "netlist-test: $(NETLIST) is missing, run make synth"; exit 1; }
 	rm -rf $(BUILD)/netlist/test && mkdir -p $(BUILD)/netlist/test
 	$(call netlist_cocotb,$(BUILD)/netlist/test,$(NETLIST_SOURCES) $(ROOT)/dv/tb/ytd_tb_top.sv)
-	$(PYTHON) dv/summary.py $(BUILD)/netlist
+	$(PYTHON) dv/gate/results.py $(BUILD)/netlist/test
 
 netlist-reset-x:
 	@test -f $(NETLIST) || { echo "netlist-reset-x: $(NETLIST) is missing, run make synth"; exit 1; }
