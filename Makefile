@@ -112,8 +112,12 @@ PNR_FLOW = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$
 .PHONY: pnr pnr-report pnr-equiv netlist-test netlist-reset-x
 
 pnr:
-	@for unit in $(PNR_UNITS); do $(MAKE) --no-print-directory pnr-$$unit pnr-equiv-$$unit || status=1; done; \
-	  $(MAKE) --no-print-directory pnr-report && exit $${status:-0}
+	@status=0; for unit in $(PNR_UNITS); do \
+	  $(MAKE) --no-print-directory pnr-$$unit || status=1; \
+	  $(MAKE) --no-print-directory pnr-equiv-$$unit || status=1; \
+	done; \
+	$(MAKE) --no-print-directory pnr-report || status=1; \
+	exit $$status
 
 pnr-report:
 	python3 pnr/report.py $(PNR_BUILD) $(PNR_UNITS)
