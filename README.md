@@ -87,8 +87,17 @@ faults of `dv/mutants/` (deliberate test bugs, each in a copy of the RTL)
 against the tests that kill them. Outside CI, `make synth` synthesizes the
 full design for ASAP7, `make model` runs the protocol models and
 `make mutants-prove` runs the equivalence proofs of the mutants that no
-test can kill. Which tool runs each
-step, with versions, is in `tools/README.rst`. The Python packages are in
+test can kill.
+
+`make pnr` lays out units alone under the OpenROAD flow scripts for ASAP7
+(`FLOW_HOME` must name them), times each at the slow and fast corner, proves
+each routed netlist equal to its RTL and prints one table. The units are one
+cell buffer bank with its 16 RAM macros (4,096 x 128 bits), one egress engine
+and the whole scheduler. The rest of the design and the wiring between units
+are not laid out. `make netlist-test` and `make netlist-reset-x` run the
+netlist of `make synth` in the simulator. What was run and what was not is in
+`doc/signoff.rst`. Which tool runs each step, with versions, is in
+`tools/README.rst`. The Python packages are in
 `dv/requirements.txt` and are installed into `build/venv` by `make venv`.
 
 ## Measured results
@@ -103,6 +112,11 @@ step, with versions, is in `tools/README.rst`. The Python packages are in
 | Scheduler, eight accelerators deciding back to back | one decision per cycle, at most one per accelerator in the pipeline | 0.798 dispatches per cycle | `make test` (`test_decisions_in_flight`) |
 | Completion records with a tile outcome in every cycle | records are not held back | 11 to 22 cycles from due to the writer | `make test` (`test_records_under_outcome_stream`) |
 | Synthesis, ASAP7 slow corner, 1,667 ps | no negative slack | -177.1 ps worst slack, 742,002 cells and 482 macros (known issue) | `make synth` |
+| Layout of one cell buffer bank (4,096 x 128, 16 RAM macros) and one egress engine, WC and BC | every net routed, no router DRC violation, no negative setup or hold slack | both pass. Least slack 144.5 ps setup and 88.4 ps hold (bank), 674.8 ps and 21.3 ps (egress) | `make pnr` |
+| Layout of the scheduler, WC and BC | as above | routed, no DRC violation, setup -120.8 ps at WC, hold -324.6 ps at WC and -197.6 ps at BC (known issue) | `make pnr-scheduler` |
+| Routed netlists against their RTL | equivalent | equivalent for all three units | `make pnr-equiv` |
+| Synthesized netlist, top-level test | passes | `test_registers_after_reset` passes | `make netlist-test` |
+| Synthesized netlist started from X | every control output known after reset | known in all 64 cycles after a 16-cycle reset | `make netlist-reset-x` |
 | Protocol models | no error | no error (12.2 million and 1.5 million states) | `make model` |
 | Mutants, first draw of 30 (3 rows left, their lines gone or doubled) | every mutant killed or proved equivalent, at most two waived | 27 rows: 21 killed by tests, 5 proved equivalent, 1 waived; the CI share killed all 21 | `make test` (`mutants-ci`), `make mutants-prove` |
 
@@ -163,3 +177,14 @@ tests in the `make test` run on Verilator.
 
 - Line and branch coverage and formal proofs.
 - Layout, equivalence checks of the netlist and a gate-level test.
+- The scheduler misses 600 MHz after layout on its own: -120.8 ps setup at
+  WC on the slack subtraction from `cfg.now` into `snap_remain`
+  (`make pnr-scheduler`). The RTL must be fixed.
+- The scheduler laid out alone misses hold by 324.6 ps at WC and 197.6 ps at
+  BC on paths from its input ports. Its 36,712 port bits set a 470 um die
+  whose clock tree arrives 436 ps late, while port delays are given against
+  the ideal clock. Hold repair stopped at its buffer limit.
+- Only one cell buffer bank, one egress engine and the scheduler are laid
+  out. The other units and the wiring between units have no layout, and the
+  router's DRC is the only layout rule check (no LVS).
+
