@@ -172,11 +172,6 @@ tests in the `make test` run on Verilator.
 - `test_deadlines` arrives smoothly and leaves little queueing, so it barely
   exercises the least-slack order; the scheduler's unit tests check that
   order decision by decision.
-
-## Not built yet
-
-- Line and branch coverage and formal proofs.
-- Layout, equivalence checks of the netlist and a gate-level test.
 - The scheduler misses 600 MHz after layout on its own: -120.8 ps setup at
   WC on the slack subtraction from `cfg.now` into `snap_remain`
   (`make pnr-scheduler`). The RTL must be fixed.
@@ -188,3 +183,8 @@ tests in the `make test` run on Verilator.
   out. The other units and the wiring between units have no layout, and the
   router's DRC is the only layout rule check (no LVS).
 
+## Not built yet
+
+- Line and branch coverage and formal proofs.
+- Layout of the units other than one cell buffer bank, one egress engine
+  and the scheduler, and of the full design.
