@@ -2,24 +2,36 @@
 package ytd_pkg;
 
   // SIZES
-  localparam int unsigned NUM_PORTS = 4;
+  // The formal build defines YTD_FORMAL_SIZES to shrink the sizes that set state and index
+  // widths, so that its proofs close. Every other build takes the shipped sizes.
+`ifdef YTD_FORMAL_SIZES
+  localparam int unsigned NUM_ACCS = 2;
+  localparam int unsigned NUM_STREAMS = 4;
+  localparam int unsigned NUM_TAGS = 4;
+  localparam int unsigned NUM_CELLS = 16;
+  localparam int unsigned ROWS_PER_QUARTER = 4;
+  localparam int unsigned NUM_CONTEXTS = 16;
+  localparam int unsigned MAX_JOBS = 4;
+`else
   localparam int unsigned NUM_ACCS = 8;
   localparam int unsigned NUM_STREAMS = 32;
+  localparam int unsigned NUM_TAGS = 1024;
+  localparam int unsigned NUM_CELLS = 16384;
+  localparam int unsigned ROWS_PER_QUARTER = 4096;
+  localparam int unsigned NUM_CONTEXTS = 128;
+  localparam int unsigned MAX_JOBS = 16;
+`endif
+  localparam int unsigned NUM_PORTS = 4;
   localparam int unsigned NUM_LEVELS = 4;
   localparam int unsigned NUM_CLASSES = 4;
   localparam int unsigned NUM_MODELS = 16;
-  localparam int unsigned NUM_TAGS = 1024;
-  localparam int unsigned NUM_CELLS = 16384;
   localparam int unsigned NUM_QUARTERS = 4;
   localparam int unsigned NUM_BANKS = 16;
   localparam int unsigned NUM_SLOTS = 16;
   localparam int unsigned NUM_WALKERS = 4;
-  localparam int unsigned ROWS_PER_QUARTER = 4096;
   localparam int unsigned WORDS_PER_CELL = 4;
-  localparam int unsigned NUM_CONTEXTS = 128;
   localparam int unsigned CONTEXTS_PER_STREAM = 4;
   localparam int unsigned TILES_PER_FRAME = 1024;
-  localparam int unsigned MAX_JOBS = 16;
   localparam int unsigned MAX_GRID = 32;
 
   // WIDTHS
