@@ -15,7 +15,7 @@ SLANG ?= slang
 include tools/tools.mk
 include syn/synth.mk
 
-.PHONY: all lint elab test test-verilator test-sim model mutants mutants-ci mutants-prove venv clean
+.PHONY: all lint elab test test-verilator test-sim model formal mutants mutants-ci mutants-prove venv clean
 
 all: lint elab test
 
@@ -77,6 +77,11 @@ model:
 	  tail -4 $(BUILD)/model/$$name.log; \
 	  grep -q "No error found" $(BUILD)/model/$$name.log || { echo "model $$name failed"; exit 1; }; \
 	done
+
+# FORMAL: the proofs of dv/formal at the reduced sizes of the package, two solvers at a time,
+# one line per property
+formal:
+	python3 dv/formal/run.py --build $(BUILD)/formal --jobs 2
 
 # MUTANTS: each row of dv/mutants/table.csv applied to a copy of the RTL and run
 # against its test
