@@ -406,7 +406,138 @@ Planned
        grants use the tag state port in most cycles
 
 Line and branch coverage (``make coverage``, 90 % and the cover points
-above) and formal proofs (``make formal``) do not exist yet.
+above) does not exist yet.
+
+Formal proofs
+-------------
+
+``make formal`` runs every proof of ``dv/formal`` with SymbiYosys, two at a
+time, and prints one line per property with its result. It fails on a failed
+property, an undecided proof, a time-out, or a proof that produced no result.
+Each proof reads one unit, a wrapper that plays its neighbours under the
+assumptions below, and a proof checker of ``rtl/assert``. The checkers are
+also bound in every simulation through ``rtl/ytd_assert.f``, on Verilator and
+on the team's simulator.
+
+Most properties follow one item (a row, a tag or a stream). In a proof the
+item is a register with no reset that the solver picks freely, so the
+proof holds for every item. A simulation draws the item at each reset, so
+it samples one item per run instead of covering all of them.
+
+The proofs run at reduced sizes, which the package selects when
+``YTD_FORMAL_SIZES`` is defined. The shipped build never defines it.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Size
+     - Shipped
+     - Formal
+     - Left out by the reduction
+   * - ``NUM_ACCS``
+     - 8
+     - 2
+     - counters of accelerators 2 to 7, which are copies of the same logic
+   * - ``NUM_STREAMS``
+     - 32
+     - 4
+     - the refill round robin over more than four lists
+   * - ``NUM_TAGS``
+     - 1,024
+     - 4
+     - pointer and count values above 4, so RAM FIFOs wrap after 4 tags
+   * - ``ROWS_PER_QUARTER``
+     - 4,096
+     - 4
+     - the same for the free lists (``NUM_CELLS`` becomes 16)
+   * - ``NUM_CONTEXTS``
+     - 128
+     - 16
+     - nothing proved, kept at four contexts per stream
+   * - ``MAX_JOBS``
+     - 16
+     - 4
+     - job slot numbers above 3
+
+The generation stays 6 bits wide, so no bounded proof reaches a generation
+wrap.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Proof
+     - Unit
+     - Properties
+     - Result
+   * - ``free_list``
+     - ``ytd_cell_buffer_free_list``
+     - a row is in exactly one place (fresh, RAM, read in flight, head or
+       held by the buffer), is never handed out while held, and the free
+       count plus the rows held equals the list size
+     - proved (pdr)
+   * - ``pool``
+     - ``ytd_tile_tracker_pool``
+     - a tag is never taken while it has an owner, and a taken tag carries
+       the generation of its last end
+     - bounded, 14 cycles (bmc3)
+   * - ``state``
+     - ``ytd_tile_tracker_state``
+     - a check, end or timeout of another generation never writes the tag,
+       never ends it and is never accepted, and a write keeps the
+       generation except at a grant or an end (one more)
+     - proved (pdr)
+   * - ``ready_list``
+     - ``ytd_queue_manager_ready_lists``
+     - the count of a list equals its entries, ``queued`` follows the count,
+       and a dequeue takes the oldest entry, so an enqueue and a dequeue in
+       one cycle lose and repeat nothing
+     - bounded, 15 cycles (bmc3)
+   * - ``credit``
+     - ``ytd_dispatcher``
+     - the job and cell credits of each accelerator never exceed its
+       advertised values
+     - proved (k-induction, 3 cycles)
+
+Assumptions, each made in the proof's wrapper:
+
+- Every proof starts with one cycle of reset and never resets again.
+- ``free_list``: the buffer pops only a valid head and pushes only rows it
+  holds. The step also needs every other row in one place, which the
+  wrapper asserts over all rows.
+- ``pool``: a tag is taken only when one is available, a failed admission
+  gives its tag back within three cycles of the take, and the state unit
+  frees only tags that are out, with the generation one above the one
+  taken, never the tag given back in that cycle.
+- ``state``: every request port is free, including requests of stale
+  generations, repeats and requests in any order. Grants arrive only while
+  the grant queue has room (``grant_backlog`` below 4).
+- ``ready_list``: a tag is granted only while free, enqueued once after its
+  grant, and a dequeue names a stream whose head is valid. A dequeued tag
+  can be granted again in the next cycle.
+- ``credit``: the advertised values are constant, and a commit that takes
+  credits names an accelerator that shows a job credit and at least the
+  tile's cells. Credit returns, flushes and accelerator traffic are free,
+  including returns above the advertised values. The step uses the
+  counter and clamp-room relations of the dispatcher as lemmas, asserted
+  in the wrapper.
+
+In simulation the credit properties are held off for an accelerator from a
+change of its advertised values until its next flush, because the counters
+take the new values only at a flush.
+
+``make formal`` took 171 s on a machine shared with other jobs, most of it
+in the two bounded proofs. Each added cycle of depth roughly doubles their
+time.
+
+Not yet proved:
+
+- the cells of the tile chains and the reclaim walks. The free list proof
+  treats every row outside the list as held by the buffer.
+- progress of the scheduler, that an eligible head with a ready
+  accelerator is committed within a stated bound.
+- record order, that the records of a stream leave in frame order, each
+  after every B response of its frame (frame sequencer with the writer's
+  outstanding queue).
 
 Mutants
 -------

@@ -30,3 +30,5 @@ rtl/assert/ytd_queue_manager_ready_list_proof_checker.sv
 rtl/assert/ytd_queue_manager_ready_list_proof_bind.sv
 rtl/assert/ytd_dispatcher_credit_proof_checker.sv
 rtl/assert/ytd_dispatcher_credit_proof_bind.sv
+rtl/assert/ytd_tile_tracker_state_proof_checker.sv
+rtl/assert/ytd_tile_tracker_state_proof_bind.sv

@@ -70,7 +70,7 @@ module ytd_tile_tracker_state_proof_checker
   p_generation_kept :
   assert property (@(posedge clk) disable iff (!rst_n)
       !(write && write_tag == watch)
-      || (write_state == TAG_FREE ? write_gen == gen + 1'b1
+      || (write_state == TAG_FREE ? (state != TAG_FREE && write_gen == gen + 1'b1)
       : (write_state == TAG_ADMITTED || write_gen == gen)));
 
 endmodule
