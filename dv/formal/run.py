@@ -1,4 +1,3 @@
-#!/usr/bin/env python3
 """Run every proof of dv/formal and print one line per property."""
 
 import argparse
@@ -99,8 +98,10 @@ def main():
                     result = f"BOUNDED  depth {depth}"
                 elif name in failures:
                     result = "FAILED"
+                elif status == "FAIL":
+                    result = "UNDECIDED"  # the solver stopped at another failure
                 else:
-                    result = f"{status}"
+                    result = status
                 good = status == "PASS"
                 passed += good
                 failed += not good
