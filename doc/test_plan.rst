@@ -513,7 +513,9 @@ Assumptions, each made in the proof's wrapper:
   the grant queue has room (``grant_backlog`` below 4).
 - ``ready_list``: a tag is granted only while free, enqueued once after its
   grant, and a dequeue names a stream whose head is valid. A dequeued tag
-  can be granted again in the next cycle.
+  can be granted again in the next cycle, which is the reuse that the known
+  issue on refill links warns of. No failure was found within the 15
+  cycles.
 - ``credit``: the advertised values are constant, and a commit that takes
   credits names an accelerator that shows a job credit and at least the
   tile's cells. Credit returns, flushes and accelerator traffic are free,
