@@ -527,8 +527,8 @@ In simulation the credit properties are held off for an accelerator from a
 change of its advertised values until its next flush, because the counters
 take the new values only at a flush.
 
-``make formal`` took 171 s on a machine shared with other jobs, most of it
-in the two bounded proofs. Each added cycle of depth roughly doubles their
+``make formal`` took 171 s and 217 s in two runs on a machine shared with
+other jobs, most of it in the two bounded proofs. Each added cycle of depth roughly doubles their
 time.
 
 Not yet proved:
