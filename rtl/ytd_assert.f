@@ -32,3 +32,5 @@ rtl/assert/ytd_dispatcher_credit_proof_checker.sv
 rtl/assert/ytd_dispatcher_credit_proof_bind.sv
 rtl/assert/ytd_tile_tracker_state_proof_checker.sv
 rtl/assert/ytd_tile_tracker_state_proof_bind.sv
+rtl/assert/ytd_result_writer_outstanding_proof_checker.sv
+rtl/assert/ytd_result_writer_outstanding_proof_bind.sv

@@ -4,7 +4,9 @@ import argparse
 import concurrent.futures
 import configparser
 import pathlib
+import os
 import re
+import signal
 import subprocess
 import sys
 import time
@@ -42,13 +44,17 @@ def properties(work):
 def run(sby, build, timeout):
     work = build / sby.stem
     start = time.monotonic()
+    # The solvers run in a session of their own, so that a time-out ends them with sby
+    process = subprocess.Popen(
+        ["sby", "-f", "-d", str(work), sby.name],
+        cwd=HERE, stdout=subprocess.PIPE, stderr=subprocess.STDOUT, text=True,
+        start_new_session=True,
+    )
     try:
-        process = subprocess.run(
-            ["sby", "-f", "-d", str(work), sby.name],
-            cwd=HERE, capture_output=True, text=True, timeout=timeout,
-        )
-        output = process.stdout + process.stderr
+        output, _ = process.communicate(timeout=timeout)
     except subprocess.TimeoutExpired:
+        os.killpg(process.pid, signal.SIGKILL)
+        process.communicate()
         output = "TIMEOUT"
     seconds = time.monotonic() - start
     status_file = work / "status"
@@ -66,6 +72,7 @@ def main():
     parser.add_argument("--timeout", type=int, default=600, help="seconds per proof")
     parser.add_argument("proofs", nargs="*", help="proof names, all when none")
     args = parser.parse_args()
+    args.build = args.build.resolve()
 
     sbys = sorted(HERE.glob("*.sby"))
     if args.proofs:

@@ -81,7 +81,11 @@ package ytd_pkg;
   localparam int unsigned AXI_STRB_W = AXI_DATA_W / 8;
   localparam int unsigned AXI_ID_W = 4;
   localparam int unsigned AXI_MAX_BEATS = 16;
+`ifdef YTD_FORMAL_SIZES
+  localparam int unsigned AXI_OUTSTANDING = 4;
+`else
   localparam int unsigned AXI_OUTSTANDING = 64;
+`endif
   localparam int unsigned APB_ADDR_W = 16;
   localparam int unsigned APB_DATA_W = 32;
 
