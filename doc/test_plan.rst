@@ -458,6 +458,10 @@ The proofs run at reduced sizes, which the package selects when
      - 16
      - 4
      - job slot numbers above 3
+   * - ``AXI_OUTSTANDING``
+     - 64
+     - 4
+     - a table of more than 8 entries, the token queue keeps its 32
 
 The generation stays 6 bits wide, so no bounded proof reaches a generation
 wrap.
@@ -492,6 +496,11 @@ wrap.
        and a dequeue takes the oldest entry, so an enqueue and a dequeue in
        one cycle lose and repeat nothing
      - bounded, 15 cycles (bmc3)
+   * - ``outstanding``
+     - ``ytd_result_writer_outstanding``
+     - a tile outcome to the sequencer leaves only after the B of every
+       burst pushed before it, and never without a token behind it
+     - bounded, 12 cycles (bmc3)
    * - ``credit``
      - ``ytd_dispatcher``
      - the job and cell credits of each accelerator never exceed its
@@ -516,6 +525,9 @@ Assumptions, each made in the proof's wrapper:
   can be granted again in the next cycle, which is the reuse that the known
   issue on refill links warns of. No failure was found within the 15
   cycles.
+- ``outstanding``: the issue stage pushes only with room in the table and
+  for its kind of entry. B responses, the tracker and the sequencer are
+  free. The proof counts outcomes in 5 bits, the simulation in 32.
 - ``credit``: the advertised values are constant, and a commit that takes
   credits names an accelerator that shows a job credit and at least the
   tile's cells. Credit returns, flushes and accelerator traffic are free,
@@ -528,7 +540,8 @@ change of its advertised values until its next flush, because the counters
 take the new values only at a flush.
 
 ``make formal`` took 171 s and 217 s in two runs on a machine shared with
-other jobs, most of it in the two bounded proofs. Each added cycle of depth roughly doubles their
+other jobs, before ``outstanding`` (10 s) was added, most of it in the
+bounded proofs. Each added cycle of depth roughly doubles their
 time.
 
 Not yet proved:
@@ -538,8 +551,8 @@ Not yet proved:
 - progress of the scheduler, that an eligible head with a ready
   accelerator is committed within a stated bound.
 - record order, that the records of a stream leave in frame order, each
-  after every B response of its frame (frame sequencer with the writer's
-  outstanding queue).
+  after every B response of its frame. Only the writer's half is proved
+  (``outstanding``), and the frame sequencer is not.
 
 Mutants
 -------

@@ -106,7 +106,7 @@ step, with versions, is in `tools/README.rst`. The Python packages are in
 | Scheduler, eight accelerators deciding back to back | one decision per cycle, at most one per accelerator in the pipeline | 0.798 dispatches per cycle | `make test` (`test_decisions_in_flight`) |
 | Completion records with a tile outcome in every cycle | records are not held back | 11 to 22 cycles from due to the writer | `make test` (`test_records_under_outcome_stream`) |
 | Synthesis, ASAP7 slow corner, 1,667 ps | no negative slack | -177.1 ps worst slack, 742,002 cells and 482 macros (known issue) | `make synth` |
-| Formal proofs, reduced sizes | every property proved or held to its stated depth | free lists, tag state and credit counters proved, tag pool held for 14 cycles and ready lists for 15, in 171 to 217 s (record order and scheduler progress not proved, known issue) | `make formal` |
+| Formal proofs, reduced sizes | every property proved or held to its stated depth | free lists, tag state and credit counters proved, tag pool held for 14 cycles, ready lists for 15 and the writer's outcome order for 12, in 171 to 217 s before the last (10 s) was added (record order in the sequencer and scheduler progress not proved, known issue) | `make formal` |
 | Protocol models | no error | no error (12.2 million and 1.5 million states) | `make model` |
 | Mutants, first draw of 30 (3 rows left, their lines gone or doubled) | every mutant killed or proved equivalent, at most two waived | 27 rows: 21 killed by tests, 5 proved equivalent, 1 waived; the CI share killed all 21 | `make test` (`mutants-ci`), `make mutants-prove` |
 
@@ -148,14 +148,16 @@ tests in the `make test` run on Verilator.
   from random values.
 - Completion records are still built one at a time, 11 cycles each.
 - `make formal` has no proof yet of scheduler progress (an eligible head
-  with a ready accelerator committed within a bound) or of record order
-  (records in frame order, each after every B of its frame). The cell proof
+  with a ready accelerator committed within a bound) or of record order in
+  the frame sequencer (records in frame order, each after every B of its
+  frame). Only the writer's half, outcomes after their B responses, is
+  held for 12 cycles. The cell proof
   covers the free lists alone, with the tile chains and reclaim walks
   outside it.
-- The tag pool and ready list proofs are bounded at 14 and 15 cycles. PDR
-  did not close them within four minutes, and k-induction needs
-  invariants of the return and staging buffers and of the list links
-  that are not written yet.
+- The tag pool and ready list proofs are bounded at 14 and 15 cycles, and
+  the writer's outcome order at 12. PDR did not close the first two within
+  four minutes and was not tried on the third, and k-induction needs
+  invariants of the buffers and list links that are not written yet.
 - In simulation each proof checker follows one row, tag or stream drawn at
   reset, and the free list's repeat check probes one RAM address per
   cycle, so a simulation samples these properties.
