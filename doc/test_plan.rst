@@ -539,9 +539,9 @@ In simulation the credit properties are held off for an accelerator from a
 change of its advertised values until its next flush, because the counters
 take the new values only at a flush.
 
-``make formal`` took 171 s and 217 s in two runs on a machine shared with
-other jobs, before ``outstanding`` (10 s) was added, most of it in the
-bounded proofs. Each added cycle of depth roughly doubles their
+``make formal`` took 52 s with every proof above, on a machine shared with
+other jobs. Two earlier runs without ``outstanding`` took 171 s and 217 s
+under a heavier load. Most of the time goes to the bounded proofs. Each added cycle of depth roughly doubles their
 time.
 
 Not yet proved:
