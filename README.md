@@ -87,7 +87,10 @@ faults of `dv/mutants/` (deliberate test bugs, each in a copy of the RTL)
 against the tests that kill them. Outside CI, `make synth` synthesizes the
 full design for ASAP7, `make model` runs the protocol models and
 `make mutants-prove` runs the equivalence proofs of the mutants that no
-test can kill.
+test can kill. `make formal` runs the SymbiYosys proofs of `dv/formal` at
+the reduced sizes of the package and prints one line per property. Their
+properties, sizes and assumptions are in the test plan, and their checkers
+are also bound in every simulation.
 
 `make pnr` lays out units alone under the OpenROAD flow scripts for ASAP7
 (`FLOW_HOME` must name them), times each at the slow and fast corner, proves
@@ -117,6 +120,7 @@ netlist of `make synth` in the simulator. What was run and what was not is in
 | Routed netlists against their RTL | equivalent | equivalent for all three units | `make pnr-equiv` |
 | Synthesized netlist, top-level test | passes | `test_registers_after_reset` passes | `make netlist-test` |
 | Synthesized netlist started from X | every control output known after reset | known in all 64 cycles after a 16-cycle reset | `make netlist-reset-x` |
+| Formal proofs, reduced sizes | every property proved or held to its stated depth | free lists, tag state and credit counters proved, tag pool held for 14 cycles, ready lists for 15 and the writer's outcome order for 12, in 52 s (up to 217 s on a busy machine) (record order in the sequencer and scheduler progress not proved, known issue) | `make formal` |
 | Protocol models | no error | no error (12.2 million and 1.5 million states) | `make model` |
 | Mutants, first draw of 30 (3 rows left, their lines gone or doubled) | every mutant killed or proved equivalent, at most two waived | 27 rows: 21 killed by tests, 5 proved equivalent, 1 waived; the CI share killed all 21 | `make test` (`mutants-ci`), `make mutants-prove` |
 
@@ -157,6 +161,20 @@ tests in the `make test` run on Verilator.
   open clears its flags before anything reads them, and the tests start
   from random values.
 - Completion records are still built one at a time, 11 cycles each.
+- `make formal` has no proof yet of scheduler progress (an eligible head
+  with a ready accelerator committed within a bound) or of record order in
+  the frame sequencer (records in frame order, each after every B of its
+  frame). Only the writer's half, outcomes after their B responses, is
+  held for 12 cycles. The cell proof
+  covers the free lists alone, with the tile chains and reclaim walks
+  outside it.
+- The tag pool and ready list proofs are bounded at 14 and 15 cycles, and
+  the writer's outcome order at 12. PDR did not close the first two within
+  four minutes and was not tried on the third, and k-induction needs
+  invariants of the buffers and list links that are not written yet.
+- In simulation each proof checker follows one row, tag or stream drawn at
+  reset, and the free list's repeat check probes one RAM address per
+  cycle, so a simulation samples these properties.
 - The scheduler bench's model also flags class choices outside its legal
   set when about 200 tiles are queued at once (`test_counter_events` only
   logs them), for the same reason as `test_random_stress`.
