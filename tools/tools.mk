@@ -5,9 +5,10 @@
 # the synthesis view are declared as black boxes from syn/ram_macros.sv.
 ELAB_CMD = gatesyn lint --top $(TOP) --rules chip --no-latches --ours syn/ram_macros.sv -f $(DESIGN_F)
 
-# SIMULATOR: Poppy runs each cocotb bench of dv/benches.txt through its VPI
-# library. A failed cocotb test still exits 0 there, so dv/summary.py reads
-# every results file and a missing one fails.
+# SIMULATOR: Poppy runs the tests of a cocotb bench of dv/benches.txt that
+# match SIM_TESTS, or all of them if it is empty, through its VPI library. A
+# failed cocotb test still exits 0 there, so dv/summary.py reads every results
+# file and a missing one fails.
 POPPY_VPI = $(shell $(VENV)/bin/cocotb-config --lib-name-path vpi icarus)
 POPPY_GPI_USERS = $(shell $(VENV)/bin/cocotb-config --libpython);$(shell $(VENV)/bin/cocotb-config --pygpi-entry-point)
 POPPY_SEED ?= 1
@@ -19,6 +20,7 @@ define sim_bench
 	@rm -rf $(BUILD)/test/sim/$(word 1,$(1)) && mkdir -p $(BUILD)/test/sim/$(word 1,$(1))
 	@cd $(BUILD)/test/sim/$(word 1,$(1)) && \
 	COCOTB_RANDOM_SEED=$(POPPY_SEED) COCOTB_TEST_MODULES=$(word 3,$(1)) COCOTB_TOPLEVEL=$(word 2,$(1)) COCOTB_RESULTS_FILE=results.xml \
+	COCOTB_TEST_FILTER='$(SIM_TESTS)' \
 	PYGPI_PYTHON_BIN=$(PYTHON) GPI_USERS="$(POPPY_GPI_USERS)" \
 	PYTHONPATH=$(ROOT)/$(word 4,$(1)):$(ROOT)/dv:$(ROOT)/dv/unit \
 	poppy sim --top $(word 2,$(1)) --timescale 1ns/1ps --seed $(POPPY_SEED) \
