@@ -1,8 +1,11 @@
 """Builds and runs the cocotb benches of dv/benches.txt on Verilator."""
 
 import argparse
+import fcntl
+import hashlib
 import multiprocessing
 import re
+import shutil
 import sys
 import traceback
 import xml.etree.ElementTree as ElementTree
@@ -20,8 +23,9 @@ RTL_FOLDERS = ("pkg", "if", "ram", "unit", "top")
 # Every register and memory starts from a random value drawn from the test seed.
 BUILD_ARGS = ["--assert", "-Wno-fatal", "--x-assign", "unique", "--x-initial", "unique"]
 
-# The machine is shared, so the C++ build stays at two jobs.
-cocotb_tools.runner.MAX_PARALLEL_BUILD_JOBS = 2
+# Line and branch coverage of the design, and the covergroups of dv/cover
+COVERAGE_ARGS = ["--coverage-line", "--coverage-user"]
+COVER_LIST = ROOT / "dv" / "cover" / "cover.f"
 
 
 def read_list(path):
@@ -45,6 +49,12 @@ def design_sources(design_list=DESIGN_LIST):
     for folder in RTL_FOLDERS:
         files += sorted(str(path) for path in (ROOT / "rtl" / folder).glob("*.sv"))
     return files
+
+
+def cover_sources():
+    if not COVER_LIST.exists():
+        raise FileNotFoundError(f"no cover list {COVER_LIST}")
+    return read_list(COVER_LIST)
 
 
 def benches():
@@ -79,16 +89,21 @@ BENCH_SETTINGS = {}
 def run_one(name, part):
     """One test in a simulator of its own, with the bench settings of the forking process."""
     settings = BENCH_SETTINGS
+    plusargs = ["+verilator+rand+reset+2", f"+verilator+seed+{settings['seed']}"]
+    if settings["coverage"]:
+        # Tests of a bench run side by side, so each writes a data file of its own
+        data = settings["folder"] / "coverage" / f"{name or 'all'}.dat"
+        plusargs.append(f"+verilator+coverage+file+{data}")
     try:
         settings["runner"].test(
             test_module=settings["module"],
             hdl_toplevel=settings["toplevel"],
-            build_dir=settings["folder"] / "sim_build",
+            build_dir=settings["build_dir"],
             test_dir=settings["folder"],
             results_xml=str(part),
             testcase=name,
             seed=settings["seed"],
-            plusargs=["+verilator+rand+reset+2", f"+verilator+seed+{settings['seed']}"],
+            plusargs=plusargs,
             waves=settings["waves"],
             log_file=settings["folder"] / f"sim_{name or 'all'}.log",
         )
@@ -100,7 +115,18 @@ def run_one(name, part):
     return 0
 
 
-def run_bench(bench, build, testcase, seed, waves, design_list=DESIGN_LIST, reuse=False, jobs=1):
+def shared_build(build, toplevel, sources, build_args):
+    """Build folder shared by every bench of one toplevel, sources and options."""
+    key = hashlib.sha1("\n".join([toplevel] + sources + build_args).encode())
+    name = f"{toplevel}-{key.hexdigest()[:12]}"
+    # A changed source makes the stamp stale, so the build is redone
+    for source in sources:
+        key.update(Path(source).read_bytes())
+    return build / "sim_builds" / name, key.hexdigest()
+
+
+def run_bench(bench, build, testcase, seed, waves, design_list=DESIGN_LIST, reuse=False, jobs=1, coverage=False,
+              share=False):
     name, toplevel, module, python_dir, extra = bench
     folder = build / name
     folder.mkdir(parents=True, exist_ok=True)
@@ -109,23 +135,48 @@ def run_bench(bench, build, testcase, seed, waves, design_list=DESIGN_LIST, reus
     for stale in (exit_file, results):
         if stale.exists():
             stale.unlink()
+    shutil.rmtree(folder / "coverage", ignore_errors=True)
+    if coverage:
+        (folder / "coverage").mkdir()
 
     runner = get_runner("verilator")
     code = 0
+    lock = None
     try:
-        if reuse and (folder / "sim_build" / toplevel).exists():
+        sources = design_sources(design_list) + [str(ROOT / path) for path in extra]
+        build_args = BUILD_ARGS + (["--trace-fst", "--trace-structs"] if waves else [])
+        if coverage:
+            sources += cover_sources()
+            build_args += COVERAGE_ARGS
+        build_dir = folder / "sim_build"
+        stamp = digest = None
+        if share:
+            # Benches that run side by side wait here for the first one's compile
+            build_dir, digest = shared_build(build, toplevel, sources, build_args)
+            build_dir.mkdir(parents=True, exist_ok=True)
+            lock = (build_dir / "build.lock").open("w")
+            fcntl.flock(lock, fcntl.LOCK_EX)
+            stamp = build_dir / "build.done"
+            reuse = stamp.exists() and stamp.read_text() == digest
+        elif reuse:
+            reuse = (build_dir / toplevel).exists()
+        if reuse:
             # Keep the runner's bookkeeping but skip the compile
             runner._execute = lambda commands, cwd: None
         runner.build(
-            sources=design_sources(design_list) + [str(ROOT / path) for path in extra],
+            sources=sources,
             hdl_toplevel=toplevel,
-            build_dir=folder / "sim_build",
-            build_args=BUILD_ARGS + (["--trace-fst", "--trace-structs"] if waves else []),
+            build_dir=build_dir,
+            build_args=build_args,
             waves=waves,
             always=True,
             log_file=None if reuse else folder / "build.log",
         )
         runner.__dict__.pop("_execute", None)
+        if share:
+            if not reuse:
+                stamp.write_text(digest)
+            fcntl.flock(lock, fcntl.LOCK_UN)
         # The runner hands its own module path to the simulator's Python
         for path in (str(ROOT / "dv"), str(ROOT / "dv" / "unit"), str(ROOT / python_dir)):
             if path not in sys.path:
@@ -140,7 +191,7 @@ def run_bench(bench, build, testcase, seed, waves, design_list=DESIGN_LIST, reus
 
         # Tests run in forked workers, each with its own copy of the runner
         BENCH_SETTINGS.update(runner=runner, module=module, toplevel=toplevel, folder=folder, seed=seed,
-                              waves=waves)
+                              waves=waves, coverage=coverage, build_dir=build_dir)
         context = multiprocessing.get_context("fork")
         with context.Pool(max(1, min(jobs, len(names)))) as pool:
             codes = pool.starmap(run_one, zip(names, parts))
@@ -155,6 +206,9 @@ def run_bench(bench, build, testcase, seed, waves, design_list=DESIGN_LIST, reus
     except Exception:
         traceback.print_exc()
         code = 1
+    finally:
+        if lock:
+            lock.close()
     if not results.exists():
         code = code or 1
     exit_file.write_text(f"{code}\n")
@@ -171,7 +225,11 @@ def main():
     parser.add_argument("--design", type=Path, default=DESIGN_LIST, help="design file list")
     parser.add_argument("--reuse", action="store_true", help="run the existing build of each bench")
     parser.add_argument("--jobs", type=int, default=1, help="tests run at once")
+    parser.add_argument("--coverage", action="store_true", help="build with coverage and keep each test's data")
+    parser.add_argument("--share", action="store_true", help="one build for the benches of one toplevel")
+    parser.add_argument("--build-jobs", type=int, default=2, help="C++ compile jobs of a build")
     args = parser.parse_args()
+    cocotb_tools.runner.MAX_PARALLEL_BUILD_JOBS = args.build_jobs
 
     selected = [bench for bench in benches() if not args.bench or bench[0] in args.bench]
     if not selected:
@@ -181,7 +239,7 @@ def main():
     failures = 0
     for bench in selected:
         code = run_bench(bench, args.build.resolve(), args.test, args.seed, args.waves, args.design.resolve(),
-                         args.reuse, args.jobs)
+                         args.reuse, args.jobs, args.coverage, args.share)
         print(f"{bench[0]}: exit {code}")
         failures += code != 0
     return 1 if failures else 0
