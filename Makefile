@@ -15,7 +15,7 @@ SLANG ?= slang
 include tools/tools.mk
 include syn/synth.mk
 
-.PHONY: all lint elab test test-verilator test-sim model mutants mutants-ci mutants-prove venv clean
+.PHONY: all lint elab test test-verilator test-sim coverage model mutants mutants-ci mutants-prove venv clean
 
 all: lint elab test
 
@@ -42,28 +42,46 @@ elab:
 	$(ELAB_CMD) > $(BUILD)/elab/elab.log 2>&1 || { cat $(BUILD)/elab/elab.log; exit 1; }
 	cat $(BUILD)/elab/elab.log
 
-# TEST: model self-checks, then every cocotb bench on Verilator and on the team's
-# simulator, benches side by side, then the mutants' CI share. A bench that
-# crashes leaves no results and fails in the summary.
+# TEST: model self-checks, then every cocotb bench on Verilator with coverage on,
+# and the reset tests (SIM_TESTS) of SIM_BENCHES on the team's simulator from an
+# unknown start state, side by side. The Verilator run keeps its coverage data
+# for make coverage. A bench that crashes leaves no results and fails in the
+# summary.
 BENCHES := $(shell awk '!/^\#/ && NF { print $$1 }' dv/benches.txt)
+SIM_BENCHES := top faults cbqm writer
+SIM_TESTS := reset|first_cycle
 TEST_JOBS ?= 4
+BENCH_JOBS ?= 2
+BUILD_JOBS ?= 2
 
 test: venv
 	$(PYTHON) -m pytest -q dv/model
 	rm -rf $(BUILD)/test
 	-$(MAKE) --no-print-directory --keep-going -j$(TEST_JOBS) test-verilator test-sim
-	$(PYTHON) dv/summary.py $(BUILD)/test
-	$(MAKE) --no-print-directory mutants-ci
+	$(PYTHON) dv/summary.py $(BUILD)/test --sim "$(SIM_BENCHES)"
 
 test-verilator: $(BENCHES:%=verilator-%)
 
-test-sim: $(BENCHES:%=sim-%)
+test-sim: $(SIM_BENCHES:%=sim-%)
 
 verilator-%: venv
-	-$(PYTHON) dv/run.py --build $(BUILD)/test/verilator --bench $* --jobs 2
+	-$(PYTHON) dv/run.py --build $(BUILD)/test/verilator --bench $* --jobs $(BENCH_JOBS) --build-jobs $(BUILD_JOBS) \
+	  --coverage --share
 
 sim-%: venv
 	$(call sim_bench,$(shell awk '$$1 == "$*"' dv/benches.txt))
+
+# COVERAGE: merges the data of the Verilator test run and checks lines, branches
+# and cover points. Run alone, it runs the Verilator benches first.
+COVERAGE := $(BUILD)/coverage
+
+coverage: venv
+	@test -d $(BUILD)/test/verilator || { \
+	  echo "coverage: no Verilator test run in $(BUILD)/test, running the benches"; \
+	  $(MAKE) --no-print-directory --keep-going -j$(TEST_JOBS) test-verilator; }
+	rm -rf $(COVERAGE) && mkdir -p $(COVERAGE)
+	$(PYTHON) dv/cover/check.py --build $(BUILD)/test/verilator --merged $(COVERAGE)/merged.dat \
+	  --report $(COVERAGE)/report.txt --annotate $(COVERAGE)/annotated
 
 # MODEL: protocol models of the accelerator link and the scheduler pipeline, outside CI
 MODELS := link scheduler

@@ -1,10 +1,9 @@
-"""Collects the cocotb results of every bench on every simulator and fails on any gap."""
+"""Collects the cocotb results of every bench on each simulator and fails on any gap."""
 
+import argparse
 import sys
 import xml.etree.ElementTree as ElementTree
 from pathlib import Path
-
-SIMULATORS = ("verilator", "sim")
 
 
 def benches():
@@ -15,11 +14,16 @@ def benches():
     return names
 
 
-def main(build: Path) -> int:
+def main(build: Path, sim_benches) -> int:
     passed = failed = 0
     problems = []
-    for simulator in SIMULATORS:
-        for bench in benches():
+    unknown = sorted(set(sim_benches) - set(benches()))
+    if unknown:
+        print(f"not in benches.txt: {' '.join(unknown)}")
+        return 1
+    # Every bench runs on Verilator, and the listed ones on the simulator too
+    for simulator, names in (("verilator", benches()), ("sim", sim_benches)):
+        for bench in names:
             folder = build / simulator / bench
             exit_file = folder / "exit.code"
             if exit_file.exists() and exit_file.read_text().strip() != "0":
@@ -50,4 +54,8 @@ def main(build: Path) -> int:
 
 
 if __name__ == "__main__":
-    sys.exit(main(Path(sys.argv[1])))
+    parser = argparse.ArgumentParser()
+    parser.add_argument("build", type=Path)
+    parser.add_argument("--sim", default="", help="benches run on the simulator, separated by spaces")
+    args = parser.parse_args()
+    sys.exit(main(args.build, args.sim.split()))
