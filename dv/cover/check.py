@@ -9,12 +9,14 @@ from collections import defaultdict
 from pathlib import Path
 
 ROOT = Path(__file__).resolve().parent.parent.parent
+sys.path.insert(0, str(ROOT / "dv"))
+import run  # noqa: E402
+
 DESIGN_LIST = ROOT / "rtl" / "ytd.f"
-BENCH_LIST = ROOT / "dv" / "benches.txt"
 EXCLUSIONS = ROOT / "dv" / "cover" / "exclusions.txt"
 PLAN = ROOT / "doc" / "test_plan.rst"
 
-# Requirements, Verification and sign-off: 90 % of lines and of branches
+# Coverage target of the requirements, for lines and for branches
 TARGET = 90.0
 
 # Units named by the longest matching file prefix, the rest by folder
@@ -37,14 +39,6 @@ def read_list(path):
     return files
 
 
-def bench_names():
-    names = []
-    for line in BENCH_LIST.read_text().splitlines():
-        if line.strip() and not line.lstrip().startswith("#"):
-            names.append(line.split()[0])
-    return names
-
-
 def relative(path):
     """A source path as the repository names it, whatever folder the build ran in."""
     parts = Path(path).parts
@@ -65,20 +59,17 @@ def unit_of(path):
 
 # DATA FILES
 def data_files(build):
-    """Every test's data file, one per results file of each bench."""
+    """Every test's data file, one per test of each bench, each with a results file."""
     files = []
-    for bench in bench_names():
-        folder = build / bench
-        parts = sorted(folder.glob("results_*.xml"))
-        if not parts:
-            raise CoverageError(f"{bench}: no results in {folder}")
-        for part in parts:
-            name = part.stem.removeprefix("results_")
-            data = folder / "coverage" / f"{name}.dat"
+    for name, _toplevel, module, python_dir, _extra in run.benches():
+        folder = build / name
+        for test in run.test_names(python_dir, module) or ["all"]:
+            data = folder / "coverage" / f"{test}.dat"
+            part = folder / f"results_{test}.xml"
             if not data.exists():
-                raise CoverageError(f"{bench}/{name}: no coverage data")
-            if ElementTree.parse(part).getroot().find(".//testcase") is None:
-                raise CoverageError(f"{bench}/{name}: no test case in {part.name}")
+                raise CoverageError(f"{name}/{test}: no coverage data in {folder}")
+            if not part.exists() or ElementTree.parse(part).getroot().find(".//testcase") is None:
+                raise CoverageError(f"{name}/{test}: no test result in {folder}")
             files.append(data)
     return files
 
@@ -126,7 +117,7 @@ def read_points(path):
 
 # EXCLUSIONS
 def read_exclusions(path, design):
-    """Each exclusion names a file and the text of exactly one of its lines."""
+    """Each exclusion names a file and the text of exactly one of its lines, whose points all leave the figures."""
     if not path.exists():
         raise CoverageError(f"no exclusion list {path}")
     exclusions = []
@@ -134,16 +125,16 @@ def read_exclusions(path, design):
         if not line.strip() or line.lstrip().startswith("#"):
             continue
         fields = [field.strip() for field in line.split("|")]
-        if len(fields) != 4 or not all(fields) or fields[1] not in ("line", "branch"):
-            raise CoverageError(f"{path}:{number}: expected 'file | line or branch | source text | reason'")
-        source, kind, text, _reason = fields
+        if len(fields) != 3 or not all(fields):
+            raise CoverageError(f"{path}:{number}: expected 'file | source text | reason'")
+        source, text, _reason = fields
         if source not in design:
             raise CoverageError(f"{path}:{number}: {source} is not in the design list")
         found = [index for index, content in enumerate((ROOT / source).read_text().splitlines(), 1)
                  if text in content]
         if len(found) != 1:
             raise CoverageError(f"{path}:{number}: '{text}' found on {len(found)} lines of {source}")
-        exclusions.append((source, kind, found[0]))
+        exclusions.append((source, found[0]))
     return exclusions
 
 
@@ -176,17 +167,18 @@ def design_figures(points, design, exclusions):
         count, lines = merged.get(key, (0, lines_of(point)))
         merged[key] = (count + point["count"], lines)
 
-    excluded = {(source, kind, line) for source, kind, line in exclusions}
+    excluded = set(exclusions)
     lines = {}
     branches = {}
     for (source, kind, *place), (count, span) in merged.items():
+        if (source, int(place[0])) in excluded:
+            continue
         if kind == "line":
             for line in span:
-                if (source, "line", line) not in excluded:
+                if (source, line) not in excluded:
                     lines[(source, line)] = lines.get((source, line), True) and count > 0
         if kind == "branch" or place[-1] == "case":
-            if not any((source, "branch", line) in excluded for line in span):
-                branches[(source, *place)] = count > 0
+            branches[(source, *place)] = count > 0
 
     table = defaultdict(lambda: {"line": [0, 0], "branch": [0, 0]})
     for kind, results in (("line", lines), ("branch", branches)):
