@@ -5,7 +5,6 @@ import fcntl
 import hashlib
 import multiprocessing
 import re
-import shutil
 import sys
 import traceback
 import xml.etree.ElementTree as ElementTree
@@ -135,9 +134,6 @@ def run_bench(bench, build, testcase, seed, waves, design_list=DESIGN_LIST, reus
     for stale in (exit_file, results):
         if stale.exists():
             stale.unlink()
-    shutil.rmtree(folder / "coverage", ignore_errors=True)
-    if coverage:
-        (folder / "coverage").mkdir()
 
     runner = get_runner("verilator")
     code = 0
@@ -185,9 +181,12 @@ def run_bench(bench, build, testcase, seed, waves, design_list=DESIGN_LIST, reus
         # Tests the pattern does not find, such as generated ones, run together in one simulator
         names = testcase or test_names(python_dir, module) or [None]
         parts = [folder / f"results_{name or 'all'}.xml" for name in names]
-        for part in parts:
-            if part.exists():
-                part.unlink()
+        data = [folder / "coverage" / f"{name or 'all'}.dat" for name in names]
+        for stale in parts + data:
+            if stale.exists():
+                stale.unlink()
+        if coverage:
+            (folder / "coverage").mkdir(exist_ok=True)
 
         # Tests run in forked workers, each with its own copy of the runner
         BENCH_SETTINGS.update(runner=runner, module=module, toplevel=toplevel, folder=folder, seed=seed,
