@@ -237,10 +237,14 @@ module ytd_cover_top
       reset_seen <= '0;
       ring_write_q <= ring_write;
     end else begin
+      // A flush cuts both packets, and the phase is sampled from the values before it
       for (int acc = 0; acc < NUM_ACCS; acc++) begin
+        if (flushing[acc] && !flushing_q[acc]) begin
+          tile_open[acc] <= 1'b0;
+          result_open[acc] <= 1'b0;
+        end
         if (acc_tvalid[acc] && acc_tready[acc]) tile_open[acc] <= !acc_tlast[acc];
         if (res_tvalid[acc] && res_tready[acc]) result_open[acc] <= !res_tlast[acc];
-        if (acc_reset[acc]) result_open[acc] <= 1'b0;
       end
       flushing_q <= flushing;
       credit_valid_q <= credit_valid;
