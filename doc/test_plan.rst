@@ -1,13 +1,54 @@
 Yvetot-TDF test plan
 ====================
 
-Every test is a self-checking cocotb 2.1 bench. ``make test`` runs each bench
-on Verilator and on the simulator, on fixed seeds, with the bound checkers
-on. Traffic is directed and random, with backpressure on every port, errors,
-and resets under traffic. Expected values come from the reference model or
+Every test is a self-checking cocotb 2.1 bench. ``make test`` runs every bench
+on Verilator with line, branch and cover point collection on, and the reset
+tests listed under Simulators below also on the team's simulator, all on
+fixed seeds and with the bound checkers on. Traffic is directed and random,
+with backpressure on every port, errors, and resets under traffic. Expected values come from the reference model or
 from a bench's own model, both written from the interface specification and
 never from the RTL. A new test that fails stays in the suite and is listed
 under Known issues below.
+
+Simulators
+----------
+
+Every bench runs once on Verilator, with the line, branch and cover point
+collection on, from a random start state (``--x-assign unique``,
+``--x-initial unique`` and ``+verilator+rand+reset+2``). That run measures the
+targets of the requirements and the coverage, and the mutants run on it too.
+
+The team's simulator runs only the reset tests again (``SIM_TESTS`` in the
+Makefile), in four states and from an unknown start. A register or RAM read
+that a reset should have set, or an unknown value that reaches a port in the
+first cycles after a reset, shows there as X, where Verilator hides it behind
+a random value. The other tests run on Verilator alone. A second run of them
+would drive the same RTL with the same traffic, and the time goes to the
+coverage build instead.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bench
+     - Verilator
+     - Simulator
+   * - ``top``
+     - every test
+     - ``test_registers_after_reset``, ``test_reset_under_traffic``
+   * - ``faults``
+     - every test
+     - ``test_fabric_reset_first_cycle``, ``test_acc_reset_first_cycle``,
+       ``test_acc_error_first_cycle``
+   * - ``cbqm``
+     - every test
+     - ``test_reset_mid_traffic``
+   * - ``writer``
+     - every test
+     - ``test_reset_mid_traffic``
+   * - ``corners``, ``sched``, ``seq``, ``sched_mutants``, ``writer_mutants``,
+       ``top_mutants``, ``cover_admission``, ``cover_flush``
+     - every test
+     - none
 
 Reference model
 ---------------
@@ -290,45 +331,150 @@ compare every counter with the model.
 Cover points
 ------------
 
-We intend to collect these in the testbench from the ports and counters, and
-from cover properties in the bound checkers where a point is internal. Each
-point must be hit at least once in ``make test``.
+The cover points are covergroups in ``dv/cover/``, built into every Verilator
+bench of ``make test``. ``ytd_cover_top`` is bound to the top level and reads
+its ports, the unit interfaces and the event counts of each unit, and two unit
+ports inside the tracker and the queue manager (the tag pool's ``available``
+and the class counts ``used``). ``ytd_cover_scheduler`` is bound to the
+scheduler's own ports, so the scheduler bench hits its points as well as the
+top-level benches. Verilator ignores ``binsof``, so every cross is plain and
+every bin of it must be hit. ``make coverage`` reads the bins from the merged
+data file and fails on any bin that no test hits.
 
 .. list-table::
    :header-rows: 1
 
-   * - Group
+   * - Covergroup
      - Points
-   * - admission
-     - admitted per class, every drop counter from ``DROP_DISABLED`` to
-       ``DROP_MALFORMED``, ``tlast`` early and late, a header beat with
-       ``tlast``, a port waiting on the empty tag pool, a tile failing the
-       cell and the tag rule together
-   * - frame window
-     - frame older than the window, past it, open, closing, closed, a tile
-       opening one to three new frames, frame number wrap with four frames
-       in flight, restart with and without a skip, first tile after enable
-   * - bursts
-     - split at a 4 KB boundary, split at 16 beats, first byte at an odd
-       offset, last beat partial, a one-beat burst, an edge tile with no
-       halo
-   * - flush
-     - caused by ``acc_error``, by ``acc_reset`` and by a register write,
-       during the send (header presented, mid-payload), after the last beat,
-       during a result, with queued jobs, a credit return in the first and
-       last cycle of the flush
-   * - results
-     - each ``STALE_RESULT`` cause, ``LATE_RESULT``, ``RESULT_LENGTH`` early
-       and late, ``RESULT_ERROR``, ``WRITE_ERROR``, ``CREDIT_ERROR``,
-       ``CAS_LOST``
-   * - records
-     - close complete and by deadline, a record waiting on a full ring,
-       room made by ``RING_READ``, ring slot index wrap, a context reused
-       after its release
-   * - concurrency
-     - an enqueue meeting a dequeue of one stream, two ports asking in one
-       cycle, an ``IRQ_STATUS`` set meeting its clear, a credit return
-       meeting a dispatch
+   * - ``cg_admission``
+     - each of the eleven drop reasons from ``DROP_DISABLED`` to
+       ``DROP_MALFORMED`` and an admission of each class, crossed with each
+       ingress port
+   * - ``cg_dispatch``
+     - each class dispatched to each accelerator
+   * - ``cg_late``
+     - a late tile run and a late tile dropped
+   * - ``cg_flush``
+     - a flush caused by ``acc_error``, by ``acc_reset`` and by a register
+       write, crossed with the accelerator port idle, a tile half sent and a
+       result half received when the flush starts
+   * - ``cg_flush_credit``
+     - a credit return in the first and in the last cycle of a flush
+   * - ``cg_results``
+     - an event of each counter from ``TIMEOUT`` to ``CAS_LOST`` (``LATE_RESULT``
+       is a result for a closed frame)
+   * - ``cg_window``
+     - window answers open, old, ahead and closed, a frame number wrap with
+       four frames of a stream in flight, and a ring slot index wrap
+   * - ``cg_tag_pool``
+     - the tag pool empty while a class with a reservation holds cells and a
+       port waits for admission
+   * - ``cg_burst``
+     - the first byte of a burst even and odd, crossed with the burst ending
+       at a 4 KB boundary (a row at an odd byte offset crossing 4 KB),
+       bursts of one, two to fifteen and sixteen beats, and a partial last
+       beat
+   * - ``cg_outstanding``
+     - none, 1 to 47, 48 to 63 and 64 writes outstanding
+   * - ``cg_concurrency``
+     - a credit return meeting a dispatch to the same accelerator, and two
+       ports waiting for admission in one cycle
+
+These points of the earlier list are not collected yet:
+
+- ``tlast`` early and late told apart (both count in ``DROP_MALFORMED``), and
+  a header beat with ``tlast``.
+- A tile failing the cell and the tag rule together.
+- A frame closing, a tile opening one to three new frames, a restart with and
+  without a skip, and the first tile after enable.
+- A flush with queued jobs.
+- Records closed complete and by deadline told apart, room made by
+  ``RING_READ``, and a context reused after its release.
+- Each ``STALE_RESULT`` cause told apart.
+- An ``IRQ_STATUS`` set meeting its clear, and an enqueue meeting a dequeue of
+  one stream.
+
+The per-port admission points need the header, class and window drops on
+every port, where the top-level tests send each of them on one or two ports.
+``test_cover_admission.py`` runs ``test_header_checks_and_malformed``,
+``test_class_limits_and_room`` and ``test_s1_window_restart`` again with
+every tile moved one, two and three ports up, with the same checks against
+the model. ``test_cover_flush.py::test_cover_register_flush_mid_result`` is
+the register cause of ``test_r6_flush_mid_result``: ``ACC_CTRL.FLUSH`` is
+written while accelerator 0 stalls in a result, no burst of the tile follows
+the flush start, the tile ends missing, and the next tile on the port is
+written.
+
+Line and branch coverage
+------------------------
+
+Verilator's line and branch points of the design files of ``rtl/ytd.f`` are
+summed over instances and over every test of every bench. The bound checkers,
+the testbench and the cover modules are left out. A line counts as hit when
+every block that holds it ran, so a line shared by a taken and an untaken
+block is a miss. Continuous assignments carry no point in Verilator. The
+branches are both arms of every ``if`` and every ``?:``, and every case item.
+The target is 90 % of lines and 90 % of branches for the whole design and for
+each unit. A unit is a top-level unit with its submodules and package
+(``ytd_result_writer_row_engine`` is counted in ``result_writer``), and the
+RAM wrappers and the top level count as units of their own.
+
+An exclusion names a file, the text of exactly one of its lines and a reason,
+in ``dv/cover/exclusions.txt``. It is only for a line that no input can
+reach, such as the reset of an unreachable state. A reachable line that no
+test reaches gets a test instead. ``make coverage`` fails on an exclusion
+whose text no longer matches exactly one line.
+
+The figures below were measured by ``make coverage`` on Verilator runs of
+every test, made bench by bench and test by test while the cover modules
+changed, and not yet on the data of one ``make test`` run. The RTL and the
+tests were the same in every run.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Lines
+     - Branches
+   * - ``cell_buffer``
+     - 79 of 79 (100.0 %)
+     - 58 of 58 (100.0 %)
+   * - ``dispatcher``
+     - 93 of 93 (100.0 %)
+     - 30 of 30 (100.0 %)
+   * - ``egress_engine``
+     - 48 of 48 (100.0 %)
+     - 68 of 68 (100.0 %)
+   * - ``frame_sequencer``
+     - 103 of 103 (100.0 %)
+     - 89 of 89 (100.0 %)
+   * - ``ingress_port``
+     - 103 of 103 (100.0 %)
+     - 94 of 94 (100.0 %)
+   * - ``queue_manager``
+     - 112 of 112 (100.0 %)
+     - 80 of 80 (100.0 %)
+   * - RAM wrappers
+     - 2 of 2 (100.0 %)
+     - 8 of 8 (100.0 %)
+   * - ``regs``
+     - 210 of 213 (98.6 %)
+     - 125 of 129 (96.9 %)
+   * - ``result_writer``
+     - 334 of 342 (97.7 %)
+     - 231 of 236 (97.9 %)
+   * - ``scheduler``
+     - 147 of 147 (100.0 %)
+     - 74 of 74 (100.0 %)
+   * - ``tile_tracker``
+     - 362 of 364 (99.5 %)
+     - 205 of 211 (97.2 %)
+   * - top level
+     - none
+     - 8 of 8 (100.0 %)
+   * - whole design
+     - 1593 of 1606 (99.2 %)
+     - 1070 of 1085 (98.6 %)
 
 Scheduler unit tests
 --------------------
@@ -405,16 +551,15 @@ Planned
      - timeouts and flush reports act within their bounds while commits and
        grants use the tag state port in most cycles
 
-Line and branch coverage (``make coverage``, 90 % and the cover points
-above) and formal proofs (``make formal``) do not exist yet.
+Formal proofs (``make formal``) do not exist yet.
 
 Mutants
 -------
 
 One-line faults planted in copies of the RTL judge the testbenches. They are
 deliberate test bugs, described with their table, proofs and results in
-``dv/mutants/README.rst``. ``make test`` ends with ``make mutants-ci``, which
-runs every mutant of the units in its list against the test that kills it
+``dv/mutants/README.rst``. ``make mutants-ci``, a target of its own outside
+``make test``, runs every mutant of the units in its list against the test that kills it
 and fails unless each is killed. Survivors of a row's own test were given
 directed tests in their own benches:
 

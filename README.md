@@ -73,18 +73,25 @@ C register header is `sw/include/ytd_regs.h`.
 The test command is
 
 ```
-make lint elab test
+make lint elab test coverage
 ```
 
 `make lint` runs Verilator `-Wall` and slang on the design with and without
 the bound checkers, and checks the C header. `make elab` reads the whole
 design in synthesis and refuses latches, loops and undriven or multiply
 driven nets. `make test` runs the reference model's own checks, then every
-cocotb bench of `dv/benches.txt` on Verilator and on the team's simulator,
-with assertions on and a random start state on Verilator, and prints
-`N passed, N failed`. It ends with `make mutants-ci`, which runs the planted
-faults of `dv/mutants/` (deliberate test bugs, each in a copy of the RTL)
-against the tests that kill them. Outside CI, `make synth` synthesizes the
+cocotb bench of `dv/benches.txt` once on Verilator, with assertions on, a
+random start state and coverage collection on, and the reset tests again on
+the team's simulator from an unknown start state. It prints
+`N passed, N failed`. Which benches run where, and why, is in the test plan.
+`make coverage` merges the coverage data that the Verilator run kept, and
+fails if lines or branches of the design, or of any unit, fall under 90%,
+if a cover point of the test plan is not hit, or if a data file is missing
+or cannot be read. Run alone, it runs the Verilator benches first. The
+exclusions, each with its reason, are in `dv/cover/exclusions.txt`.
+`make mutants-ci` runs the planted faults of `dv/mutants/` (deliberate test
+bugs, each in a copy of the RTL) against the tests that kill them, and is no
+longer part of `make test`. Outside CI, `make synth` synthesizes the
 full design for ASAP7, `make model` runs the protocol models and
 `make mutants-prove` runs the equivalence proofs of the mutants that no
 test can kill. Which tool runs each
@@ -104,7 +111,9 @@ step, with versions, is in `tools/README.rst`. The Python packages are in
 | Completion records with a tile outcome in every cycle | records are not held back | 11 to 22 cycles from due to the writer | `make test` (`test_records_under_outcome_stream`) |
 | Synthesis, ASAP7 slow corner, 1,667 ps | no negative slack | -177.1 ps worst slack, 742,002 cells and 482 macros (known issue) | `make synth` |
 | Protocol models | no error | no error (12.2 million and 1.5 million states) | `make model` |
-| Mutants, first draw of 30 (3 rows left, their lines gone or doubled) | every mutant killed or proved equivalent, at most two waived | 27 rows: 21 killed by tests, 5 proved equivalent, 1 waived; the CI share killed all 21 | `make test` (`mutants-ci`), `make mutants-prove` |
+| Mutants, first draw of 30 (3 rows left, their lines gone or doubled) | every mutant killed or proved equivalent, at most two waived | 27 rows: 21 killed by tests, 5 proved equivalent, 1 waived; the CI share killed all 21 | `make mutants-ci`, `make mutants-prove` |
+| Line and branch coverage of the design, every bench on Verilator | at least 90% of lines and of branches, for the design and for each unit | 99.2% of lines and 98.6% of branches, lowest unit `regs` with 96.9% of branches (per unit in the test plan) | `make coverage` |
+| Cover points of the test plan | every bin hit | 182 of 182 bins in 11 covergroups | `make coverage` |
 
 The throughput, deadline, sharing and scheduler figures are printed by their
 tests in the `make test` run on Verilator.
@@ -155,11 +164,34 @@ tests in the `make test` run on Verilator.
 - The scheduler bench's model also flags class choices outside its legal
   set when about 200 tiles are queued at once (`test_counter_events` only
   logs them), for the same reason as `test_random_stress`.
+- The coverage figures come from Verilator runs of every test with
+  coverage on, made bench by bench and test by test while the cover modules
+  changed, all on the current RTL and tests. Most top-level tests ran with
+  earlier versions of the cover modules, whose flush phase missed a result
+  cut by `acc_reset`. `make test` followed by `make coverage` has not yet
+  run end to end, so its wall time is not measured as one run.
+- Reachable logic that no test reaches, under the 10% that the target
+  leaves: in the register block, writes to read-only or unused offsets of
+  the accelerator, stream and level blocks, and a later accelerator with the
+  smaller service estimate; in the result writer's row engine, a flush or a
+  stale result that meets a packet at its header beat or at its end token;
+  in the tracker, two tag releases of one class in one cycle, and a commit
+  that loses its compare-and-set on the tag state port's B side.
+- Some cover points of the earlier plan are not collected yet (listed in
+  the test plan under Cover points).
+- The cover module reads the tag pool's `available` and the queue manager's
+  class counts through the instance names `u_tile_tracker.u_pool` and
+  `u_queue_manager.u_accounting`. A rename there breaks the coverage build.
+- `cg_tag_pool` takes a reservation as held when a class with a nonzero
+  reserve has cells in use, which is weaker than the corner case of a class
+  that has filled its reservation.
+- `make test` no longer runs `make mutants-ci`. CI must run it as a target
+  of its own.
 - `test_deadlines` arrives smoothly and leaves little queueing, so it barely
   exercises the least-slack order; the scheduler's unit tests check that
   order decision by decision.
 
 ## Not built yet
 
-- Line and branch coverage and formal proofs.
+- Formal proofs.
 - Layout, equivalence checks of the netlist and a gate-level test.
