@@ -273,41 +273,58 @@ Scheduler
 The scheduler makes one decision per cycle, each for one accelerator. The
 accelerator is chosen round robin among those that are enabled, not
 flushing, hold a job credit and a free job slot, have room in their dispatch
-queue, and have no decision already in the pipeline. The pipeline for that
-accelerator
+queue, and have no decision already in the pipeline. A decision takes ten
+cycles from the turn to the commit, so eight accelerators keep at most eight
+decisions in flight and reach 0.8 decisions per cycle between them. The
+stages, counted from the turn in cycle ``t``, are:
 
-#. reads its credits, affinity mask and row of service estimates,
-#. marks each of the 32 heads eligible (valid, model in the mask, cells
-   within the advertised cell credits) and compares the late time with
-   ``now``,
-#. subtracts ``now`` and the service estimate from the deadline, saturated
-   to a signed key,
-#. reduces per class through four pipelined 32-way min-trees, one comparator
-   level per stage, ties to the lower stream,
-#. commits.
+.. list-table::
+   :header-rows: 1
 
-At commit, deficit-weighted round robin picks the class among those whose
-tree produced a winner, so the deficit state is a one-cycle loop in the
-commit stage and always current. The commit checks the winner again against
-what earlier commits changed (the head still holds that tag, credits and
-slot still there, no flush). A decision that fails costs that accelerator
-one turn. A winner that does not fit the current cell credits makes the
-accelerator take nothing in that turn, so a large tile is not passed over
-for ever. The late time held in the head file (deadline minus the model's
-smallest estimate) keeps the late flag to one compare.
+   * - Cycle
+     - Stage
+   * - ``t``
+     - turn, round robin over the ready accelerators
+   * - ``t + 1``
+     - configuration read (affinity, advertised cells, the estimate of each
+       head's model) and head snapshot (``deadline - now``, late and drop
+       flags)
+   * - ``t + 2``
+     - leaf: eligibility per class, slack key
+   * - ``t + 3`` to ``t + 7``
+     - four 32-way min-trees, one comparator level per stage, each giving a
+       winner and a runner-up
+   * - ``t + 8``
+     - winner fetch: tile fields of both candidates of each class and their
+       check against the head file and the commit on the bus
+   * - ``t + 9``
+     - class pick, deficit update and commit
+   * - ``t + 10``
+     - commit on the bus
+
+The class is picked at the commit stage, so the deficits form a one-cycle
+loop there and every decision sees the charges of the decisions before it.
+Each deficit carries its sign flags (positive now, positive once the quantum
+is added) as state, so the round robin reads flops only and the sums run
+beside it. The commit checks the candidates once more against the commit on
+the bus and the drop flags, and the accelerator against its credits. A
+decision that fails costs that accelerator one turn, and a winner that does
+not fit the current cell credits makes the accelerator take nothing in that
+turn, so a large tile is not passed over for ever. The late time held in the
+head file (deadline minus the model's smallest estimate) keeps the late flag
+to one compare.
 
 Each class keeps a signed deficit. A class with nothing queued has a positive
 deficit cleared but keeps a negative one, so it cannot shed a debt by going
 idle. A positive deficit saturates just above the quantum, so a class that was
-held back cannot starve the others when it returns. Late heads of a stream
-that drops late tiles, and heads whose frame has closed, are dropped without
+held back cannot starve the others when it returns. A turn that finds no
+eligible class with a positive deficit adds the quanta whether or not it
+commits, because small quanta would otherwise recover only on the turns of
+the few accelerators that can take the class. Late heads of a stream that
+drops late tiles, and heads whose frame has closed, are dropped without
 needing an accelerator, when the queue manager signals room for a drop. The
-dispatch rules are given in the interface specification, section Scheduling.
-
-The current release selects by admission order. Among the heads eligible for
-the accelerator in turn it takes the one admitted first, using the admission
-time in the head file. Deficit-weighted round robin, least slack, the late
-policy, head drops at frame close and timeouts are not built yet.
+rules and the cycle in which each input is read are given in the interface
+specification, section Scheduling.
 
 Dispatcher
 ----------

@@ -377,61 +377,91 @@ tiles whose header beat has not been presented yet.
 Accelerator turns
 ~~~~~~~~~~~~~~~~~
 
-Accelerators take turns in round-robin order. An accelerator has a turn only
-while
+Accelerators take turns in round-robin order. An accelerator can take a turn
+in a cycle in which
 
 - ``ACC_CTRL.ENABLE`` is set and it is not in a flush,
 - its job credit counter is at least 1,
 - it holds fewer than 16 tiles. A tile is held from its dispatch until its
-  tag ends, written or missing.
+  tag ends, written or missing,
+- its dispatch queue has room. The queue holds the decided tiles whose
+  header beat has not been presented, two at most,
+- it has no decision of its own in the pipeline.
+
+In each cycle the turn goes to the first accelerator that can take one,
+counting from the accelerator after the one given the last turn (from
+accelerator 0 after reset). A cycle in which no accelerator can take a turn
+gives none.
 
 A head is eligible for the accelerator when the accelerator's
-``ACC_AFFINITY`` has the head's model bit set and its ``ACC_CELLS`` covers
-the head's cells. The current cell credit counter plays no part in the
-choice. When the chosen head needs more cells than the counter holds, the
-accelerator takes nothing in that turn, so a large tile is not passed over
-for ever by smaller ones. A turn with no eligible head also passes without a
-dispatch.
+``ACC_AFFINITY`` has the head's model bit set, its ``ACC_CELLS`` covers the
+head's cells, and the head is not to be dropped (Dropped heads). The current
+cell credit counter plays no part in the choice. When the chosen head needs
+more cells than the counter holds, the accelerator takes nothing in that
+turn, so a large tile is not passed over for ever by smaller ones. A turn
+with no eligible head also passes without a dispatch.
 
 Selection
 ~~~~~~~~~
 
 The class is chosen first, by deficit-weighted round robin among the classes
-that have an eligible head. Within that class the head with the least slack
-is taken. On accelerator ``a`` the slack of a head is
+that have an eligible head, and within that class the head with the least
+slack is taken. On accelerator ``a`` the slack of a head is
 
 ``deadline - now - ESTIMATE[model][a]``
 
-computed in signed arithmetic and saturated to the signed 32-bit range. Ties
-go to the lower stream number.
+where ``deadline - now`` is taken modulo 2^32 as a signed 32-bit value. The
+estimate is then subtracted and the result saturates at -2^31, so the slack
+always lies in the signed 32-bit range. Ties go to the lower stream number.
+The head with the next least slack of the class, by the same order, is the
+runner-up.
 
-A decision sees the heads of one cycle. When a commit since then has taken
-the chosen head, the decision takes the next head of the class in slack
-order if its stream still holds it, and otherwise takes nothing in that
-turn.
+Each class has a signed deficit in cells, zero after reset. Its quantum ``q``
+is its ``CLASS_WEIGHT`` and its ceiling is ``q + 128`` cells. A decision
+works on two sets of classes:
 
-Each class has a signed deficit in cells, zero after reset. Its quantum is
-``CLASS_WEIGHT`` cells.
+- the eligible classes, which have a head eligible for the accelerator,
+- the backlogged classes, which are the eligible classes and every class
+  with a tile queued. A stream has a tile queued while its ready list is not
+  empty. It counts for the class of its head, and while it shows no valid
+  head, for the class of its last valid head (class 0 after reset).
 
-- The class served is the first, in round-robin order after the class served
-  last, that has an eligible head and a positive deficit. A dispatch
-  subtracts the tile's cells from that deficit.
-- When no class with an eligible head has a positive deficit, every class
-  with a tile queued gets its quantum added, and the choice is made again on
-  the new deficits in the same decision. If there is still no such class,
-  the decision dispatches nothing. This includes a decision that finds no
-  eligible head at all. A class has a tile queued when some stream's head
-  is of that class.
-- A class with nothing queued has a positive deficit cleared to zero and
+A decision then goes through these steps:
+
+#. When no eligible class has a positive deficit, the decision adds the
+   quanta. Every backlogged class gets ``d = min(d + q, q + 128)``. This
+   includes a decision that finds no eligible class at all.
+#. The class served is the first eligible class, in round-robin order after
+   the class of the last dispatch, whose deficit is now positive. When there
+   is none, the decision dispatches nothing.
+#. The tile taken is the winner of the served class when it passes its
+   checks (Decision timing), and otherwise the runner-up when that one
+   passes them. A candidate fails them when an earlier commit took it or it
+   has become a head to be dropped. When neither passes, or the tile needs
+   more cells than the credit counter holds, or the accelerator can no
+   longer take a turn, or a drop goes out in the same cycle, the decision
+   dispatches nothing. The served class is then not charged, the
+   round-robin position does not move, and the additions of step 1 stand.
+#. A dispatch subtracts the tile's cells from the served class's deficit,
+   as step 1 left it or, without an addition, as lowered to its ceiling. The
+   served class becomes the class of the last dispatch.
+
+Every other class, and every class in a cycle without a decision, changes as
+follows:
+
+- A class that is not backlogged has a positive deficit cleared to zero and
   keeps a negative one. A negative deficit recovers only through the quantum
   additions, once the class has tiles queued again.
-- A positive deficit saturates at ``CLASS_WEIGHT + 128`` cells. A class that
-  has an eligible head at every quantum addition never holds more than its
-  quantum, so a class that was held back by affinity or cell counts gets at
-  most 128 cells ahead of its share when it can run again. That is 1.6
-  percentage points of an 8,192-cell window, inside the 3-point sharing
-  target, where the quantum plus the largest tile (1,024 cells) would allow
-  12.5 points.
+- A backlogged class that gets no quantum and no charge keeps its deficit,
+  lowered to its ceiling if it is above it. A deficit is above its ceiling only after
+  ``CLASS_WEIGHT`` was lowered.
+
+A class that has an eligible head at every quantum addition never holds more
+than its quantum, so a class that was held back by affinity or cell counts
+gets at most 128 cells ahead of its share when it can run again. That is 1.6
+percentage points of an 8,192-cell window, inside the 3-point sharing
+target, where the quantum plus the largest tile (1,024 cells) would allow
+12.5 points.
 
 Software sets the quanta in the ratio of the class shares. A quantum well
 below the usual tile size is legal, but it costs decisions, because each
@@ -440,6 +470,59 @@ decision adds the quanta only once.
 For the deadline target a tile is on time when its header beat is first
 presented no later than its deadline minus the ``ESTIMATE`` of its model on
 the accelerator that takes it.
+
+Decision timing
+~~~~~~~~~~~~~~~
+
+A decision is pipelined over ten cycles, and every input is read in a fixed
+cycle of it. Numbered from the cycle ``t`` in which the accelerator is given
+its turn, the decision reads these inputs of the scheduler:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cycle
+     - Inputs read
+   * - ``t``
+     - the turn conditions of every accelerator (``ENABLE``, flush, job
+       credits, free job slot, dispatch queue room)
+   * - ``t + 1``
+     - the view: every head with ``now``, the frame closes, ``LATE_DROP``,
+       and the accelerator's ``ACC_AFFINITY``, ``ACC_CELLS`` and
+       ``ESTIMATE``. A head taken by the commit of this cycle is not in the
+       view. The eligible classes, the winners and the runners-up come from
+       the view alone.
+   * - ``t + 8``
+     - the queued streams and their head classes, for the backlogged
+       classes. Each candidate is checked against the heads of this cycle
+       (its stream must still hold its tag), the commit of this cycle, and
+       the drop state of the heads of ``t + 7``
+   * - ``t + 9``
+     - the deficits after every update up to ``t + 8``, ``CLASS_WEIGHT`` of
+       ``t + 8``, the accelerator's turn conditions (other than its own
+       decision) and cell credit counter, the commit of this cycle, the
+       drop state of the heads of ``t + 8``, and whether a drop goes out
+       (a drop on the commit bus in ``t + 10``)
+   * - ``t + 10``
+     - the commit of the decision is on the commit bus, and the accelerator
+       can take its next turn
+
+A candidate passes its checks when its head is still there and is not to be
+dropped. The deficits are updated at the end of every cycle, so a decision
+ending in cycle ``t + 9`` sees every change made by the decisions that ended
+before it. In the update at the end of cycle ``c`` the backlogged classes are
+those with a tile queued in cycle ``c - 1``, together with the eligible
+classes of the decision ending in ``c``, if there is one, and the quanta and
+ceilings are those of the ``CLASS_WEIGHT`` of cycle ``c - 1``.
+
+The commit bus carries one commit per cycle, the dispatch or drop decided in
+the cycle before. Its fields are the stream, tag, head cell, cells and class
+of the head, the accelerator of the turn (of no meaning for a drop), the
+drop flag and the late flag. The late flag of a dispatch is the head's late
+state in cycle ``t + 7``, and that of a drop the head's late state two
+cycles before the drop is on the bus. Every decision that adds quanta or dispatches is
+thus known from the turn conditions and the heads, and the commit bus shows
+only its outcome.
 
 Late tiles
 ~~~~~~~~~~
