@@ -287,16 +287,18 @@ stages, counted from the turn in cycle ``t``, are:
      - turn, round robin over the ready accelerators
    * - ``t + 1``
      - configuration read (affinity, advertised cells, the estimate of each
-       head's model) and head snapshot (``deadline - now``, late and drop
-       flags)
+       head's model) and head snapshot (``deadline - now`` in two halves,
+       late and drop flags)
    * - ``t + 2``
-     - leaf: eligibility per class, slack key
+     - leaf: eligibility per class, the estimate subtracted in three parts
+       and the parts joined into the slack key and its saturation flag
    * - ``t + 3`` to ``t + 7``
      - four 32-way min-trees, one comparator level per stage, each giving a
        winner and a runner-up
    * - ``t + 8``
-     - winner fetch: tile fields of both candidates of each class and their
-       check against the head file and the commit on the bus
+     - winner fetch: tile fields of both candidates of each class, their
+       check against the head file and the commit on the bus, the charge
+       terms of each candidate, and the accelerator's cell credits
    * - ``t + 9``
      - class pick, deficit update and commit
    * - ``t + 10``
@@ -306,7 +308,28 @@ The class is picked at the commit stage, so the deficits form a one-cycle
 loop there and every decision sees the charges of the decisions before it.
 Each deficit carries its sign flags (positive now, positive once the quantum
 is added) as state, so the round robin reads flops only and the sums run
-beside it. The commit checks the candidates once more against the commit on
+beside it. We keep that loop to one carry chain:
+
+- The winner fetch adds up everything a dispatch adds besides the deficit
+  itself (quantum less the cells, twice the quantum less the cells, the
+  ceiling less the cells), for both candidates, from the cells carried
+  through the trees. The weights pass two registers, so these terms and the
+  deficit update see the same weight.
+- Every sum in the update then has two terms and is a carry-select sum of
+  half width. A sign taken from the sum less one replaces the zero detect.
+- The sums of the two candidates are kept apart, so the late choice between
+  winner and runner-up selects results and does not reach the adders.
+- The cell credits are read one cycle early, so their compare runs beside
+  the candidate checks. Only a credit return or a flush can change them in
+  that cycle, and neither lets a tile exceed its credits.
+
+The slack arithmetic follows the same rule. ``deadline - now`` is formed in
+halves with the upper half for both borrows, and the estimate is subtracted
+in three parts with the middle and top parts for both borrows, which the
+borrows then pick. The trees compare bytes and carry a saturation flag
+beside the key, so no stage holds more than a 16-bit chain. Synthesis builds each sum for the clock it sees, and
+that clock is relaxed when another unit misses it, so we keep the stages
+short by construction rather than by the adders it chooses. The commit checks the candidates once more against the commit on
 the bus and the drop flags, and the accelerator against its credits. A
 decision that fails costs that accelerator one turn, and a winner that does
 not fit the current cell credits makes the accelerator take nothing in that

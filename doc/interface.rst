@@ -492,17 +492,19 @@ its turn, the decision reads these inputs of the scheduler:
        ``ESTIMATE``. A head taken by the commit of this cycle is not in the
        view. The eligible classes, the winners and the runners-up come from
        the view alone.
+   * - ``t + 7``
+     - ``CLASS_WEIGHT``, for the quanta and ceilings of the decision
    * - ``t + 8``
      - the queued streams and their head classes, for the backlogged
-       classes. Each candidate is checked against the heads of this cycle
-       (its stream must still hold its tag), the commit of this cycle, and
-       the drop state of the heads of ``t + 7``
+       classes, and the accelerator's cell credit counter. Each candidate
+       is checked against the heads of this cycle (its stream must still
+       hold its tag), the commit of this cycle, and the drop state of the
+       heads of ``t + 7``
    * - ``t + 9``
-     - the deficits after every update up to ``t + 8``, ``CLASS_WEIGHT`` of
-       ``t + 8``, the accelerator's turn conditions (other than its own
-       decision) and cell credit counter, the commit of this cycle, the
-       drop state of the heads of ``t + 8``, and whether a drop goes out
-       (a drop on the commit bus in ``t + 10``)
+     - the deficits after every update up to ``t + 8``, the accelerator's
+       turn conditions (other than its own decision), the commit of this
+       cycle, the drop state of the heads of ``t + 8``, and whether a drop
+       goes out (a drop on the commit bus in ``t + 10``)
    * - ``t + 10``
      - the commit of the decision is on the commit bus, and the accelerator
        can take its next turn
@@ -513,7 +515,13 @@ ending in cycle ``t + 9`` sees every change made by the decisions that ended
 before it. In the update at the end of cycle ``c`` the backlogged classes are
 those with a tile queued in cycle ``c - 1``, together with the eligible
 classes of the decision ending in ``c``, if there is one, and the quanta and
-ceilings are those of the ``CLASS_WEIGHT`` of cycle ``c - 1``.
+ceilings are those of the ``CLASS_WEIGHT`` of cycle ``c - 2``.
+
+The cell credit counter is read one cycle before the rest of the check
+because the accelerator has no other decision in flight, so only a credit
+return or a flush can change it in that cycle. A return only adds, and a
+flush fails the turn conditions of ``t + 9``, so a tile never exceeds the
+credits it is dispatched against.
 
 The commit bus carries one commit per cycle, the dispatch or drop decided in
 the cycle before. Its fields are the stream, tag, head cell, cells and class

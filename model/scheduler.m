@@ -1,6 +1,7 @@
--- Scheduler pipeline, cycle by cycle: accelerator turn, head and credit read at
--- the first stage, re-validation and dequeue at commit with the runner-up taken
--- when the winner is gone, head refill with the enqueue bypass, credit returns.
+-- Scheduler pipeline, cycle by cycle: accelerator turn, head read at the first
+-- stage, cell credits read one cycle before the commit, re-validation and
+-- dequeue at commit with the runner-up taken when the winner is gone, head
+-- refill with the enqueue bypass, credit returns.
 
 const
   NUM_ACCS : 2;
@@ -41,6 +42,7 @@ type
     acc : acc_t;
     first : pick_t;
     second : pick_t;
+    cells_seen : 0..ADV_CELLS;  -- cell credits one cycle before the commit
   end;
 
 var
@@ -96,6 +98,12 @@ var
 begin
   for s : stream_t do dequeued[s] := false; endfor;
 
+  -- CREDIT READ for the decision that commits next cycle. Its accelerator has no
+  -- other decision in the pipeline, so only a return can change them meanwhile.
+  if pipe[STAGES-2].valid then
+    pipe[STAGES-2].cells_seen := cell_credits[pipe[STAGES-2].acc];
+  endif;
+
   -- COMMIT, against the state as it is now
   commit := pipe[STAGES-1];
   if commit.valid then
@@ -106,7 +114,7 @@ begin
       pick := commit.second;
     endif;
     if at_head(pick)
-       & cell_credits[commit.acc] >= pick.tile.cells
+       & commit.cells_seen >= pick.tile.cells
        & job_credits[commit.acc] >= 1 then
       assert pick.tile.id = expected_id[pick.stream] "stream order broken or tile sent twice";
       expected_id[pick.stream] := (expected_id[pick.stream] + 1) % ID_COUNT;

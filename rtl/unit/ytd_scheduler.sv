@@ -41,7 +41,12 @@ module ytd_scheduler
   model_t [NUM_STREAMS-1:0] snap_model;
   tile_cells_t [NUM_STREAMS-1:0] snap_cells;
   class_t [NUM_STREAMS-1:0] snap_class;
-  logic [NUM_STREAMS-1:0][TIME_W-1:0] snap_remain;  // deadline - now
+  localparam int unsigned REMAIN_HALF_W = TIME_W / 2;
+
+  // deadline - now in halves, the upper one for both borrows of the lower
+  logic [NUM_STREAMS-1:0][REMAIN_HALF_W:0] snap_remain_low;  // with its borrow
+  logic [NUM_STREAMS-1:0][REMAIN_HALF_W-1:0] snap_remain_high;
+  logic [NUM_STREAMS-1:0][REMAIN_HALF_W-1:0] snap_remain_high_less;  // less one
 
   for (genvar stream = 0; stream < NUM_STREAMS; stream++) begin : g_head_state
     assign late_drop[stream]   = cfg.stream_cfg[stream].late_drop;
@@ -70,7 +75,12 @@ module ytd_scheduler
       snap_model[stream] <= head.head[stream].model;
       snap_cells[stream] <= head.head[stream].cells;
       snap_class[stream] <= head.head[stream].tile_class;
-      snap_remain[stream] <= head.head[stream].deadline - cfg.now;
+      snap_remain_low[stream] <= {1'b0, head.head[stream].deadline[REMAIN_HALF_W-1:0]}
+          - {1'b0, cfg.now[REMAIN_HALF_W-1:0]};
+      snap_remain_high[stream] <= head.head[stream].deadline[TIME_W-1:REMAIN_HALF_W]
+          - cfg.now[TIME_W-1:REMAIN_HALF_W];
+      snap_remain_high_less[stream] <= head.head[stream].deadline[TIME_W-1:REMAIN_HALF_W]
+          + ~cfg.now[TIME_W-1:REMAIN_HALF_W];
     end
   end
 
@@ -151,20 +161,64 @@ module ytd_scheduler
   end
 
   // ELIGIBILITY AND SLACK
+  // The estimate is subtracted in three parts, the middle and top parts for both borrows, and the
+  // borrows then pick the parts. Synthesis builds each sum for the clock it sees, which is relaxed
+  // when another unit misses it, so the parts are kept whole and the stage holds a 12-bit chain by
+  // construction.
+  localparam int unsigned PART_W = ESTIMATE_W / 2;
+  localparam int unsigned TOP_W = TIME_W - ESTIMATE_W;
+
+  typedef struct packed {
+    logic [PART_W:0] low;  // with its borrow
+    logic [PART_W:0] middle;
+    logic [PART_W:0] middle_less;  // less one
+    logic [TOP_W-1:0] top;
+    logic [TOP_W-1:0] top_less;
+  } slack_parts_t;
+
   logic leaf_stage_valid;
   acc_t leaf_stage_acc;
   logic [NUM_CLASSES-1:0][NUM_STREAMS-1:0] leaf_valid;
+  logic [NUM_STREAMS-1:0] leaf_saturated;
   logic [NUM_STREAMS-1:0][TIME_W-1:0] leaf_key;
   tag_t [NUM_STREAMS-1:0] leaf_tag;
-  logic [NUM_STREAMS-1:0][TIME_W:0] slack_wide;
+  tile_cells_t [NUM_STREAMS-1:0] leaf_cells;
+  (* keep *) slack_parts_t [NUM_STREAMS-1:0] slack_parts;
+  logic [NUM_STREAMS-1:0] saturated;
   logic [NUM_STREAMS-1:0][TIME_W-1:0] slack;
 
-  // Only the low end can overflow, because the estimate is unsigned.
   for (genvar stream = 0; stream < NUM_STREAMS; stream++) begin : g_slack
-    assign slack_wide[stream] = {snap_remain[stream][TIME_W-1], snap_remain[stream]}
-        - (TIME_W + 1)'(mark_estimate[stream]);
-    assign slack[stream] = (slack_wide[stream][TIME_W] != slack_wide[stream][TIME_W-1])
-        ? {1'b1, {(TIME_W - 1) {1'b0}}} : slack_wide[stream][TIME_W-1:0];
+    logic [TIME_W-1:0] remain;
+    estimate_t estimate;
+
+    assign remain = {
+        snap_remain_low[stream][REMAIN_HALF_W]
+            ? snap_remain_high_less[stream] : snap_remain_high[stream],
+        snap_remain_low[stream][REMAIN_HALF_W-1:0]
+    };
+    assign estimate = mark_estimate[stream];
+    assign slack_parts[stream] = '{
+        low: {1'b0, remain[PART_W-1:0]} - {1'b0, estimate[PART_W-1:0]},
+        middle: {1'b0, remain[ESTIMATE_W-1:PART_W]} - {1'b0, estimate[ESTIMATE_W-1:PART_W]},
+        middle_less: {1'b0, remain[ESTIMATE_W-1:PART_W]} + {1'b1, ~estimate[ESTIMATE_W-1:PART_W]},
+        top: remain[TIME_W-1:ESTIMATE_W],
+        top_less: remain[TIME_W-1:ESTIMATE_W] - 1'b1
+    };
+  end
+
+  // Only the low end can overflow, because the estimate is unsigned
+  for (genvar stream = 0; stream < NUM_STREAMS; stream++) begin : g_join
+    slack_parts_t parts;
+    logic middle_borrow;
+
+    assign parts = slack_parts[stream];
+    assign middle_borrow = parts.low[PART_W] ? parts.middle_less[PART_W] : parts.middle[PART_W];
+    assign saturated[stream] = middle_borrow && (parts.top == {1'b1, {(TOP_W - 1) {1'b0}}});
+    assign slack[stream] = {
+        middle_borrow ? parts.top_less : parts.top,
+        parts.low[PART_W] ? parts.middle_less[PART_W-1:0] : parts.middle[PART_W-1:0],
+        parts.low[PART_W-1:0]
+    };
   end
 
   always_ff @(posedge clk) begin
@@ -187,8 +241,10 @@ module ytd_scheduler
   always_ff @(posedge clk) begin
     leaf_stage_acc <= mark_acc;
     for (int stream = 0; stream < NUM_STREAMS; stream++) begin
+      leaf_saturated[stream] <= saturated[stream];
       leaf_key[stream] <= slack[stream];
       leaf_tag[stream] <= snap_tag[stream];
+      leaf_cells[stream] <= snap_cells[stream];
     end
   end
 
@@ -198,23 +254,29 @@ module ytd_scheduler
   logic [NUM_CLASSES-1:0] winner_valid;
   stream_t [NUM_CLASSES-1:0] winner_stream;
   tag_t [NUM_CLASSES-1:0] winner_tag;
+  tile_cells_t [NUM_CLASSES-1:0] winner_cells;
   logic [NUM_CLASSES-1:0] runner_valid;
   stream_t [NUM_CLASSES-1:0] runner_stream;
   tag_t [NUM_CLASSES-1:0] runner_tag;
+  tile_cells_t [NUM_CLASSES-1:0] runner_cells;
 
   for (genvar class_index = 0; class_index < NUM_CLASSES; class_index++) begin : g_tree
     ytd_scheduler_min_tree u_tree (
-        .clk          (clk),
-        .rst_n        (rst_n),
-        .leaf_valid   (leaf_valid[class_index]),
-        .leaf_key     (leaf_key),
-        .leaf_tag     (leaf_tag),
-        .winner_valid (winner_valid[class_index]),
-        .winner_stream(winner_stream[class_index]),
-        .winner_tag   (winner_tag[class_index]),
-        .runner_valid (runner_valid[class_index]),
-        .runner_stream(runner_stream[class_index]),
-        .runner_tag   (runner_tag[class_index])
+        .clk           (clk),
+        .rst_n         (rst_n),
+        .leaf_valid    (leaf_valid[class_index]),
+        .leaf_saturated(leaf_saturated),
+        .leaf_key      (leaf_key),
+        .leaf_tag      (leaf_tag),
+        .leaf_cells    (leaf_cells),
+        .winner_valid  (winner_valid[class_index]),
+        .winner_stream (winner_stream[class_index]),
+        .winner_tag    (winner_tag[class_index]),
+        .winner_cells  (winner_cells[class_index]),
+        .runner_valid  (runner_valid[class_index]),
+        .runner_stream (runner_stream[class_index]),
+        .runner_tag    (runner_tag[class_index]),
+        .runner_cells  (runner_cells[class_index])
     );
   end
 
@@ -232,6 +294,48 @@ module ytd_scheduler
 
   always_ff @(posedge clk) begin
     carry_acc <= {carry_acc[CARRY_STAGES-2:0], leaf_stage_acc};
+  end
+
+  // CLASS QUANTA
+  // The weights pass two registers. The charge terms of a decision are summed from the first in
+  // the winner fetch and meet the deficits with the second, so both see the same weight.
+  typedef logic signed [DEFICIT_W+1:0] wide_t;
+
+  logic [NUM_CLASSES-1:0][WEIGHT_W-1:0] quantum_ahead;
+  wide_t [NUM_CLASSES-1:0] twice_ahead;  // 2 * quantum
+  wide_t [NUM_CLASSES-1:0] ceiling_ahead;  // quantum + SURPLUS
+  wide_t [NUM_CLASSES-1:0] ceiling_grown_ahead;  // 2 * quantum + SURPLUS
+  logic [NUM_CLASSES-1:0][WEIGHT_W-1:0] quantum;
+  wide_t [NUM_CLASSES-1:0] quantum_less;  // quantum - 1
+  wide_t [NUM_CLASSES-1:0] twice_less;  // 2 * quantum - 1
+  deficit_t [NUM_CLASSES-1:0] ceiling;
+  logic [NUM_CLASSES-1:0] quantum_positive;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      quantum_ahead <= '0;
+      twice_ahead <= '0;
+      ceiling_ahead <= '0;
+      ceiling_grown_ahead <= '0;
+      quantum <= '0;
+      quantum_less <= '1;
+      twice_less <= '1;
+      ceiling <= '0;
+      quantum_positive <= '0;
+    end else begin
+      for (int class_index = 0; class_index < NUM_CLASSES; class_index++) begin
+        quantum_ahead[class_index] <= cfg.class_cfg[class_index].weight;
+        twice_ahead[class_index] <= wide_t'({cfg.class_cfg[class_index].weight, 1'b0});
+        ceiling_ahead[class_index] <= wide_t'(cfg.class_cfg[class_index].weight) + wide_t'(SURPLUS);
+        ceiling_grown_ahead[class_index] <= wide_t'({cfg.class_cfg[class_index].weight, 1'b0})
+            + wide_t'(SURPLUS);
+        quantum[class_index] <= quantum_ahead[class_index];
+        quantum_less[class_index] <= wide_t'(quantum_ahead[class_index]) - wide_t'(1);
+        twice_less[class_index] <= twice_ahead[class_index] - wide_t'(1);
+        ceiling[class_index] <= deficit_t'(ceiling_ahead[class_index]);
+        quantum_positive[class_index] <= quantum_ahead[class_index] != '0;
+      end
+    end
   end
 
   // WINNER FETCH
@@ -297,6 +401,69 @@ module ytd_scheduler
     end
   end
 
+  // CHARGE TERMS
+  // Everything a dispatch adds to a deficit besides the deficit itself is summed here, from the
+  // cells carried through the tree, so each sum in the deficit update has two terms. A term less
+  // one gives the sign of "above zero" without a zero detect. The cells match the head file
+  // whenever the candidate is still current, which is the only case in which they are used.
+  typedef struct packed {
+    wide_t cells;
+    wide_t quantum_net;  // quantum - cells
+    wide_t quantum_net_less;  // quantum - cells - 1
+    wide_t twice_net_less;  // 2 * quantum - cells - 1
+    wide_t ceiling_net;  // ceiling - cells
+    logic ceiling_net_positive;  // ceiling - cells > 0
+    logic ceiling_grown_net_positive;  // ceiling + quantum - cells > 0
+  } charge_t;
+
+  localparam int unsigned SPLIT_W = (DEFICIT_W + 2) / 2;
+
+  // Carry-select sum, so each deficit sum holds a chain of half the width
+  function automatic wide_t add_split(input wide_t left, input wide_t right, input logic carry);
+    logic [SPLIT_W:0] low;
+    logic [DEFICIT_W+1-SPLIT_W:0] high;
+    logic [DEFICIT_W+1-SPLIT_W:0] high_carried;
+    low = {1'b0, left[SPLIT_W-1:0]} + {1'b0, right[SPLIT_W-1:0]} + (SPLIT_W + 1)'(carry);
+    high = left[DEFICIT_W+1:SPLIT_W] + right[DEFICIT_W+1:SPLIT_W];
+    high_carried = left[DEFICIT_W+1:SPLIT_W] + right[DEFICIT_W+1:SPLIT_W] + 1'b1;
+    add_split = {low[SPLIT_W] ? high_carried : high, low[SPLIT_W-1:0]};
+  endfunction
+
+  function automatic logic negative(input wide_t left, input wide_t right);
+    negative = add_split(left, right, 1'b0)[DEFICIT_W+1];
+  endfunction
+
+  function automatic charge_t charge(input tile_cells_t tile_cells, input wide_t quantity,
+                                     input wide_t twice, input wide_t limit,
+                                     input wide_t limit_grown);
+    wide_t cells;
+    wide_t inverse;  // -cells - 1
+    cells = wide_t'({1'b0, tile_cells});
+    inverse = ~cells;
+    charge = '{
+        cells: cells,
+        quantum_net: add_split(quantity, inverse, 1'b1),
+        quantum_net_less: add_split(quantity, inverse, 1'b0),
+        twice_net_less: add_split(twice, inverse, 1'b0),
+        ceiling_net: add_split(limit, inverse, 1'b1),
+        ceiling_net_positive: !negative(limit, inverse),
+        ceiling_grown_net_positive: !negative(limit_grown, inverse)
+    };
+  endfunction
+
+  charge_t [NUM_CLASSES-1:0][1:0] class_charge;  // by candidate, winner first
+
+  always_ff @(posedge clk) begin
+    for (int class_index = 0; class_index < NUM_CLASSES; class_index++) begin
+      class_charge[class_index][0] <= charge(
+          winner_cells[class_index], wide_t'(quantum_ahead[class_index]),
+          twice_ahead[class_index], ceiling_ahead[class_index], ceiling_grown_ahead[class_index]);
+      class_charge[class_index][1] <= charge(
+          runner_cells[class_index], wide_t'(quantum_ahead[class_index]),
+          twice_ahead[class_index], ceiling_ahead[class_index], ceiling_grown_ahead[class_index]);
+    end
+  end
+
   // QUEUED CLASSES
   // A stream keeps the class of its last head through a refill, so a backlogged class is not
   // seen as idle for the cycles in which its head is reloaded.
@@ -321,49 +488,14 @@ module ytd_scheduler
     end
   end
 
-  // CLASS QUANTA
-  // The sums of the quantum with itself and with the ceiling are held in registers, so each
-  // deficit update adds at most three terms.
-  logic [NUM_CLASSES-1:0][WEIGHT_W-1:0] quantum;
-  logic [NUM_CLASSES-1:0][WEIGHT_W:0] quantum_twice;
-  deficit_t [NUM_CLASSES-1:0] ceiling;  // quantum + SURPLUS
-  logic [NUM_CLASSES-1:0][DEFICIT_W:0] ceiling_grown;  // ceiling + quantum
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      quantum <= '0;
-      quantum_twice <= '0;
-      ceiling <= '0;
-      ceiling_grown <= '0;
-    end else begin
-      for (int class_index = 0; class_index < NUM_CLASSES; class_index++) begin
-        quantum[class_index] <= cfg.class_cfg[class_index].weight;
-        quantum_twice[class_index] <= {cfg.class_cfg[class_index].weight, 1'b0};
-        ceiling[class_index] <= DEFICIT_W'(cfg.class_cfg[class_index].weight) + DEFICIT_W'(SURPLUS);
-        ceiling_grown[class_index] <= (DEFICIT_W + 1)'({cfg.class_cfg[class_index].weight, 1'b0})
-            + (DEFICIT_W + 1)'(SURPLUS);
-      end
-    end
-  end
-
   // CLASS PICK
   // The deficit carries its two sign flags as state, so the round robin reads flops only and the
   // adders run beside it on the way to the next value.
-  typedef logic signed [DEFICIT_W+1:0] wide_t;
-
   typedef struct packed {
     deficit_t value;
     logic positive;
     logic grown_positive;  // positive once the quantum is added
   } balance_t;
-
-  function automatic balance_t balance(input wide_t value, input wide_t grown_value);
-    balance = '{
-        value: value[DEFICIT_W-1:0],
-        positive: value > 0,
-        grown_positive: grown_value > 0
-    };
-  endfunction
 
   logic check_valid;
   acc_t check_acc;
@@ -392,41 +524,83 @@ module ytd_scheduler
   assign found = check_valid ? class_winner : '0;
   assign backlog = queued_class | found;
 
+  // Candidate sums
+  // Each sum is kept whole, so that synthesis does not fold the choice between the winner and the
+  // runner-up into the operands of one adder, which would put the late candidate checks ahead of
+  // the carry chain.
+  (* keep *) wide_t [NUM_CLASSES-1:0][1:0] charged_sum;  // deficit - cells
+  (* keep *) wide_t [NUM_CLASSES-1:0][1:0] charged_less_sum;  // deficit - cells - 1
+  (* keep *) wide_t [NUM_CLASSES-1:0][1:0] added_charged_sum;  // deficit + quantum - cells
+  (* keep *) wide_t [NUM_CLASSES-1:0][1:0] added_charged_less_sum;
+  (* keep *) wide_t [NUM_CLASSES-1:0][1:0] twice_charged_less_sum;  // deficit + 2 * quantum - cells - 1
+
+  for (genvar class_index = 0; class_index < NUM_CLASSES; class_index++) begin : g_sums
+    for (genvar pick = 0; pick < 2; pick++) begin : g_pick
+      wide_t current;
+      wide_t cells_inverse;  // -cells - 1
+
+      assign current = wide_t'(deficit[class_index]);
+      assign cells_inverse = ~class_charge[class_index][pick].cells;
+      assign charged_sum[class_index][pick] = add_split(current, cells_inverse, 1'b1);
+      assign charged_less_sum[class_index][pick] = add_split(current, cells_inverse, 1'b0);
+      assign added_charged_sum[class_index][pick] =
+          add_split(current, class_charge[class_index][pick].quantum_net, 1'b0);
+      assign added_charged_less_sum[class_index][pick] =
+          add_split(current, class_charge[class_index][pick].quantum_net_less, 1'b0);
+      assign twice_charged_less_sum[class_index][pick] =
+          add_split(current, class_charge[class_index][pick].twice_net_less, 1'b0);
+    end
+  end
+
   // Next values
   always_comb begin
     for (int class_index = 0; class_index < NUM_CLASSES; class_index++) begin
       wide_t current;
-      wide_t quantity;
-      wide_t twice;
       wide_t limit;
-      wide_t limit_grown;
-      wide_t cells[2];
       logic above_surplus;
       logic above_ceiling;
+      logic current_positive;
+      logic added_positive;  // current + quantum > 0
+      balance_t bound;
 
       current = wide_t'(deficit[class_index]);
-      quantity = wide_t'(quantum[class_index]);
-      twice = wide_t'(quantum_twice[class_index]);
       limit = wide_t'(ceiling[class_index]);
-      limit_grown = wide_t'(ceiling_grown[class_index]);
-      cells[0] = wide_t'(class_first[class_index].cells);
-      cells[1] = wide_t'(class_second[class_index].cells);
       above_surplus = current > wide_t'(SURPLUS);
-      above_ceiling = current > limit;
+      above_ceiling = add_split(limit, ~current, 1'b1) < 0;
+      current_positive = current > 0;
+      added_positive = !negative(current, quantum_less[class_index]);
+      bound = '{value: limit[DEFICIT_W-1:0], positive: 1'b1, grown_positive: 1'b1};
 
-      cleared[class_index] = positive[class_index] ? balance('0, quantity) :
-          balance(current, current + quantity);
-      keep[class_index] = above_ceiling ? balance(limit, limit_grown) :
-          balance(current, current + quantity);
-      grown[class_index] = above_surplus ? balance(limit, limit_grown) :
-          balance(current + quantity, current + twice);
+      cleared[class_index] = positive[class_index]
+          ? '{value: '0, positive: 1'b0, grown_positive: quantum_positive[class_index]}
+          : '{value: deficit[class_index], positive: 1'b0, grown_positive: added_positive};
+      keep[class_index] = above_ceiling ? bound : '{
+          value: deficit[class_index],
+          positive: current_positive,
+          grown_positive: added_positive
+      };
+      grown[class_index] = above_surplus ? bound : '{
+          value: deficit_t'(add_split(current, wide_t'(quantum[class_index]), 1'b0)),
+          positive: added_positive,
+          grown_positive: !negative(current, twice_less[class_index])
+      };
       for (int pick = 0; pick < 2; pick++) begin
-        keep_charged[class_index][pick] = above_ceiling ?
-            balance(limit - cells[pick], limit_grown - cells[pick]) :
-            balance(current - cells[pick], current - cells[pick] + quantity);
-        grown_charged[class_index][pick] = above_surplus ?
-            balance(limit - cells[pick], limit_grown - cells[pick]) :
-            balance(current + quantity - cells[pick], current + twice - cells[pick]);
+        balance_t ceiling_charged;
+        ceiling_charged = '{
+            value: class_charge[class_index][pick].ceiling_net[DEFICIT_W-1:0],
+            positive: class_charge[class_index][pick].ceiling_net_positive,
+            grown_positive: class_charge[class_index][pick].ceiling_grown_net_positive
+        };
+        keep_charged[class_index][pick] = above_ceiling ? ceiling_charged : '{
+            value: deficit_t'(charged_sum[class_index][pick]),
+            positive: !charged_less_sum[class_index][pick][DEFICIT_W+1],
+            grown_positive: !added_charged_less_sum[class_index][pick][DEFICIT_W+1]
+        };
+        grown_charged[class_index][pick] = above_surplus ? ceiling_charged : '{
+            value: deficit_t'(added_charged_sum[class_index][pick]),
+            positive: !added_charged_less_sum[class_index][pick][DEFICIT_W+1],
+            grown_positive: !twice_charged_less_sum[class_index][pick][DEFICIT_W+1]
+        };
       end
     end
   end
@@ -457,6 +631,8 @@ module ytd_scheduler
   stream_t drop_first_upper;
   logic drop_pick_valid;
   stream_t drop_pick_stream;
+  logic [NUM_STREAMS-1:0] drop_pick_mask;  // one-hot of the picked stream
+  logic [NUM_STREAMS-1:0] drop_ready;  // flagged, same tile as in the snapshot, not taken
   logic drop_late;
   logic drop_go;
 
@@ -486,16 +662,21 @@ module ytd_scheduler
 
   always_ff @(posedge clk) begin
     drop_pick_stream <= (drop_upper != '0) ? drop_first_upper : drop_first;
+    drop_pick_mask <= NUM_STREAMS'(1) << ((drop_upper != '0) ? drop_first_upper : drop_first);
   end
 
   // The picked stream is checked against the snapshot of this cycle, and the head must still hold
   // the tile that the snapshot flagged. The reclaim queue may fill with the drop on the bus, so
-  // drops go out one cycle apart.
+  // drops go out one cycle apart. Every stream is checked and the one-hot pick selects, which keeps
+  // the stream decode off the dispatch path.
+  for (genvar stream = 0; stream < NUM_STREAMS; stream++) begin : g_drop_ready
+    assign drop_ready[stream] = drop_flag[stream] && head.head[stream].valid
+        && (head.head[stream].tag == snap_tag[stream]) && !taken[stream];
+  end
+
   assign drop_late = snap_late_drop[drop_pick_stream];
-  assign drop_go = drop_pick_valid && drop_flag[drop_pick_stream]
-      && head.head[drop_pick_stream].valid
-      && (head.head[drop_pick_stream].tag == snap_tag[drop_pick_stream])
-      && !taken[drop_pick_stream] && head.drop_room && !(commit.valid && commit.drop);
+  assign drop_go = drop_pick_valid && ((drop_pick_mask & drop_ready) != '0) && head.drop_room
+      && !(commit.valid && commit.drop);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -513,6 +694,14 @@ module ytd_scheduler
   candidate_t [NUM_CLASSES-1:0] class_pick;
   logic [NUM_CLASSES-1:0] class_usable;
   logic dispatch;
+  logic [CELL_COUNT_W-1:0] check_credits;
+
+  // The cell credits are taken one cycle ahead, so the compare runs beside the candidate checks.
+  // The accelerator has no other decision in flight, so only a credit return or a flush changes
+  // them in that cycle. A return only adds, and a flush blocks the dispatch at the check.
+  always_ff @(posedge clk) begin
+    check_credits <= acc_status.cell_credits[carry_acc[CARRY_STAGES-2]];
+  end
 
   assign acc_usable = (acc_status.job_credits[check_acc] != '0) && acc_status.slot_free[check_acc]
       && !acc_status.flushing[check_acc] && acc_enable[check_acc]
@@ -532,8 +721,10 @@ module ytd_scheduler
     assign use_second[class_index] = !first_usable[class_index] && second_usable[class_index];
     assign class_pick[class_index] = use_second[class_index] ? class_second[class_index]
         : class_first[class_index];
-    assign class_usable[class_index] = (first_usable[class_index] || second_usable[class_index])
-        && (CELL_COUNT_W'(class_pick[class_index].cells) <= acc_status.cell_credits[check_acc]);
+    assign class_usable[class_index] = first_usable[class_index]
+        ? (CELL_COUNT_W'(class_first[class_index].cells) <= check_credits)
+        : second_usable[class_index]
+        && (CELL_COUNT_W'(class_second[class_index].cells) <= check_credits);
   end
 
   assign dispatch = served_found && class_usable[served] && acc_usable && !drop_go;
