@@ -528,9 +528,9 @@ the cycle before. Its fields are the stream, tag, head cell, cells and class
 of the head, the accelerator of the turn (of no meaning for a drop), the
 drop flag and the late flag. The late flag of a dispatch is the head's late
 state in cycle ``t + 7``, and that of a drop the head's late state two
-cycles before the drop is on the bus. Every decision that adds quanta or dispatches is
-thus known from the turn conditions and the heads, and the commit bus shows
-only its outcome.
+cycles before the drop is on the bus. Every decision that adds quanta or
+dispatches is thus known from the turn conditions and the heads, and the
+commit bus shows only its outcome.
 
 Late tiles
 ~~~~~~~~~~
