@@ -312,8 +312,9 @@ beside it. We keep that loop to one carry chain:
 
 - The winner fetch adds up everything a dispatch adds besides the deficit
   itself (quantum less the cells, twice the quantum less the cells, the
-  ceiling less the cells), for both candidates. The weights pass two
-  registers, so these terms and the deficit update see the same weight.
+  ceiling less the cells), for both candidates, from the cells carried
+  through the trees. The weights pass two registers, so these terms and the
+  deficit update see the same weight.
 - Every sum in the update then has two terms and is a carry-select sum of
   half width. A sign taken from the sum less one replaces the zero detect.
 - The sums of the two candidates are kept apart, so the late choice between

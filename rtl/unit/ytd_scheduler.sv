@@ -182,6 +182,7 @@ module ytd_scheduler
   logic [NUM_STREAMS-1:0] leaf_saturated;
   logic [NUM_STREAMS-1:0][TIME_W-1:0] leaf_key;
   tag_t [NUM_STREAMS-1:0] leaf_tag;
+  tile_cells_t [NUM_STREAMS-1:0] leaf_cells;
   (* keep *) slack_parts_t [NUM_STREAMS-1:0] slack_parts;
   logic [NUM_STREAMS-1:0] saturated;
   logic [NUM_STREAMS-1:0][TIME_W-1:0] slack;
@@ -243,6 +244,7 @@ module ytd_scheduler
       leaf_saturated[stream] <= saturated[stream];
       leaf_key[stream] <= slack[stream];
       leaf_tag[stream] <= snap_tag[stream];
+      leaf_cells[stream] <= snap_cells[stream];
     end
   end
 
@@ -252,9 +254,11 @@ module ytd_scheduler
   logic [NUM_CLASSES-1:0] winner_valid;
   stream_t [NUM_CLASSES-1:0] winner_stream;
   tag_t [NUM_CLASSES-1:0] winner_tag;
+  tile_cells_t [NUM_CLASSES-1:0] winner_cells;
   logic [NUM_CLASSES-1:0] runner_valid;
   stream_t [NUM_CLASSES-1:0] runner_stream;
   tag_t [NUM_CLASSES-1:0] runner_tag;
+  tile_cells_t [NUM_CLASSES-1:0] runner_cells;
 
   for (genvar class_index = 0; class_index < NUM_CLASSES; class_index++) begin : g_tree
     ytd_scheduler_min_tree u_tree (
@@ -264,12 +268,15 @@ module ytd_scheduler
         .leaf_saturated(leaf_saturated),
         .leaf_key      (leaf_key),
         .leaf_tag      (leaf_tag),
+        .leaf_cells    (leaf_cells),
         .winner_valid  (winner_valid[class_index]),
         .winner_stream (winner_stream[class_index]),
         .winner_tag    (winner_tag[class_index]),
+        .winner_cells  (winner_cells[class_index]),
         .runner_valid  (runner_valid[class_index]),
         .runner_stream (runner_stream[class_index]),
-        .runner_tag    (runner_tag[class_index])
+        .runner_tag    (runner_tag[class_index]),
+        .runner_cells  (runner_cells[class_index])
     );
   end
 
@@ -395,9 +402,10 @@ module ytd_scheduler
   end
 
   // CHARGE TERMS
-  // Everything a dispatch adds to a deficit besides the deficit itself is summed here, so each sum
-  // in the deficit update has two terms. A term less one gives the sign of "above zero" without a
-  // zero detect.
+  // Everything a dispatch adds to a deficit besides the deficit itself is summed here, from the
+  // cells carried through the tree, so each sum in the deficit update has two terms. A term less
+  // one gives the sign of "above zero" without a zero detect. The cells match the head file
+  // whenever the candidate is still current, which is the only case in which they are used.
   typedef struct packed {
     wide_t cells;
     wide_t quantum_net;  // quantum - cells
@@ -448,10 +456,10 @@ module ytd_scheduler
   always_ff @(posedge clk) begin
     for (int class_index = 0; class_index < NUM_CLASSES; class_index++) begin
       class_charge[class_index][0] <= charge(
-          head.head[winner_stream[class_index]].cells, wide_t'(quantum_ahead[class_index]),
+          winner_cells[class_index], wide_t'(quantum_ahead[class_index]),
           twice_ahead[class_index], ceiling_ahead[class_index], ceiling_grown_ahead[class_index]);
       class_charge[class_index][1] <= charge(
-          head.head[runner_stream[class_index]].cells, wide_t'(quantum_ahead[class_index]),
+          runner_cells[class_index], wide_t'(quantum_ahead[class_index]),
           twice_ahead[class_index], ceiling_ahead[class_index], ceiling_grown_ahead[class_index]);
     end
   end

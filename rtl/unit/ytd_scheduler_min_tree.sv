@@ -5,17 +5,20 @@ module ytd_scheduler_min_tree
     input logic clk,
     input logic rst_n,
 
-    input logic [NUM_STREAMS-1:0]             leaf_valid,
-    input logic [NUM_STREAMS-1:0]             leaf_saturated,
-    input logic [NUM_STREAMS-1:0][TIME_W-1:0] leaf_key,
-    input tag_t [NUM_STREAMS-1:0]             leaf_tag,
+    input logic        [NUM_STREAMS-1:0]             leaf_valid,
+    input logic        [NUM_STREAMS-1:0]             leaf_saturated,
+    input logic        [NUM_STREAMS-1:0][TIME_W-1:0] leaf_key,
+    input tag_t        [NUM_STREAMS-1:0]             leaf_tag,
+    input tile_cells_t [NUM_STREAMS-1:0]             leaf_cells,
 
-    output logic    winner_valid,
-    output stream_t winner_stream,
-    output tag_t    winner_tag,
-    output logic    runner_valid,
-    output stream_t runner_stream,
-    output tag_t    runner_tag
+    output logic        winner_valid,
+    output stream_t     winner_stream,
+    output tag_t        winner_tag,
+    output tile_cells_t winner_cells,
+    output logic        runner_valid,
+    output stream_t     runner_stream,
+    output tag_t        runner_tag,
+    output tile_cells_t runner_cells
 );
 
   // A saturated key sits at the floor of the signed range. Its key bits are not used, and two of
@@ -30,6 +33,7 @@ module ytd_scheduler_min_tree
     rank_t rank;
     stream_t stream;
     tag_t tag;
+    tile_cells_t cells;
   } entry_t;
 
   typedef struct packed {
@@ -73,7 +77,8 @@ module ytd_scheduler_min_tree
             first: '{
                 rank: '{valid: leaf_valid[leaf], saturated: leaf_saturated[leaf], key: leaf_key[leaf]},
                 stream: stream_t'(leaf),
-                tag: leaf_tag[leaf]
+                tag: leaf_tag[leaf],
+                cells: leaf_cells[leaf]
             },
             second: '0
         };
@@ -113,8 +118,10 @@ module ytd_scheduler_min_tree
   assign winner_valid  = node[1].first.rank.valid;
   assign winner_stream = node[1].first.stream;
   assign winner_tag    = node[1].first.tag;
+  assign winner_cells  = node[1].first.cells;
   assign runner_valid  = node[1].second.rank.valid;
   assign runner_stream = node[1].second.stream;
   assign runner_tag    = node[1].second.tag;
+  assign runner_cells  = node[1].second.cells;
 
 endmodule
