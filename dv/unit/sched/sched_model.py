@@ -1,5 +1,4 @@
-from collections import deque
-from dataclasses import dataclass, field, replace
+from dataclasses import dataclass, field
 
 from ytd_fields import NUM_ACCS, NUM_CLASSES, NUM_STREAMS
 
@@ -8,22 +7,18 @@ NUM_CONTEXTS = 128
 TIME_MASK = (1 << 32) - 1
 TIME_MIN = -(1 << 31)
 TIME_MAX = (1 << 31) - 1
-SATURATION_MARGIN = 128
+CEILING_MARGIN = 128
 
-# Decisions made 16 or more cycles after a change see it, so a commit may rest on any state of
-# the 16 cycles before it as well as its own.
+# DECISION CYCLES, FROM THE TURN
+VIEW_CYCLE = 1
+CHECK_CYCLE = 8
+END_CYCLE = 9
+COMMIT_CYCLE = 10
+
+# Drops are not tied to a turn, so a drop may rest on any head state of the 16 cycles before it.
 DECISION_WINDOW = 16
 
-# A flush starts up to four cycles after its cause, and a commit in those cycles may land.
-FLUSH_START_SLACK = 4
-
-# Snapshots kept for the decisions that ended without a commit since the last one
-HISTORY_LIMIT = 256
-
-# Hidden decisions that add quanta without a commit, searched between two commits
-HIDDEN_ROUND_LIMIT = 64
-STATE_LIMIT = 64
-FRONTIER_LIMIT = 16
+HISTORY_CYCLES = max(DECISION_WINDOW, COMMIT_CYCLE) + 2
 
 
 def signed32(value):
@@ -82,15 +77,28 @@ class Config:
         return min(values) if values else (1 << 24) - 1
 
 
+@dataclass(frozen=True)
+class AccState:
+    job_credits: int
+    cell_credits: int
+    queue_room: bool
+    flushing: bool
+    slot_free: bool
+
+
 @dataclass
 class Snapshot:
+    """The scheduler's inputs in one cycle."""
+
     cycle: int
     now: int
     heads: tuple
-    queued_classes: frozenset
+    queued: tuple
     config: Config
     closed: frozenset
     drop_room: bool
+    accs: tuple
+    backlog: frozenset = frozenset()
 
     def droppable(self, tile):
         if tile.context in self.closed:
@@ -101,38 +109,25 @@ class Snapshot:
         return ((self.config.affinity[acc] >> tile.model) & 1 and self.config.acc_cells[acc] >= tile.cells
                 and not self.droppable(tile))
 
-    def eligible_classes(self, acc):
-        return self.view(acc)[0]
+    def can_turn(self, acc):
+        state = self.accs[acc]
+        return (bool(self.config.enable[acc]) and not state.flushing and state.job_credits >= 1
+                and state.slot_free and state.queue_room)
 
-    def view(self, acc):
-        """Eligible classes and each class's least-slack head on one accelerator."""
-        cache = self.__dict__.setdefault("_views", {})
-        if acc not in cache:
-            best = {}
-            for tile in self.heads:
-                if tile is None or not self.eligible(tile, acc):
-                    continue
-                key = (slack(tile.deadline, self.now, self.config.estimate[acc][tile.model]), tile.stream)
-                if tile.tile_class not in best or key < best[tile.tile_class][0]:
-                    best[tile.tile_class] = (key, tile)
-            cache[acc] = (frozenset(best), {index: entry[1] for index, entry in best.items()})
-        return cache[acc]
+    def holds(self, tile):
+        head = self.heads[tile.stream]
+        return head is not None and head.tag == tile.tag
 
-    def least_slack(self, tile_class, acc):
-        return self.view(acc)[1].get(tile_class)
-
-    def head_classes(self):
-        return frozenset(tile.tile_class for tile in self.heads if tile is not None)
-
-
-@dataclass
-class AccState:
-    job_credits: int
-    cell_credits: int
-    queue_room: bool
-    flushing: bool
-    slot_free: bool
-    flush_rise: int = -(1 << 30)
+    def ranking(self, acc, taken=None):
+        """Eligible heads of each class on one accelerator, least slack first, ties to the lower stream."""
+        keyed = {}
+        for tile in self.heads:
+            if tile is None or tile is taken or not self.eligible(tile, acc):
+                continue
+            key = (slack(tile.deadline, self.now, self.config.estimate[acc][tile.model]), tile.stream)
+            keyed.setdefault(tile.tile_class, []).append((key, tile))
+        return {index: tuple(tile for _, tile in sorted(entries, key=lambda entry: entry[0])[:2])
+                for index, entries in keyed.items()}
 
 
 @dataclass(frozen=True)
@@ -153,17 +148,38 @@ class Commit:
     cells: int
     tile_class: int
 
+    def takes(self, tile):
+        return self.stream == tile.stream and self.tag == tile.tag
+
+
+@dataclass
+class Decision:
+    acc: int
+    turn: int
+    ranked: dict = field(default_factory=dict)
+
+    @property
+    def eligible(self):
+        return frozenset(self.ranked)
+
 
 class ModelError(AssertionError):
     pass
 
 
-class OrderError(ModelError):
-    """A legal head and accelerator, but not the class or the stream that the deficits and slacks give."""
+# DEFICIT STEPS
+def ceiling(weight):
+    return weight + CEILING_MARGIN
 
 
-def add_quanta(values, weights, classes):
-    return tuple(min(value + weights[index], weights[index] + SATURATION_MARGIN) if index in classes else value
+def settle(values, weights, backlog):
+    """Classes with no quantum and no charge: positive deficits of idle classes cleared, the rest bounded."""
+    return tuple(min(value, ceiling(weights[index])) if index in backlog else min(value, 0)
+                 for index, value in enumerate(values))
+
+
+def add_quanta(values, weights, backlog):
+    return tuple(min(value + weights[index], ceiling(weights[index])) if index in backlog else min(value, 0)
                  for index, value in enumerate(values))
 
 
@@ -175,224 +191,213 @@ def pick_class(values, last, classes):
     return None
 
 
-def clear_empty(values, queued):
-    return tuple(0 if value > 0 and index not in queued else value for index, value in enumerate(values))
+def describe(tile):
+    return f"stream {tile.stream} tag {tile.tag} (class {tile.tile_class}, {tile.cells} cells)"
 
 
-def trim_by_cost(costs, limit=STATE_LIMIT):
-    """Keep the states that assume the fewest hidden quantum additions, then the nearest the plain reading."""
-    ranked = sorted(costs, key=lambda state: (costs[state], sum(abs(value) for value in state.values), state.values,
-                                              state.last))
-    return set(ranked[:limit])
-
-
-def trim(states, limit=STATE_LIMIT):
-    """Keep the states nearest the plain reading, so the set stays small."""
-    if len(states) <= limit:
-        return states
-    return set(sorted(states, key=lambda state: (sum(abs(value) for value in state.values), state.values,
-                                                 state.last))[:limit])
-
-
-@dataclass
 class LegalSet:
-    """Commits against the set of outcomes the specification allows at each decision."""
+    """The specification's scheduler, run turn by turn from the inputs and the commit bus.
 
-    history: deque = field(default_factory=lambda: deque(maxlen=HISTORY_LIMIT))
-    states: set = field(default_factory=lambda: {Deficits((0,) * NUM_CLASSES, last) for last in range(NUM_CLASSES)})
-    taken: set = field(default_factory=set)
-    droppable_since: dict = field(default_factory=dict)
-    last_commit_cycle: int = 0
+    Everything but the round-robin class position after reset follows from the inputs, so the
+    model keeps one deficit state per start position that is still consistent with the commits.
+    """
 
-    def record(self, snapshot):
-        self.history.append(snapshot)
+    def __init__(self):
+        self.history = {}
+        self.bus = {}
+        self.states = {Deficits((0,) * NUM_CLASSES, last) for last in range(NUM_CLASSES)}
+        self.next_acc = 0
+        self.ready_at = [0] * NUM_ACCS
+        self.decisions = {}
+        self.last_class = [0] * NUM_STREAMS
+        self.checked_dispatches = 0
+        self.checked_drops = 0
+        self.turns = 0
+        self.additions = 0
+        self.trace = None
 
-        # A class with no head in view may have its positive deficit cleared from here on
-        shown = snapshot.head_classes()
-        cleared = {Deficits(clear_empty(state.values, shown), state.last) for state in self.states}
-        if not cleared <= self.states:
-            self.states = trim(self.states | cleared)
-        for tile in snapshot.heads:
-            if tile is None:
-                continue
-            if snapshot.droppable(tile):
-                self.droppable_since.setdefault(tile.uid, snapshot.cycle)
-            else:
-                self.droppable_since.pop(tile.uid, None)
+    def observe(self, snapshot, commit):
+        """One cycle: the deficit update of the cycle before, the commit, then this cycle's view and turn."""
+        cycle = snapshot.cycle
+        snapshot.backlog = self.backlog(snapshot)
+        self.history[cycle] = snapshot
+        self.bus[cycle] = commit
 
-    def window(self):
-        return list(self.history)[-(DECISION_WINDOW + 1):]
+        if commit is not None:
+            self.check_head(commit, snapshot)
+        if cycle - 1 in self.history:
+            self.update(cycle - 1, commit)
+        if commit is not None and commit.drop:
+            self.check_drop(commit, snapshot)
 
-    def hidden_window(self):
-        """Snapshots that a decision ending after the last commit may rest on."""
-        first = self.last_commit_cycle - DECISION_WINDOW
-        return [snapshot for snapshot in self.history if snapshot.cycle >= first] or self.window()
+        self.read_view(snapshot, commit)
+        self.give_turn(snapshot)
 
-    # HIDDEN DECISIONS
-    def hidden_views(self):
-        """Eligible class sets of every enabled accelerator in the window, with the weights in force."""
-        views = set()
-        for snapshot in self.hidden_window():
-            for acc in range(NUM_ACCS):
-                if snapshot.config.enable[acc]:
-                    views.add((snapshot.eligible_classes(acc), snapshot.config.weight))
-        return views
+        for old in [key for key in self.history if key < cycle - HISTORY_CYCLES]:
+            del self.history[old]
+            del self.bus[old]
 
-    def expand(self):
-        """States reachable by decisions that changed the deficits and committed nothing, each with
-        the number of such additions it assumes.
+    # BACKLOGGED CLASSES
+    def backlog(self, snapshot):
+        classes = set()
+        for stream, head in enumerate(snapshot.heads):
+            if head is not None:
+                self.last_class[stream] = head.tile_class
+            if snapshot.queued[stream]:
+                classes.add(self.last_class[stream])
+        return frozenset(classes)
 
-        A decision adds the quanta without a commit only where no eligible class holds a positive
-        deficit, for instance a turn held for a large tile.
-        """
-        queued_sets = set()
-        for snapshot in self.hidden_window():
-            queued_sets.add(snapshot.queued_classes)
-            queued_sets.add(snapshot.head_classes())
-        views = self.hidden_views()
-        frontier = set()
+    # TURNS AND VIEWS
+    def give_turn(self, snapshot):
+        cycle = snapshot.cycle
+        for step in range(NUM_ACCS):
+            acc = (self.next_acc + step) % NUM_ACCS
+            if self.ready_at[acc] <= cycle and snapshot.can_turn(acc):
+                self.ready_at[acc] = cycle + COMMIT_CYCLE
+                self.next_acc = (acc + 1) % NUM_ACCS
+                self.decisions[cycle + END_CYCLE] = Decision(acc, cycle)
+                self.turns += 1
+                return
+
+    def read_view(self, snapshot, commit):
+        decision = self.decisions.get(snapshot.cycle - VIEW_CYCLE + END_CYCLE)
+        if decision is None:
+            return
+        taken = snapshot.heads[commit.stream] if commit is not None else None
+        decision.ranked = snapshot.ranking(decision.acc, taken)
+
+    # DEFICIT UPDATE
+    def update(self, cycle, commit):
+        """The update at the end of a cycle, checked against the commit on the bus in the cycle after."""
+        before = self.history.get(cycle - 1, self.history[cycle])
+        weights = before.config.weight
+        backlog = before.backlog if cycle - 1 in self.history else frozenset()
+        decision = self.decisions.pop(cycle, None)
+        if decision is None:
+            self.states = {Deficits(settle(state.values, weights, backlog), state.last) for state in self.states}
+            if commit is not None and not commit.drop:
+                raise ModelError(f"cycle {commit.cycle}: dispatch of {self.committed(commit)} to accelerator "
+                                 f"{commit.acc}, but no turn ended in the cycle before")
+            return
+
+        backlog = backlog | decision.eligible
+        choices = self.candidates(decision, commit)
+        outcomes = {}
         for state in self.states:
-            frontier.add(state)
-            for queued in queued_sets:
-                frontier.add(Deficits(clear_empty(state.values, queued), state.last))
-        # At most one addition per decision and one decision per cycle
-        rounds = min(HIDDEN_ROUND_LIMIT, self.history[-1].cycle - self.last_commit_cycle + DECISION_WINDOW)
-        reached = dict.fromkeys(frontier, 0)
-        for additions in range(1, rounds + 1):
-            following = set()
-            for state in frontier:
-                weights = {weight for classes, weight in views
-                           if all(state.values[index] <= 0 for index in classes)}
-                for weight in weights:
-                    for queued in queued_sets:
-                        successor = Deficits(add_quanta(state.values, weight, queued), state.last)
-                        if successor not in reached:
-                            following.add(successor)
-            if not following:
-                break
-            frontier = trim(following, FRONTIER_LIMIT)
-            for state in frontier:
-                reached.setdefault(state, additions)
-        return reached
+            values = state.values
+            added = not any(values[index] > 0 for index in decision.eligible)
+            if added:
+                values = add_quanta(values, weights, backlog)
+            else:
+                values = settle(values, weights, backlog)
+            served = pick_class(values, state.last, decision.eligible)
+            tile, reason = choices.get(served, (None, "no eligible class with a positive deficit"))
+            if tile is not None:
+                values = tuple(value - tile.cells if index == served else value
+                               for index, value in enumerate(values))
+                successor = Deficits(values, served)
+            else:
+                successor = Deficits(values, state.last)
+            outcomes[state] = (successor, tile, reason, added, served)
 
-    # DISPATCH DECISION
-    def decision_views(self, acc):
-        views = {}
-        for snapshot in self.window():
-            classes, winners = snapshot.view(acc)
-            for queued in (snapshot.queued_classes, snapshot.head_classes()):
-                key = (classes, tuple(sorted((index, tile.uid) for index, tile in winners.items())),
-                       snapshot.config.weight, queued)
-                views.setdefault(key, (classes, winners, snapshot.config.weight, queued, snapshot.cycle))
-        return list(views.values())
+        self.match(decision, commit, outcomes)
+
+    def candidates(self, decision, commit):
+        """The tile each eligible class would dispatch, or the reason it would dispatch nothing."""
+        turn = decision.turn
+        acc = decision.acc
+        checked = self.history[turn + CHECK_CYCLE]
+        before_check = self.history[turn + CHECK_CYCLE - 1]
+        ending = self.history[turn + END_CYCLE]
+        bus_checked = self.bus[turn + CHECK_CYCLE]
+        bus_ending = self.bus[turn + END_CYCLE]
+        credits = ending.accs[acc].cell_credits
+
+        def passes(tile):
+            return (checked.holds(tile) and not before_check.droppable(tile) and not checked.droppable(tile)
+                    and not any(bus is not None and bus.takes(tile) for bus in (bus_checked, bus_ending)))
+
+        choices = {}
+        for index, ranked in decision.ranked.items():
+            tile = next((candidate for candidate in ranked if passes(candidate)), None)
+            if tile is None:
+                reason = f"class {index}: winner and runner-up gone or to be dropped"
+            elif tile.cells > credits:
+                reason = f"class {index}: {describe(tile)} needs more than the {credits} cell credits"
+                tile = None
+            elif not ending.can_turn(acc):
+                reason = f"class {index}: accelerator {acc} can no longer take a turn"
+                tile = None
+            elif commit is not None and commit.drop:
+                reason = f"class {index}: a drop on the bus"
+                tile = None
+            else:
+                reason = None
+            choices[index] = (tile, reason)
+        return choices
+
+    def match(self, decision, commit, outcomes):
+        turn = decision.turn
+        late_seen = self.history[turn + CHECK_CYCLE - 1]
+        kept = {}
+        for state, (successor, tile, _, added, _) in outcomes.items():
+            if commit is None or commit.drop:
+                fits = tile is None
+            else:
+                fits = (tile is not None and commit.takes(tile) and commit.acc == decision.acc
+                        and commit.late == is_late(late_seen.now, tile.late_time))
+            if fits:
+                kept[successor] = added
+        if kept:
+            self.states = set(kept)
+            self.additions += any(kept.values())
+            if commit is not None and not commit.drop:
+                self.checked_dispatches += 1
+            if self.trace:
+                self.trace(f"turn {turn} accelerator {decision.acc}: eligible {sorted(decision.eligible)}, "
+                           f"deficits {sorted((state.values, state.last) for state in self.states)}")
+            return
+
+        seen = "nothing" if commit is None else (
+            f"a drop" if commit.drop else
+            f"dispatch of {self.committed(commit)} to accelerator {commit.acc}, late {int(commit.late)}")
+        expected = []
+        for state, (_, tile, reason, added, served) in outcomes.items():
+            outcome = (f"dispatch of {describe(tile)}, late {int(is_late(late_seen.now, tile.late_time))}"
+                       if tile is not None else f"nothing ({reason})")
+            expected.append(f"from deficits {list(state.values)} after class {state.last}"
+                            f"{', quanta added' if added else ''}, class {served}: {outcome}")
+        winners = {index: [describe(tile) for tile in ranked] for index, ranked in sorted(decision.ranked.items())}
+        raise ModelError(f"cycle {turn + COMMIT_CYCLE}: the turn of accelerator {decision.acc} at cycle {turn} "
+                         f"committed {seen}. The legal outcome is {'; or '.join(expected)}. "
+                         f"Winners and runners-up at cycle {turn + VIEW_CYCLE}: {winners}")
 
     # COMMIT CHECKS
-    def check(self, commit, heads_now, acc_states, drop_room, now):
-        tile = heads_now[commit.stream]
+    def committed(self, commit):
+        return f"stream {commit.stream} tag {commit.tag} (class {commit.tile_class}, {commit.cells} cells)"
+
+    def check_head(self, commit, snapshot):
+        tile = snapshot.heads[commit.stream]
         if tile is None or tile.tag != commit.tag:
             raise ModelError(f"cycle {commit.cycle}: commit of stream {commit.stream} tag {commit.tag} "
                              f"but the head is {'empty' if tile is None else f'tag {tile.tag}'}")
-        if tile.uid in self.taken:
-            raise ModelError(f"cycle {commit.cycle}: tag {commit.tag} of stream {commit.stream} committed twice")
         for name in ("head_cell", "cells", "tile_class"):
             if getattr(commit, name) != getattr(tile, name):
                 raise ModelError(f"cycle {commit.cycle}: commit {name} {getattr(commit, name)} "
                                  f"differs from the head's {getattr(tile, name)}")
-        if commit.drop:
-            self.check_drop(commit, tile, drop_room)
-        else:
-            self.check_dispatch(commit, tile, acc_states[commit.acc], now)
-        self.taken.add(tile.uid)
-        self.droppable_since.pop(tile.uid, None)
-        self.last_commit_cycle = commit.cycle
 
-    def hide(self, stream):
-        """A taken head is gone for every later decision, and those already in flight take the runner-up of its class."""
-        tile = self.history[-1].heads[stream]
-        for index, snapshot in enumerate(self.history):
-            if snapshot.heads[stream] is tile:
-                heads = list(snapshot.heads)
-                heads[stream] = None
-                self.history[index] = replace(snapshot, heads=tuple(heads))
-
-    def check_drop(self, commit, tile, drop_room):
-        if not drop_room:
-            raise ModelError(f"cycle {commit.cycle}: drop of stream {commit.stream} while drop_room is low")
-        if not any(snapshot.droppable(tile) for snapshot in self.window()):
-            raise ModelError(f"cycle {commit.cycle}: drop of stream {commit.stream} tag {commit.tag}, "
-                             f"which is neither late under LATE_DROP nor of a closed frame in the window")
-
-    def check_dispatch(self, commit, tile, acc_state, now):
-        acc = commit.acc
-        where = f"cycle {commit.cycle}: dispatch of stream {commit.stream} tag {commit.tag} to accelerator {acc}"
-        if acc_state.flushing:
-            # Credits read zero from the flush start, and a commit just after it ends missing
-            if commit.cycle - acc_state.flush_rise > FLUSH_START_SLACK:
-                raise ModelError(f"{where} during its flush")
-        elif acc_state.job_credits < 1:
-            raise ModelError(f"{where} without a job credit")
-        elif not acc_state.slot_free:
-            raise ModelError(f"{where} without a free job slot")
-        elif not acc_state.queue_room:
-            raise ModelError(f"{where} without queue room")
-        elif acc_state.cell_credits < tile.cells:
-            raise ModelError(f"{where} needs {tile.cells} cells, credits hold {acc_state.cell_credits}")
-        window = self.window()
-        if not any(snapshot.config.enable[acc] for snapshot in window):
-            raise ModelError(f"{where}, which is disabled")
-        lateness = {is_late(snapshot.now, tile.late_time) for snapshot in window}
-        if commit.late not in lateness:
-            raise ModelError(f"{where} with late={int(commit.late)}, late time {tile.late_time}, now {now}")
-        since = self.droppable_since.get(tile.uid)
-        if since is not None and commit.cycle - since >= DECISION_WINDOW:
-            raise ModelError(f"{where}, a head to be dropped since cycle {since}")
-
-        # Decisions since the last commit may have added quanta and committed nothing, so the
-        # states they reach are matched as well as the plain ones.
-        views = self.decision_views(acc)
-        successors, reasons = self.match(self.expand(), views, commit, tile)
-        if not successors:
-            latest = window[-1]
-            eligible = any(snapshot.eligible(tile, acc) for snapshot in window)
-            detail = "; ".join(reasons) or (
-                f"no class with an eligible head and a positive deficit after one quantum addition"
-                if eligible else f"not eligible there (affinity {latest.config.affinity[acc]:#x}, model {tile.model}, "
-                f"ACC_CELLS {latest.config.acc_cells[acc]}, cells {tile.cells}, "
-                f"closed {tile.context in latest.closed}, late {is_late(latest.now, tile.late_time)}, "
-                f"LATE_DROP {latest.config.late_drop[tile.stream]})")
-            # Charge the class that was served, so the checks after this one still mean something
-            self.states = trim({Deficits(tuple(value - tile.cells if index == commit.tile_class else value
-                                               for index, value in enumerate(state.values)), commit.tile_class)
-                                for state in self.states})
-            error = OrderError if eligible else ModelError
-            shown = [snapshot.cycle for snapshot in window if snapshot.heads[commit.stream] is tile]
-            if shown and shown[0] > window[0].cycle:
-                detail += f"; the committed head was loaded at cycle {shown[0]}"
-            raise error(f"{where} (class {commit.tile_class}, deadline {tile.deadline}) is outside the legal set: "
-                        f"{detail}")
-        self.states = trim_by_cost(successors)
-
-    def match(self, states, views, commit, tile):
-        successors = {}
-        reasons = []
-        for state, cost in states.items():
-            for classes, winners, weight, queued, cycle in views:
-                if not classes:
-                    continue
-                values = state.values
-                chosen = pick_class(values, state.last, classes)
-                if chosen is None:
-                    values = add_quanta(values, weight, queued)
-                    chosen = pick_class(values, state.last, classes)
-                    if chosen is None:
-                        continue
-                winner = winners[chosen]
-                if chosen == commit.tile_class and winner.uid == tile.uid:
-                    values = list(values)
-                    values[chosen] -= tile.cells
-                    successor = Deficits(tuple(values), chosen)
-                    successors[successor] = min(cost, successors.get(successor, cost))
-                elif len(reasons) < 4:
-                    reasons.append(f"deficits {state.values} last {state.last} at cycle {cycle}: "
-                                   f"class {chosen}, stream {winner.stream} deadline {winner.deadline}")
-        return successors, reasons
+    def check_drop(self, commit, snapshot):
+        tile = snapshot.heads[commit.stream]
+        where = f"cycle {commit.cycle}: drop of {describe(tile)}"
+        if not snapshot.drop_room:
+            raise ModelError(f"{where} while drop_room is low")
+        window = [self.history[cycle] for cycle in range(commit.cycle - DECISION_WINDOW, commit.cycle + 1)
+                  if cycle in self.history]
+        if not any(seen.droppable(tile) for seen in window):
+            raise ModelError(f"{where}, which is neither late under LATE_DROP nor of a closed frame "
+                             f"in the {DECISION_WINDOW} cycles before")
+        late_seen = self.history.get(commit.cycle - 2)
+        if late_seen is not None and commit.late != is_late(late_seen.now, tile.late_time):
+            raise ModelError(f"{where} with late {int(commit.late)}, but the head was "
+                             f"{'' if is_late(late_seen.now, tile.late_time) else 'not '}late two cycles before")
+        self.checked_drops += 1

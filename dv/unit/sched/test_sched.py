@@ -16,7 +16,6 @@ from sched_model import (
     Config,
     LegalSet,
     ModelError,
-    OrderError,
     Snapshot,
     Tile,
     is_late,
@@ -60,7 +59,6 @@ class Accelerator:
         self.held = 0
         self.outstanding = deque()
         self.flushing = False
-        self.flush_rise = -(1 << 30)
         self.return_rate = 0.1
         self.send_rate = 0.5
         self.returns_enabled = True
@@ -74,7 +72,6 @@ class Accelerator:
             queue_room=self.queue_room(),
             flushing=self.flushing,
             slot_free=self.slot_free(),
-            flush_rise=self.flush_rise,
         )
 
     def queue_room(self):
@@ -103,9 +100,8 @@ class Accelerator:
             self.cell_credits = min(self.cells, self.cell_credits + cells)
             self.held -= 1
 
-    def start_flush(self, cycle):
+    def start_flush(self):
         self.flushing = True
-        self.flush_rise = cycle
 
     def end_flush(self):
         self.flushing = False
@@ -139,10 +135,10 @@ class Bench:
         self.next_uid = 0
         self.commits = []
         self.last_commit_cycle = 0
+        self.taken = set()
         self.written = {}
-        self.order_errors = []
-        self.defer_order_errors = False
-        self.trace = bool(os.environ.get("SCHED_TRACE"))
+        if os.environ.get("SCHED_TRACE"):
+            self.model.trace = dut._log.info
 
     # DRIVE
     def drive(self, name, value):
@@ -193,13 +189,15 @@ class Bench:
         self.apply()
         for _ in range(6):
             await RisingEdge(self.dut.clk)
+
+        # The first cycle with rst_n high can already give a turn, so the model sees it as cycle 0
         self.drive("rst_n", 1)
-        await RisingEdge(self.dut.clk)
         await ReadOnly()
         self.now = self.read("now")
-        if self.now != (self.now_start + 1) & TIME_MASK:
+        if self.now != self.now_start:
             raise CheckError(f"now reads {self.now:#x} in the first cycle after reset, "
-                             f"expected {self.now_start + 1:#x}")
+                             f"expected {self.now_start:#x}")
+        self.observe()
 
     # TRAFFIC
     def enqueue(self, stream, cells, tile_class=0, model=0, budget=100000, late_in=None, frame=0):
@@ -253,21 +251,15 @@ class Bench:
         await self.run_until(lambda: self.pending() == 0, limit, "empty head file")
 
     def snapshot(self):
-        queued_classes = set()
-        for stream in range(NUM_STREAMS):
-            if self.heads[stream]:
-                queued_classes.add(self.heads[stream].tile_class)
-            queued_classes.update(tile.tile_class for tile in self.queues[stream])
         return Snapshot(cycle=self.cycle, now=self.now, heads=tuple(self.heads),
-                        queued_classes=frozenset(queued_classes), config=self.config, closed=self.closed,
-                        drop_room=self.drop_room)
+                        queued=tuple(self.queued(stream) for stream in range(NUM_STREAMS)), config=self.config,
+                        closed=self.closed, drop_room=self.drop_room,
+                        accs=tuple(acc.status() for acc in self.accs))
 
     def observe(self):
         if self.cycle % 1024 == 0 and self.read("now") != self.now:
             raise CheckError(f"cycle {self.cycle}: now reads {self.read('now'):#x}, expected {self.now:#x}")
         snapshot = self.snapshot()
-        self.model.record(snapshot)
-        statuses = [acc.status() for acc in self.accs]
 
         commit = None
         if self.read("commit_valid"):
@@ -282,25 +274,22 @@ class Bench:
                 cells=self.read("commit_cells"),
                 tile_class=self.read("commit_class"),
             )
-            if self.trace:
-                self.dut._log.info(f"{commit} deficit states {sorted((s.values, s.last) for s in self.model.states)[:4]}")
-            try:
-                self.model.check(commit, snapshot.heads, statuses, self.drop_room, self.now)
-            except OrderError as error:
-                if not self.defer_order_errors:
-                    raise CheckError(str(error)) from None
-                self.order_errors.append(str(error))
-                self.model.taken.add(self.heads[commit.stream].uid)
-            except ModelError as error:
-                raise CheckError(str(error)) from None
+        try:
+            self.model.observe(snapshot, commit)
+        except ModelError as error:
+            raise CheckError(str(error)) from None
+        if commit is not None:
+            tile = self.heads[commit.stream]
+            if tile.uid in self.taken:
+                raise CheckError(f"cycle {self.cycle}: stream {commit.stream} tag {commit.tag} committed twice")
+            self.taken.add(tile.uid)
             self.take(commit)
 
-        self.watchdog(snapshot, statuses)
+        self.watchdog(snapshot, snapshot.accs)
         self.advance()
 
     def take(self, commit):
         tile = self.heads[commit.stream]
-        self.model.hide(commit.stream)
         self.commits.append((commit, tile))
         self.last_commit_cycle = self.cycle
         self.stale[commit.stream] = tile.head_fields()
@@ -369,13 +358,6 @@ async def make_bench(dut, config=None, now_start=0, seed=None):
     bench = Bench(dut, seed, config, now_start)
     await bench.start()
     return bench
-
-
-def expect_order(bench):
-    """Class and stream choices that broke the selection rules, reported after the test's own figures."""
-    if bench.order_errors:
-        raise CheckError(f"{len(bench.order_errors)} commits outside the selection rules, "
-                         f"the first: {bench.order_errors[0]}")
 
 
 def expect(condition, message):
@@ -472,7 +454,7 @@ async def test_flushing(dut):
     """An accelerator in a flush takes nothing."""
     def block(bench):
         for acc in bench.accs[:2]:
-            acc.start_flush(bench.cycle)
+            acc.start_flush()
 
     def release(bench):
         bench.accs[1].end_flush()
@@ -724,7 +706,6 @@ async def test_dwrr_rotation(dut):
         bench.accs[index].returns_enabled = True
         bench.accs[index].return_rate = 1.0
     await bench.run(SETTLE_CYCLES)
-    bench.defer_order_errors = True
     while len(bench.commits) < 60:
         keep_backlog(bench, (0, 1, 2), 4, 8)
         await bench.step()
@@ -733,7 +714,6 @@ async def test_dwrr_rotation(dut):
     repeats = sum(earlier == later for earlier, later in zip(classes, classes[1:]))
     dut._log.info(f"class sequence {''.join(map(str, classes))}")
     expect(repeats == 0, f"{repeats} back-to-back commits of one class in {''.join(map(str, classes))}")
-    expect_order(bench)
 
 
 @cocotb.test()
@@ -747,7 +727,6 @@ async def test_dwrr_zero_deficit(dut):
     await bench.run(SETTLE_CYCLES)
 
     # Tiles of 8 cells bring every deficit to zero at the end of each round of 14 tiles
-    bench.defer_order_errors = True
     while len(bench.commits) < 56:
         keep_backlog(bench, (0, 1, 2), 3, 8)
         await bench.step()
@@ -758,7 +737,6 @@ async def test_dwrr_zero_deficit(dut):
     dut._log.info(f"tiles per class over four rounds {counts}, "
                   f"sequence {''.join(str(commit.tile_class) for commit, _ in bench.commits[:56])}")
     expect(counts == [32, 16, 8], f"tiles per class {counts} over four rounds, expected [32, 16, 8]")
-    expect_order(bench)
 
 
 @cocotb.test()
@@ -788,7 +766,6 @@ async def test_dwrr_class_not_stream(dut):
 async def test_dwrr_share(dut):
     """Three backlogged classes weighted 4:2:1 keep within 3 points of their share in every 8,192-cell window."""
     bench = await make_bench(dut, Config(weight=(64, 32, 16, 1)))
-    bench.defer_order_errors = True
     for accelerator in bench.accs:
         accelerator.return_rate = 0.2
     await bench.run(SETTLE_CYCLES)
@@ -820,7 +797,6 @@ async def test_dwrr_share(dut):
                   f"{[round(100 * value, 2) for value in worst]} points")
     expect(checked > 0, "no full window")
     expect(max(worst) <= 0.03, f"share off by {100 * max(worst):.2f} points")
-    expect_order(bench)
 
 
 @cocotb.test()
@@ -933,7 +909,6 @@ async def test_decisions_in_flight(dut):
         accelerator.returns_enabled = True
         accelerator.return_rate = 1.0
     await bench.run(SETTLE_CYCLES)
-    bench.defer_order_errors = True
     start = bench.cycle
     while bench.cycle - start < RATE_CYCLES:
         for stream in range(NUM_STREAMS):
@@ -942,15 +917,10 @@ async def test_decisions_in_flight(dut):
         await bench.step()
     rate = len(bench.dispatched(since=start)) / RATE_CYCLES
     dut._log.info(f"{rate:.3f} dispatches per cycle with eight accelerators deciding")
-    expect_order(bench)
 
 
 # RANDOM STRESS
-# Known issue: most turns here end without a commit (cell credits, affinity, flushes), and each
-# may add the quanta. The legal set follows a bounded number of such additions between two commits,
-# and the first commit it reports comes after a run of them. Whether any reported commit breaks
-# the selection rules is not settled.
-@cocotb.test(expect_fail=True)
+@cocotb.test()
 async def test_random_stress(dut):
     """Random traffic, credits, flushes, closes and configuration, with every commit checked."""
     rng = random.Random(cocotb.RANDOM_SEED + 7)
@@ -961,7 +931,6 @@ async def test_random_stress(dut):
                     weight=(48, 24, 12, 6), late_drop=tuple(rng.randrange(2) for _ in range(NUM_STREAMS)))
     bench = await make_bench(dut, config, now_start=rng.getrandbits(32))
     bench.drop_room_busy = 0.3
-    bench.defer_order_errors = True
     bench.refill_delay = (2, 6)
     for accelerator in bench.accs:
         accelerator.return_rate = rng.uniform(0.05, 0.3)
@@ -971,7 +940,7 @@ async def test_random_stress(dut):
     for cycle in range(STRESS_CYCLES):
         if cycle % 2000 == 0:
             dut._log.info(f"cycle {bench.cycle}: {len(bench.dispatched())} dispatches, {len(bench.dropped())} drops, "
-                          f"{len(bench.model.states)} deficit states")
+                          f"{bench.model.turns} turns")
         if bench.pending() < 96 and rng.random() < 0.5:
             stream = rng.randrange(NUM_STREAMS)
             cells = rng.choice([rng.randint(1, 16), rng.randint(16, 128), rng.randint(128, 1024)])
@@ -983,7 +952,7 @@ async def test_random_stress(dut):
             if accelerator.flushing:
                 accelerator.end_flush()
             else:
-                accelerator.start_flush(bench.cycle)
+                accelerator.start_flush()
         elif roll < 0.003:
             bench.closed = frozenset(rng.sample(range(NUM_CONTEXTS), rng.randint(0, 12)))
         elif roll < 0.0035:
@@ -998,7 +967,7 @@ async def test_random_stress(dut):
     await bench.drain(40000)
     dispatches = len(bench.dispatched())
     drops = len(bench.dropped())
-    dut._log.info(f"{dispatches} dispatches and {drops} drops checked, "
-                  f"{len(bench.model.states)} deficit states open at the end")
+    model = bench.model
+    dut._log.info(f"{model.checked_dispatches} dispatches and {model.checked_drops} drops checked, "
+                  f"{model.turns} turns, {model.additions} of them adding quanta")
     expect(dispatches > 500 and drops > 20, f"too little traffic: {dispatches} dispatches, {drops} drops")
-    expect_order(bench)

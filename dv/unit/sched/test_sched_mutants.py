@@ -34,7 +34,6 @@ async def test_counter_events(dut):
     """Dispatch, late and drop counts of mixed traffic, with closed frames on streams of both late policies."""
     late_drop = tuple(stream % 2 for stream in range(NUM_STREAMS))
     bench = CountingBench(dut, cocotb.RANDOM_SEED, Config(late_drop=late_drop))
-    bench.defer_order_errors = True
     await bench.start()
     await bench.run(SETTLE_CYCLES)
 
@@ -78,8 +77,5 @@ async def test_counter_events(dut):
               if name not in expected and bench.event_totals[index]]
     dut._log.info(f"{len(fates)} tiles, counts {expected}")
 
-    # Class order is not this test's subject, so a choice outside the model's legal set is only logged
-    for error in bench.order_errors:
-        dut._log.warning(f"class order: {error}")
     if wrong or others:
         raise CheckError(f"counter events: {', '.join(wrong)}; counted outside the scheduler's own: {others}")
