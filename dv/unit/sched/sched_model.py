@@ -1,3 +1,4 @@
+from collections import Counter
 from dataclasses import dataclass, field
 
 from ytd_fields import NUM_ACCS, NUM_CLASSES, NUM_STREAMS
@@ -14,6 +15,9 @@ VIEW_CYCLE = 1
 CHECK_CYCLE = 8
 END_CYCLE = 9
 COMMIT_CYCLE = 10
+
+# The update at the end of a cycle takes its quanta and ceilings from CLASS_WEIGHT two cycles before
+WEIGHT_DELAY = 2
 
 # Drops are not tied to a turn, so a drop may rest on any head state of the 16 cycles before it.
 DECISION_WINDOW = 16
@@ -214,6 +218,7 @@ class LegalSet:
         self.checked_drops = 0
         self.turns = 0
         self.additions = 0
+        self.outcomes = Counter()
         self.trace = None
 
     def observe(self, snapshot, commit):
@@ -269,9 +274,9 @@ class LegalSet:
     # DEFICIT UPDATE
     def update(self, cycle, commit):
         """The update at the end of a cycle, checked against the commit on the bus in the cycle after."""
-        before = self.history.get(cycle - 1, self.history[cycle])
-        weights = before.config.weight
-        backlog = before.backlog if cycle - 1 in self.history else frozenset()
+        first = min(self.history)
+        weights = self.history[max(first, cycle - WEIGHT_DELAY)].config.weight
+        backlog = self.history[cycle - 1].backlog if cycle - 1 in self.history else frozenset()
         decision = self.decisions.pop(cycle, None)
         if decision is None:
             self.states = {Deficits(settle(state.values, weights, backlog), state.last) for state in self.states}
@@ -291,14 +296,15 @@ class LegalSet:
             else:
                 values = settle(values, weights, backlog)
             served = pick_class(values, state.last, decision.eligible)
-            tile, reason = choices.get(served, (None, "no eligible class with a positive deficit"))
+            tile, kind, reason = choices.get(served,
+                                             (None, "no class", "no eligible class with a positive deficit"))
             if tile is not None:
                 values = tuple(value - tile.cells if index == served else value
                                for index, value in enumerate(values))
                 successor = Deficits(values, served)
             else:
                 successor = Deficits(values, state.last)
-            outcomes[state] = (successor, tile, reason, added, served)
+            outcomes[state] = (successor, tile, reason, added, served, kind)
 
         self.match(decision, commit, outcomes)
 
@@ -309,9 +315,9 @@ class LegalSet:
         checked = self.history[turn + CHECK_CYCLE]
         before_check = self.history[turn + CHECK_CYCLE - 1]
         ending = self.history[turn + END_CYCLE]
+        credits = checked.accs[acc].cell_credits
         bus_checked = self.bus[turn + CHECK_CYCLE]
         bus_ending = self.bus[turn + END_CYCLE]
-        credits = ending.accs[acc].cell_credits
 
         def passes(tile):
             return (checked.holds(tile) and not before_check.droppable(tile) and not checked.droppable(tile)
@@ -319,38 +325,42 @@ class LegalSet:
 
         choices = {}
         for index, ranked in decision.ranked.items():
-            tile = next((candidate for candidate in ranked if passes(candidate)), None)
+            passing = [candidate for candidate in ranked if passes(candidate)]
+            tile = passing[0] if passing else None
+            kind = "winner" if tile is ranked[0] else "runner-up"
+            reason = None
             if tile is None:
+                kind = "candidates gone"
                 reason = f"class {index}: winner and runner-up gone or to be dropped"
             elif tile.cells > credits:
+                kind = "held for cell credits"
                 reason = f"class {index}: {describe(tile)} needs more than the {credits} cell credits"
-                tile = None
             elif not ending.can_turn(acc):
+                kind = "turn lost"
                 reason = f"class {index}: accelerator {acc} can no longer take a turn"
-                tile = None
             elif commit is not None and commit.drop:
+                kind = "drop on the bus"
                 reason = f"class {index}: a drop on the bus"
-                tile = None
-            else:
-                reason = None
-            choices[index] = (tile, reason)
+            choices[index] = (None if reason else tile, kind, reason)
         return choices
 
     def match(self, decision, commit, outcomes):
         turn = decision.turn
         late_seen = self.history[turn + CHECK_CYCLE - 1]
         kept = {}
-        for state, (successor, tile, _, added, _) in outcomes.items():
+        for state, (successor, tile, _, added, _, kind) in outcomes.items():
             if commit is None or commit.drop:
                 fits = tile is None
             else:
                 fits = (tile is not None and commit.takes(tile) and commit.acc == decision.acc
                         and commit.late == is_late(late_seen.now, tile.late_time))
             if fits:
-                kept[successor] = added
+                kept[successor] = (added, kind)
         if kept:
             self.states = set(kept)
-            self.additions += any(kept.values())
+            added, kind = next(iter(kept.values()))
+            self.additions += added
+            self.outcomes[kind] += 1
             if commit is not None and not commit.drop:
                 self.checked_dispatches += 1
             if self.trace:
@@ -362,7 +372,7 @@ class LegalSet:
             f"a drop" if commit.drop else
             f"dispatch of {self.committed(commit)} to accelerator {commit.acc}, late {int(commit.late)}")
         expected = []
-        for state, (_, tile, reason, added, served) in outcomes.items():
+        for state, (_, tile, reason, added, served, _) in outcomes.items():
             outcome = (f"dispatch of {describe(tile)}, late {int(is_late(late_seen.now, tile.late_time))}"
                        if tile is not None else f"nothing ({reason})")
             expected.append(f"from deficits {list(state.values)} after class {state.last}"

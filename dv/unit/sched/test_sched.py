@@ -959,6 +959,12 @@ async def test_random_stress(dut):
             enable = list(bench.config.enable)
             enable[rng.randrange(1, NUM_ACCS)] ^= 1
             bench.set_config(enable=tuple(enable))
+        elif roll < 0.004:
+            bench.set_config(weight=tuple(rng.choice((1, 6, 12, 24, 48, 96)) for _ in range(NUM_CLASSES)))
+        elif roll < 0.0045:
+            affinity = list(bench.config.affinity)
+            affinity[rng.randrange(1, NUM_ACCS)] ^= 1 << rng.randrange(NUM_MODELS)
+            bench.set_config(affinity=tuple(affinity))
         await bench.step()
     for accelerator in bench.accs:
         if accelerator.flushing:
@@ -970,4 +976,5 @@ async def test_random_stress(dut):
     model = bench.model
     dut._log.info(f"{model.checked_dispatches} dispatches and {model.checked_drops} drops checked, "
                   f"{model.turns} turns, {model.additions} of them adding quanta")
+    dut._log.info(f"turn outcomes {dict(model.outcomes)}")
     expect(dispatches > 500 and drops > 20, f"too little traffic: {dispatches} dispatches, {drops} drops")
