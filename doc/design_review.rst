@@ -219,3 +219,19 @@ Yvetot-TDF test plan.
      - A positive deficit saturates at ``CLASS_WEIGHT`` plus 128 cells, at
        most 1.6 percentage points of an 8,192-cell window.
      - ``test_sched.py::test_s6_saturation``
+   * - S7
+     - Accelerator turns that find no eligible class with a positive
+       deficit add the quanta whether or not they commit, and many end
+       without a commit (cell credits short, candidates taken, no eligible
+       head). The scheduler testbench sees only the commits, so it cannot
+       tell how often the quanta were added, and in a random run 636 of
+       1,551 commits fell outside the legal set it could compute.
+     - unverified
+     - The interface specification gives the turn order and the cycle in
+       which a decision reads each input, so every turn and every quantum
+       addition follows from the scheduler's inputs, and the commit bus
+       shows the outcome.
+     - ``test_sched.py::test_random_stress``,
+       ``test_sched_mutants.py::test_counter_events`` and the other
+       scheduler unit tests, which check every commit against the turn
+       that made it

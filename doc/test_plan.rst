@@ -334,9 +334,30 @@ Scheduler unit tests
 --------------------
 
 The scheduler runs alone (``test_sched.py``). The bench plays the queue
-manager, the dispatcher and the tracker, and checks every commit against the
-model's legal set, taken over the head-file and configuration states of the
-16 cycles before the commit.
+manager, the dispatcher and the tracker. Its model runs the scheduler of the
+interface specification turn by turn from the scheduler's inputs and the
+commit bus alone:
+
+- it gives the accelerator turns in round-robin order from the turn
+  conditions it sees, and holds an accelerator out while its own decision is
+  in flight,
+- it reads each decision's view, candidate checks, cell credits and
+  ``CLASS_WEIGHT`` in the cycles of the Decision timing table,
+- it updates the deficits at the end of every cycle, with the quantum
+  additions of turns that commit nothing, the bound, the charge and the
+  clear of idle classes.
+
+Every commit is asserted. A dispatch must be exactly the tile, accelerator
+and late flag that its turn gives, a turn that must dispatch may not leave
+the bus empty unless a drop takes it, and a dispatch without a turn fails.
+The specification gives no round-robin class position after reset, so the
+model keeps one deficit state for each start position that the commits have
+not ruled out (after the first dispatch one is left).
+
+Drops have no read cycles in the table. A drop passes when its head was to
+be dropped in the commit cycle or in one of the 16 cycles before, with
+``head_drop_room`` high in the commit cycle and the late flag of two cycles
+before.
 
 .. list-table::
    :header-rows: 1
@@ -380,7 +401,9 @@ model's legal set, taken over the head-file and configuration states of the
        class when an earlier commit took the winner, and the dispatch rate
        is printed
    * - ``test_random_stress``
-     - random traffic, credits, flushes, closes and configuration
+     - random traffic, credits, flushes, closes, and changes of
+       ``ACC_CTRL.ENABLE``, ``ACC_AFFINITY`` and ``CLASS_WEIGHT``, with
+       every commit checked. It prints the turns and what each turn did
 
 Planned
 -------
@@ -425,7 +448,7 @@ directed tests in their own benches:
      - Shows
    * - ``test_sched_mutants.py::test_counter_events``
      - dispatch, late and drop counts of mixed traffic, with closed frames on
-       streams of both late policies
+       streams of both late policies, and every commit checked by the model
    * - ``test_writer_mutants.py::test_w_held_off``
      - W held off for hundreds of cycles at a time while AW and B run, with
        the memory taking AW far ahead of W, and every byte still in place
@@ -439,8 +462,8 @@ directed tests in their own benches:
 Known issues
 ------------
 
-- ``test_sched.py::test_random_stress`` fails and is marked as an expected
-  failure. 636 of 1,551 commits fall outside the model's legal set, because
-  the model cannot follow the many turns that add quanta without
-  committing. Whether the scheduler is wrong at any of those commits is not
-  settled.
+- The scheduler bench checks a drop against the head states of the 16
+  cycles before it, because the interface specification gives no read cycle
+  for a drop. A drop that reads its head a few cycles off is not caught.
+- The specification gives no round-robin class position after reset. The
+  scheduler bench accepts any start position.

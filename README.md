@@ -119,10 +119,6 @@ tests in the `make test` run on Verilator.
   update, the frame sequencer's context update (-54 ps) and the queue
   manager's class check (-34 ps). Figures move by 20 ps or more between
   runs.
-- `test_sched.py::test_random_stress` fails and is marked as an expected
-  failure. 636 of 1,551 commits fall outside the model's legal set, because
-  the model cannot follow the many turns that add quanta without
-  committing. Whether the scheduler is wrong at any of them is not settled.
 - The fabric acts on one timeout per accelerator within about 42 cycles plus
   the cycles taken by commits, which never wait at the tag state port. When
   many tiles of one accelerator time out together and every other urgent
@@ -152,9 +148,11 @@ tests in the `make test` run on Verilator.
   empty, where the fabric holds the port and admits the tile later, and it
   has no head drop at frame close. `test_tag_pool_and_buffer_full` and
   `test_s4_head_drop_at_close` correct the model by hand for these.
-- The scheduler bench's model also flags class choices outside its legal
-  set when about 200 tiles are queued at once (`test_counter_events` only
-  logs them), for the same reason as `test_random_stress`.
+- The scheduler bench checks a drop against the head states of the 16
+  cycles before it, because the interface specification gives no read cycle
+  for a drop. A drop that reads its head a few cycles off is not caught.
+- The interface specification gives no round-robin class position after
+  reset, so the scheduler bench accepts any start position.
 - `test_deadlines` arrives smoothly and leaves little queueing, so it barely
   exercises the least-slack order; the scheduler's unit tests check that
   order decision by decision.
