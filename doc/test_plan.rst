@@ -342,7 +342,8 @@ commit bus alone:
   conditions it sees, and holds an accelerator out while its own decision is
   in flight,
 - it reads each decision's view, candidate checks, cell credits and
-  ``CLASS_WEIGHT`` in the cycles of the Decision timing table,
+  ``CLASS_WEIGHT`` in the cycles that the interface specification gives
+  under Decision timing,
 - it updates the deficits at the end of every cycle, with the quantum
   additions of turns that commit nothing, the bound, the charge and the
   clear of idle classes.
@@ -354,7 +355,7 @@ The specification gives no round-robin class position after reset, so the
 model keeps one deficit state for each start position that the commits have
 not ruled out (after the first dispatch one is left).
 
-Drops have no read cycles in the table. A drop passes when its head was to
+The specification gives no read cycles for a drop. A drop passes when its head was to
 be dropped in the commit cycle or in one of the 16 cycles before, with
 ``head_drop_room`` high in the commit cycle and the late flag of two cycles
 before.
