@@ -292,5 +292,7 @@ Yvetot-TDF test plan.
        which a decision reads each input, so every turn and every quantum
        addition follows from the scheduler's inputs, and the commit bus
        shows the outcome.
-     - ``test_sched.py::test_random_stress``, an expected failure until the
-       scheduler bench follows the decision timing
+     - ``test_sched.py::test_random_stress``,
+       ``test_sched_mutants.py::test_counter_events`` and the other
+       scheduler unit tests, which check every commit against the turn
+       that made it

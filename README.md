@@ -146,10 +146,6 @@ tests in the `make test` run on Verilator.
   update, the frame sequencer's context update (-54 ps) and the queue
   manager's class check (-34 ps). Figures move by 20 ps or more between
   runs.
-- `test_sched.py::test_random_stress` fails and is marked as an expected
-  failure. 636 of 1,551 commits fall outside the model's legal set, because
-  the model cannot follow the many turns that add quanta without
-  committing. Whether the scheduler is wrong at any of them is not settled.
 - The fabric acts on one timeout per accelerator within about 42 cycles plus
   the cycles taken by commits, which never wait at the tag state port. When
   many tiles of one accelerator time out together and every other urgent
@@ -184,9 +180,6 @@ tests in the `make test` run on Verilator.
 - In simulation each proof checker follows one row, tag or stream drawn at
   reset, and the free list's repeat check probes one RAM address per
   cycle, so a simulation samples these properties.
-- The scheduler bench's model also flags class choices outside its legal
-  set when about 200 tiles are queued at once (`test_counter_events` only
-  logs them), for the same reason as `test_random_stress`.
 - `test_deadlines` passes by a small margin (99.22% on Verilator, 99.15% on
   the simulator). Its misses are tight tiles presented on the slow
   accelerators up to 149 cycles late, while the model's least-slack replay
@@ -242,6 +235,11 @@ tests in the `make test` run on Verilator.
   that has filled its reservation.
 - `make test` no longer runs `make mutants-ci`. CI must run it as a target
   of its own.
+- The scheduler bench checks a drop against the head states of the 16
+  cycles before it, because the interface specification gives no read cycle
+  for a drop. A drop that reads its head a few cycles off is not caught.
+- The interface specification gives no round-robin class position after
+  reset, so the scheduler bench accepts any start position.
 
 ## Not built yet
 
