@@ -31,6 +31,8 @@ module ytd_tile_tracker_timer
     output gen_t [NUM_ACCS-1:0]                 timeout_gen
 );
 
+  localparam int unsigned REQUEST_DEPTH = 2;
+
   // PORT TIME
   // Each accelerator has a time base that advances only in the cycles in which its result port
   // was ready, so that no wait counts the fabric's own backpressure. port_ready arrives one cycle
@@ -50,8 +52,8 @@ module ytd_tile_tracker_timer
   // WAIT EVENTS
   // A sent report is new in its first cycle, which is one cycle after the handshake of the
   // tile's last beat. The writer reports a header beat one cycle after the port. Both are
-  // registered once more, so starts and stops reach the table two cycles after the port and
-  // the start time read from port_time is that of the handshake.
+  // registered once more, so starts and stops reach the slot match two cycles after the port
+  // and the start time read from port_time there is that of the handshake.
   logic [NUM_ACCS-1:0] sent_valid_last;
   logic [NUM_ACCS-1:0] sent_ready_last;
   logic [NUM_ACCS-1:0] start_valid;
@@ -80,50 +82,92 @@ module ytd_tile_tracker_timer
     stop_tag_id <= header_tag_id;
   end
 
-  // WAIT TABLE
-  logic [NUM_ACCS-1:0][NUM_SLOTS-1:0] waiting;
-  time_t [NUM_ACCS-1:0][NUM_SLOTS-1:0] wait_start;
-  gen_t [NUM_ACCS-1:0][NUM_SLOTS-1:0] wait_gen;
-
   // SLOT MATCH
-  // A stop matches a waiting slot or a start of the same cycle, and wins over that start,
-  // because the header came later.
+  // Only the tags are compared here. The matches are registered and applied to the wait table
+  // in the next cycle, where the generations decide, so no match reaches the sweep or a timeout
+  // request in the cycle it is found.
   logic [NUM_ACCS-1:0][NUM_SLOTS-1:0] start_hit;
   logic [NUM_ACCS-1:0][NUM_SLOTS-1:0] stop_hit;
   logic [NUM_ACCS-1:0][NUM_SLOTS-1:0] release_hit;
+  gen_t [NUM_ACCS-1:0] start_hit_gen;
+  gen_t [NUM_ACCS-1:0] stop_hit_gen;
+  time_t [NUM_ACCS-1:0] start_hit_time;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      start_hit   <= '0;
+      stop_hit    <= '0;
+      release_hit <= '0;
+    end else begin
+      for (int acc = 0; acc < NUM_ACCS; acc++) begin
+        for (int slot = 0; slot < NUM_SLOTS; slot++) begin
+          start_hit[acc][slot] <= start_valid[acc] && occupied[acc][slot]
+              && (slot_tag[acc][slot] == start_tag[acc]);
+          stop_hit[acc][slot] <= stop_valid[acc] && occupied[acc][slot]
+              && (slot_tag[acc][slot] == stop_tag_id[acc].tag);
+          release_hit[acc][slot] <= release_valid && (release_acc == acc_t'(acc))
+              && (release_slot == JOB_SLOT_W'(slot));
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int acc = 0; acc < NUM_ACCS; acc++) begin
+      start_hit_gen[acc]  <= start_gen[acc];
+      stop_hit_gen[acc]   <= stop_tag_id[acc].gen;
+      start_hit_time[acc] <= port_time[acc];
+    end
+  end
+
+  // WAIT TABLE
+  // A slot remembers the generation of the last header seen for its tag. A start whose tile's
+  // header has already been seen starts no wait, because an accelerator may present its result
+  // before it has taken the tile's last beat.
+  logic [NUM_ACCS-1:0][NUM_SLOTS-1:0] waiting;
+  logic [NUM_ACCS-1:0][NUM_SLOTS-1:0] answered;
+  time_t [NUM_ACCS-1:0][NUM_SLOTS-1:0] wait_start;
+  gen_t [NUM_ACCS-1:0][NUM_SLOTS-1:0] wait_gen;
+  gen_t [NUM_ACCS-1:0][NUM_SLOTS-1:0] answer_gen;
+
+  logic [NUM_ACCS-1:0][NUM_SLOTS-1:0] start_answered;
+  logic [NUM_ACCS-1:0][NUM_SLOTS-1:0] stop_ends;
   logic [NUM_ACCS-1:0][NUM_SLOTS-1:0] fire_hit;
-  logic [NUM_ACCS-1:0][NUM_SLOTS-1:0] touched;
-  logic [NUM_ACCS-1:0][NUM_SLOTS-1:0] cleared;  // touched or its request raised
-  logic [NUM_ACCS-1:0] fire;
-  logic [NUM_ACCS-1:0][JOB_SLOT_W-1:0] pick_slot;
-  logic [JOB_SLOT_W-1:0] fire_slot;  // slot of the sweep's last stage
+  logic [NUM_ACCS-1:0][NUM_SLOTS-1:0] cleared;  // wait ended, restarted or its request raised
 
   always_comb begin
     for (int acc = 0; acc < NUM_ACCS; acc++) begin
       for (int slot = 0; slot < NUM_SLOTS; slot++) begin
-        gen_t slot_gen;
-        start_hit[acc][slot] = start_valid[acc] && occupied[acc][slot]
-            && (slot_tag[acc][slot] == start_tag[acc]);
-        slot_gen = start_hit[acc][slot] ? start_gen[acc] : wait_gen[acc][slot];
-        stop_hit[acc][slot] = stop_valid[acc] && (waiting[acc][slot] || start_hit[acc][slot])
-            && (slot_tag[acc][slot] == stop_tag_id[acc].tag) && (slot_gen == stop_tag_id[acc].gen);
-        release_hit[acc][slot] = release_valid && (release_acc == acc_t'(acc))
-            && (release_slot == JOB_SLOT_W'(slot));
-        touched[acc][slot] = start_hit[acc][slot] || stop_hit[acc][slot] || release_hit[acc][slot];
+        start_answered[acc][slot] = (answered[acc][slot]
+            && (answer_gen[acc][slot] == start_hit_gen[acc]))
+            || (stop_hit[acc][slot] && (stop_hit_gen[acc] == start_hit_gen[acc]));
+        stop_ends[acc][slot] = stop_hit[acc][slot] && waiting[acc][slot]
+            && (wait_gen[acc][slot] == stop_hit_gen[acc]);
+        cleared[acc][slot] = release_hit[acc][slot] || start_hit[acc][slot]
+            || stop_ends[acc][slot] || fire_hit[acc][slot];
       end
     end
   end
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      waiting <= '0;
+      waiting  <= '0;
+      answered <= '0;
     end else begin
       for (int acc = 0; acc < NUM_ACCS; acc++) begin
         for (int slot = 0; slot < NUM_SLOTS; slot++) begin
-          if (release_hit[acc][slot] || stop_hit[acc][slot] || fire_hit[acc][slot]) begin
+          if (release_hit[acc][slot] || fire_hit[acc][slot]) begin
             waiting[acc][slot] <= 1'b0;
           end else if (start_hit[acc][slot]) begin
-            waiting[acc][slot] <= 1'b1;
+            waiting[acc][slot] <= !start_answered[acc][slot];
+          end else if (stop_ends[acc][slot]) begin
+            waiting[acc][slot] <= 1'b0;
+          end
+
+          if (release_hit[acc][slot]) begin
+            answered[acc][slot] <= 1'b0;
+          end else if (stop_hit[acc][slot]) begin
+            answered[acc][slot] <= 1'b1;
           end
         end
       end
@@ -134,8 +178,11 @@ module ytd_tile_tracker_timer
     for (int acc = 0; acc < NUM_ACCS; acc++) begin
       for (int slot = 0; slot < NUM_SLOTS; slot++) begin
         if (start_hit[acc][slot]) begin
-          wait_start[acc][slot] <= port_time[acc];
-          wait_gen[acc][slot]   <= start_gen[acc];
+          wait_start[acc][slot] <= start_hit_time[acc];
+          wait_gen[acc][slot]   <= start_hit_gen[acc];
+        end
+        if (stop_hit[acc][slot]) begin
+          answer_gen[acc][slot] <= stop_hit_gen[acc];
         end
       end
     end
@@ -143,17 +190,21 @@ module ytd_tile_tracker_timer
 
   // SWEEP
   // Every cycle the sweep reads one slot of each accelerator, the same slot number for all.
-  // A slot that any event touches while it is in the sweep is left for the next pass, so the
+  // A slot whose wait is cleared while it is in the sweep is left for the next pass, so the
   // flag read at the start still holds when the timeout is raised.
+  localparam int unsigned HALF_W = TIME_W / 2;
+
   logic [JOB_SLOT_W-1:0] sweep_slot;
   logic [JOB_SLOT_W-1:0] elapsed_slot;
   logic [JOB_SLOT_W-1:0] compare_slot;
+  logic [JOB_SLOT_W-1:0] expire_slot;
+  logic [JOB_SLOT_W-1:0] fire_slot;  // slot of the sweep's last stage
   logic [NUM_ACCS-1:0] read_valid;
   logic [NUM_ACCS-1:0] elapsed_valid;
+  logic [NUM_ACCS-1:0] compare_valid;
   logic [NUM_ACCS-1:0] expired;
   time_t [NUM_ACCS-1:0] read_start;
   time_t [NUM_ACCS-1:0] read_time;
-  time_t [NUM_ACCS-1:0] elapsed;
   logic timer_on;
 
   assign timer_on = timeout != '0;
@@ -163,20 +214,21 @@ module ytd_tile_tracker_timer
       sweep_slot <= '0;
       elapsed_slot <= '0;
       compare_slot <= '0;
+      expire_slot <= '0;
       fire_slot <= '0;
       read_valid <= '0;
       elapsed_valid <= '0;
-      expired <= '0;
+      compare_valid <= '0;
     end else begin
       sweep_slot   <= sweep_slot + 1'b1;
       elapsed_slot <= sweep_slot;
       compare_slot <= elapsed_slot;
-      fire_slot    <= compare_slot;
+      expire_slot  <= compare_slot;
+      fire_slot    <= expire_slot;
       for (int acc = 0; acc < NUM_ACCS; acc++) begin
         read_valid[acc] <= waiting[acc][sweep_slot] && !cleared[acc][sweep_slot];
         elapsed_valid[acc] <= read_valid[acc] && !cleared[acc][elapsed_slot];
-        expired[acc] <= elapsed_valid[acc] && !cleared[acc][compare_slot] && timer_on
-            && (elapsed[acc] >= timeout);
+        compare_valid[acc] <= elapsed_valid[acc] && !cleared[acc][compare_slot];
       end
     end
   end
@@ -185,15 +237,76 @@ module ytd_tile_tracker_timer
     for (int acc = 0; acc < NUM_ACCS; acc++) begin
       read_start[acc] <= wait_start[acc][sweep_slot];
       read_time[acc]  <= port_time[acc];
-      elapsed[acc]    <= read_time[acc] - read_start[acc];
     end
   end
 
-  always_comb begin
+  // ELAPSED TIME AND COMPARE
+  // The subtraction and the compare with TIMEOUT are split into 16-bit halves over two stages,
+  // because a 32-bit carry chain does not fit the cycle. With a borrow from the low half the
+  // elapsed time is one less in the high half, so both cases are compared and the borrow picks.
+  logic [NUM_ACCS-1:0][HALF_W:0] elapsed_low;  // with the borrow on top
+  logic [NUM_ACCS-1:0][HALF_W-1:0] elapsed_high;
+  logic [NUM_ACCS-1:0] borrow;
+  logic [NUM_ACCS-1:0] high_above;
+  logic [NUM_ACCS-1:0] high_equal;
+  logic [NUM_ACCS-1:0] high_above_less;  // high half minus one
+  logic [NUM_ACCS-1:0] high_equal_less;
+  logic [NUM_ACCS-1:0] low_reached;
+  logic [HALF_W:0] timeout_high_next;
+
+  always_ff @(posedge clk) begin
     for (int acc = 0; acc < NUM_ACCS; acc++) begin
-      for (int slot = 0; slot < NUM_SLOTS; slot++) begin
-        fire_hit[acc][slot] = fire[acc] && (pick_slot[acc] == JOB_SLOT_W'(slot));
-        cleared[acc][slot]  = touched[acc][slot] || fire_hit[acc][slot];
+      elapsed_low[acc] <= {1'b0, read_time[acc][HALF_W-1:0]} - {1'b0, read_start[acc][HALF_W-1:0]};
+      elapsed_high[acc] <= read_time[acc][TIME_W-1:HALF_W] - read_start[acc][TIME_W-1:HALF_W];
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    timeout_high_next <= {1'b0, timeout[TIME_W-1:HALF_W]} + 1'b1;
+  end
+
+  always_ff @(posedge clk) begin
+    for (int acc = 0; acc < NUM_ACCS; acc++) begin
+      borrow[acc] <= elapsed_low[acc][HALF_W];
+      high_above[acc] <= elapsed_high[acc] > timeout[TIME_W-1:HALF_W];
+      high_equal[acc] <= elapsed_high[acc] == timeout[TIME_W-1:HALF_W];
+      high_above_less[acc] <= {1'b0, elapsed_high[acc]} > timeout_high_next;
+      high_equal_less[acc] <= {1'b0, elapsed_high[acc]} == timeout_high_next;
+      low_reached[acc] <= elapsed_low[acc][HALF_W-1:0] >= timeout[HALF_W-1:0];
+    end
+  end
+
+  // TIMEOUT CHANGES
+  // A new TIMEOUT drops the expiry flags and every compare in the sweep, and the next pass finds
+  // the expiries under the new value.
+  localparam int unsigned SETTLE_CYCLES = 4;
+
+  time_t timeout_last;
+  logic [2:0] settle;
+
+  always_ff @(posedge clk) begin
+    timeout_last <= timeout;
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      settle <= '0;
+    end else if (timeout != timeout_last) begin
+      settle <= 3'(SETTLE_CYCLES);
+    end else if (settle != '0) begin
+      settle <= settle - 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      expired <= '0;
+    end else begin
+      for (int acc = 0; acc < NUM_ACCS; acc++) begin
+        expired[acc] <= compare_valid[acc] && !cleared[acc][expire_slot] && timer_on
+            && (settle == '0) && (timeout == timeout_last)
+            && (borrow[acc] ? (high_above_less[acc] || (high_equal_less[acc] && low_reached[acc]))
+                            : (high_above[acc] || (high_equal[acc] && low_reached[acc])));
       end
     end
   end
@@ -203,18 +316,11 @@ module ytd_tile_tracker_timer
   // that the expiries of one accelerator go out back to back and not one per sweep pass. The
   // slot keeps waiting until then, so that a header or release still clears its flag.
   logic [NUM_ACCS-1:0][NUM_SLOTS-1:0] due;
-  logic [NUM_ACCS-1:0] pick_valid;
-  time_t timeout_last;
-
-  // A new TIMEOUT drops the flags, and the next pass finds the expiries under the new value.
-  always_ff @(posedge clk) begin
-    timeout_last <= timeout;
-  end
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       due <= '0;
-    end else if (timeout != timeout_last) begin
+    end else if ((timeout != timeout_last) || (settle != '0)) begin
       due <= '0;
     end else begin
       for (int acc = 0; acc < NUM_ACCS; acc++) begin
@@ -229,36 +335,76 @@ module ytd_tile_tracker_timer
     end
   end
 
-  // lowest due slot of each accelerator
-  always_comb begin
+  // DUE PICK
+  // The lowest flagged slot is picked into a register, and its request is raised in the next
+  // cycle if the slot is still flagged. A slot cannot time out twice while another slot of its
+  // accelerator is flagged, because it is only freed through requests that go after timeouts
+  // at the tag state port, so at most fifteen go ahead of any one.
+  logic [NUM_ACCS-1:0] pick_valid;
+  logic [NUM_ACCS-1:0][JOB_SLOT_W-1:0] pick_slot;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      pick_valid <= '0;
+    end else begin
+      for (int acc = 0; acc < NUM_ACCS; acc++) begin
+        pick_valid[acc] <= due[acc] != '0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
     for (int acc = 0; acc < NUM_ACCS; acc++) begin
-      pick_valid[acc] = due[acc] != '0;
-      pick_slot[acc]  = '0;
+      pick_slot[acc] <= '0;
       for (int slot = NUM_SLOTS - 1; slot >= 0; slot--) begin
         if (due[acc][slot]) begin
-          pick_slot[acc] = JOB_SLOT_W'(slot);
+          pick_slot[acc] <= JOB_SLOT_W'(slot);
         end
       end
     end
   end
 
   // TIMEOUT REQUESTS
-  // One request per accelerator waits for the tag state port.
+  // Each accelerator queues up to two requests for the tag state port, so that the next one is
+  // waiting when the port takes the first. A request is raised from registered matches only. A
+  // header or release matched in the same cycle is not seen, and the request then loses its
+  // compare-and-set on the generation at the tag state port. A header of another generation
+  // held on the port does not hold the request back.
+  logic [NUM_ACCS-1:0] fire;
+  logic [NUM_ACCS-1:0][REQUEST_DEPTH-1:0] request_valid;
+  logic [NUM_ACCS-1:0][REQUEST_DEPTH-1:0][JOB_SLOT_W-1:0] request_slot;
+  tag_t [NUM_ACCS-1:0][REQUEST_DEPTH-1:0] request_tag;
+  gen_t [NUM_ACCS-1:0][REQUEST_DEPTH-1:0] request_gen;
+  logic [NUM_ACCS-1:0] request_head;
+  logic [NUM_ACCS-1:0] request_tail;
+  logic [NUM_ACCS-1:0] touched_pick;
+
   always_comb begin
     for (int acc = 0; acc < NUM_ACCS; acc++) begin
-      fire[acc] = pick_valid[acc] && !touched[acc][pick_slot[acc]] && !timeout_valid[acc];
+      touched_pick[acc] = start_hit[acc][pick_slot[acc]] || stop_ends[acc][pick_slot[acc]]
+          || release_hit[acc][pick_slot[acc]];
+      fire[acc] = pick_valid[acc] && due[acc][pick_slot[acc]] && !touched_pick[acc]
+          && !(&request_valid[acc]);
+      for (int slot = 0; slot < NUM_SLOTS; slot++) begin
+        fire_hit[acc][slot] = fire[acc] && (pick_slot[acc] == JOB_SLOT_W'(slot));
+      end
     end
   end
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      timeout_valid <= '0;
+      request_valid <= '0;
+      request_head  <= '0;
+      request_tail  <= '0;
     end else begin
       for (int acc = 0; acc < NUM_ACCS; acc++) begin
+        if (timeout_valid[acc] && timeout_ready[acc]) begin
+          request_valid[acc][request_head[acc]] <= 1'b0;
+          request_head[acc] <= !request_head[acc];
+        end
         if (fire[acc]) begin
-          timeout_valid[acc] <= 1'b1;
-        end else if (timeout_ready[acc]) begin
-          timeout_valid[acc] <= 1'b0;
+          request_valid[acc][request_tail[acc]] <= 1'b1;
+          request_tail[acc] <= !request_tail[acc];
         end
       end
     end
@@ -267,10 +413,19 @@ module ytd_tile_tracker_timer
   always_ff @(posedge clk) begin
     for (int acc = 0; acc < NUM_ACCS; acc++) begin
       if (fire[acc]) begin
-        timeout_slot[acc] <= pick_slot[acc];
-        timeout_tag[acc]  <= slot_tag[acc][pick_slot[acc]];
-        timeout_gen[acc]  <= wait_gen[acc][pick_slot[acc]];
+        request_slot[acc][request_tail[acc]] <= pick_slot[acc];
+        request_tag[acc][request_tail[acc]]  <= slot_tag[acc][pick_slot[acc]];
+        request_gen[acc][request_tail[acc]]  <= wait_gen[acc][pick_slot[acc]];
       end
+    end
+  end
+
+  always_comb begin
+    for (int acc = 0; acc < NUM_ACCS; acc++) begin
+      timeout_valid[acc] = request_valid[acc][request_head[acc]];
+      timeout_slot[acc]  = request_slot[acc][request_head[acc]];
+      timeout_tag[acc]   = request_tag[acc][request_head[acc]];
+      timeout_gen[acc]   = request_gen[acc][request_head[acc]];
     end
   end
 
