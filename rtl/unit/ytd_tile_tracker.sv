@@ -229,6 +229,7 @@ module ytd_tile_tracker
       .sent_valid        (sent.sent_valid),
       .sent_ready        (sent.sent_ready),
       .sent_tag          (sent.sent_tag),
+      .sent_gen          (sent.sent_gen),
       .discard_valid     (sent.discard_valid),
       .discard_ready     (sent.discard_ready),
       .discard_tag       (sent.discard_tag),

@@ -48,6 +48,7 @@ module ytd_tile_tracker_state
     input  logic [NUM_ACCS-1:0] sent_valid,
     output logic [NUM_ACCS-1:0] sent_ready,
     input  tag_t [NUM_ACCS-1:0] sent_tag,
+    input  gen_t [NUM_ACCS-1:0] sent_gen,
     input  logic [NUM_ACCS-1:0] discard_valid,
     output logic [NUM_ACCS-1:0] discard_ready,
     input  tag_t [NUM_ACCS-1:0] discard_tag,
@@ -144,31 +145,80 @@ module ytd_tile_tracker_state
     end
   end
 
-  // ARBITRATION
-  // Commits cannot wait, and grants would otherwise take every cycle the commits leave. The
-  // requesters behind them therefore get at least one in every RESERVE_PERIOD cycles without a
-  // commit, and flush reports and timeouts go first among them, so that their wait is bounded
-  // by the nine urgent requesters and not by the traffic.
-  localparam int unsigned RESERVE_PERIOD = 2;
-  localparam int unsigned RESERVE_W = $clog2(RESERVE_PERIOD);
+  // CHECK BUFFER
+  // Result checks wait in a queue of two, whose ready is a register. The writer's result port
+  // takes a header in the cycle its check is accepted, so a ready from the arbiter would run from
+  // the round robin pointer to res_tready in one cycle.
+  localparam int unsigned CHECK_DEPTH = 2;
 
+  logic check_push;
+  logic check_pop;
+  logic check_head;
+  logic check_tail;
+  logic [1:0] check_count;
+  logic check_pending;
+  tag_id_t check_queue_tag_id[CHECK_DEPTH];
+  acc_t check_queue_acc[CHECK_DEPTH];
+  tag_id_t check_head_tag_id;
+  acc_t check_head_acc;
+
+  assign check_ready = check_count != 2'(CHECK_DEPTH);
+  assign check_push = check_valid && check_ready;
+  assign check_pending = check_count != '0;
+  assign check_head_tag_id = check_queue_tag_id[check_head];
+  assign check_head_acc = check_queue_acc[check_head];
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      check_head  <= 1'b0;
+      check_tail  <= 1'b0;
+      check_count <= '0;
+    end else begin
+      check_count <= check_count + 2'(check_push) - 2'(check_pop);
+      if (check_push) begin
+        check_tail <= !check_tail;
+      end
+      if (check_pop) begin
+        check_head <= !check_head;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (check_push) begin
+      check_queue_tag_id[check_tail] <= check_tag_id;
+      check_queue_acc[check_tail] <= check_acc;
+    end
+  end
+
+  // ARBITRATION
+  // Commits cannot wait and always take the port. Every other requester is chosen one cycle
+  // ahead into a registered turn, so that no ready and no event field waits on a round robin in
+  // the cycle it is used. A turn that meets a commit is held. Timeouts go first, round robin over
+  // the accelerators, then flush reports, then the rest round robin. Grants and the rest take
+  // turns, so each gets at least one in two cycles without a commit. The requester served in a
+  // cycle is not chosen for the next one, because its next request is not known yet.
   logic [REQ_SPAN-1:0] request;
-  logic [REQ_SPAN-1:0] urgent_request;
+  logic [REQ_SPAN-1:0] candidate;
+  logic [REQ_SPAN-1:0] normal_candidate;
   logic [REQ_SPAN-1:0] served;
   logic [REQ_W-1:0] pointer;
-  logic [REQ_W-1:0] urgent_pointer;
+  logic [ACC_W-1:0] timeout_pointer;
   logic [REQ_W-1:0] normal_choice;
-  logic [REQ_W-1:0] urgent_choice;
-  logic [REQ_W-1:0] choice;
-  logic any_request;
-  logic any_urgent;
-  logic [RESERVE_W-1:0] starve_count;
-  logic reserved;
+  logic [ACC_W-1:0] timeout_choice;
+  logic any_normal;
+  logic any_timeout;
+  logic turn_valid;
+  logic [REQ_W-1:0] turn;
+  logic hold_turn;
   logic others_served;
+  logic others_last;  // the last cycle without a commit served the rest, not a grant
+  logic others_last_next;
+  logic [2:0] grant_count_next;
 
   always_comb begin
     request = '0;
-    request[REQ_CHECK] = check_valid;
+    request[REQ_CHECK] = check_pending;
     request[REQ_END] = end_valid;
     request[REQ_FLUSH] = flush_valid;
     for (int port = 0; port < NUM_PORTS; port++) begin
@@ -181,83 +231,88 @@ module ytd_tile_tracker_state
     end
   end
 
+  assign others_served = !commit_valid && turn_valid && request[turn];
+  assign grant_pop = !commit_valid && !others_served && (grant_count != '0);
+  assign hold_turn = turn_valid && !others_served && request[turn];
+
   always_comb begin
-    urgent_request = '0;
-    urgent_request[REQ_FLUSH] = flush_valid;
-    urgent_request[REQ_TIMEOUT+:NUM_ACCS] = timeout_valid;
+    candidate = request;
+    if (others_served) begin
+      candidate[turn] = 1'b0;
+    end
+    normal_candidate = candidate;
+    normal_candidate[REQ_FLUSH] = 1'b0;
+    normal_candidate[REQ_TIMEOUT+:NUM_ACCS] = '0;
   end
 
   always_comb begin
     normal_choice = '0;
-    any_request   = 1'b0;
+    any_normal = 1'b0;
     for (int offset = REQ_SPAN - 1; offset >= 0; offset--) begin
       logic [REQ_W-1:0] index;
       index = pointer + REQ_W'(offset);
-      if (request[index]) begin
+      if (normal_candidate[index]) begin
         normal_choice = index;
-        any_request   = 1'b1;
+        any_normal = 1'b1;
       end
     end
   end
 
   always_comb begin
-    urgent_choice = '0;
-    any_urgent = 1'b0;
-    for (int offset = REQ_SPAN - 1; offset >= 0; offset--) begin
-      logic [REQ_W-1:0] index;
-      index = urgent_pointer + REQ_W'(offset);
-      if (urgent_request[index]) begin
-        urgent_choice = index;
-        any_urgent = 1'b1;
+    timeout_choice = '0;
+    any_timeout = 1'b0;
+    for (int offset = NUM_ACCS - 1; offset >= 0; offset--) begin
+      logic [ACC_W-1:0] acc;
+      acc = timeout_pointer + ACC_W'(offset);
+      if (candidate[REQ_TIMEOUT+32'(acc)]) begin
+        timeout_choice = acc;
+        any_timeout = 1'b1;
       end
     end
   end
 
-  assign choice = any_urgent ? urgent_choice : normal_choice;
-
-  // starve_count counts the cycles in which requesters waited behind a grant. It holds at the
-  // top through commits, so the reserved cycle is the next one without a commit.
-  assign reserved = starve_count == RESERVE_W'(RESERVE_PERIOD - 1);
-  assign grant_pop = !commit_valid && (grant_count != '0) && !(reserved && any_request);
-  assign others_served = !commit_valid && !grant_pop && any_request;
+  assign grant_count_next = grant_count + 3'(grant_valid) - 3'(grant_pop);
+  assign others_last_next = others_served || (others_last && !grant_pop);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      starve_count <= '0;
-    end else if (others_served || !any_request) begin
-      starve_count <= '0;
-    end else if (!reserved) begin
-      starve_count <= starve_count + 1'b1;
+      turn_valid <= 1'b0;
+      turn <= '0;
+      pointer <= '0;
+      timeout_pointer <= '0;
+      others_last <= 1'b0;
+    end else begin
+      others_last <= others_last_next;
+      if (!hold_turn) begin
+        turn_valid <= 1'b0;
+        if (any_timeout) begin
+          turn_valid <= 1'b1;
+          turn <= REQ_W'(REQ_TIMEOUT) + REQ_W'(timeout_choice);
+          timeout_pointer <= timeout_choice + 1'b1;
+        end else if (candidate[REQ_FLUSH]) begin
+          turn_valid <= 1'b1;
+          turn <= REQ_W'(REQ_FLUSH);
+        end else if (any_normal && (grant_count_next == '0 || !others_last_next)) begin
+          turn_valid <= 1'b1;
+          turn <= normal_choice;
+          pointer <= normal_choice + 1'b1;
+        end
+      end
     end
   end
 
   always_comb begin
     served = '0;
-    if (others_served) begin
-      served[choice] = 1'b1;
-    end
+    served[turn] = others_served;
   end
 
-  assign check_ready = served[REQ_CHECK];
+  assign check_pop = served[REQ_CHECK];
   assign end_ready = served[REQ_END];
   assign flush_ready = served[REQ_FLUSH];
   assign admit_end_ready = served[REQ_ADMIT+:NUM_PORTS];
   assign sent_ready = served[REQ_SENT+:NUM_ACCS];
   assign discard_ready = served[REQ_DISCARD+:NUM_ACCS];
   assign timeout_ready = served[REQ_TIMEOUT+:NUM_ACCS];
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      pointer <= '0;
-      urgent_pointer <= '0;
-    end else if (others_served) begin
-      if (any_urgent) begin
-        urgent_pointer <= urgent_choice + 1'b1;
-      end else begin
-        pointer <= normal_choice + 1'b1;
-      end
-    end
-  end
 
   // EVENT SELECT
   logic select_valid;
@@ -283,45 +338,48 @@ module ytd_tile_tracker_state
       select_tag  = commit_tag;
       select_acc  = commit_acc;
       select_slot = commit_slot;
+    end else if (others_served) begin
+      if (32'(turn) == REQ_CHECK) begin
+        select_kind = EVENT_CHECK;
+        select_tag  = check_head_tag_id.tag;
+        select_gen  = check_head_tag_id.gen;
+        select_acc  = check_head_acc;
+      end else if (32'(turn) == REQ_END) begin
+        select_kind   = EVENT_END;
+        select_tag    = end_tag_id.tag;
+        select_gen    = end_tag_id.gen;
+        select_reason = end_reason;
+      end else if (32'(turn) == REQ_FLUSH) begin
+        select_kind = EVENT_FLUSH;
+        select_tag  = flush_tag;
+        select_acc  = flush_acc;
+        select_slot = flush_slot;
+      end else if (32'(turn) < REQ_SENT) begin
+        select_kind = EVENT_ADMIT_END;
+        select_tag  = admit_end_tag[PORT_W'(32'(turn)-REQ_ADMIT)];
+      end else if (32'(turn) < REQ_DISCARD) begin
+        select_kind = EVENT_SENT;
+        select_acc  = acc_t'(32'(turn) - REQ_SENT);
+        select_tag  = sent_tag[select_acc];
+        select_gen  = sent_gen[select_acc];
+      end else if (32'(turn) < REQ_TIMEOUT) begin
+        select_kind = EVENT_DISCARD;
+        select_acc  = acc_t'(32'(turn) - REQ_DISCARD);
+        select_tag  = discard_tag[select_acc];
+      end else begin
+        select_kind = EVENT_TIMEOUT;
+        select_acc  = acc_t'(32'(turn) - REQ_TIMEOUT);
+        select_tag  = timeout_tag[select_acc];
+        select_gen  = timeout_gen[select_acc];
+        select_slot = timeout_slot[select_acc];
+      end
     end else if (grant_pop) begin
       select_kind  = EVENT_GRANT;
       select_tag   = grant_queue_tag[grant_read_pointer].tag;
       select_gen   = grant_queue_tag[grant_read_pointer].gen;
       select_class = grant_queue_class[grant_read_pointer];
-    end else if (!any_request) begin
-      select_valid = 1'b0;
-    end else if (32'(choice) == REQ_CHECK) begin
-      select_kind = EVENT_CHECK;
-      select_tag  = check_tag_id.tag;
-      select_gen  = check_tag_id.gen;
-      select_acc  = check_acc;
-    end else if (32'(choice) == REQ_END) begin
-      select_kind   = EVENT_END;
-      select_tag    = end_tag_id.tag;
-      select_gen    = end_tag_id.gen;
-      select_reason = end_reason;
-    end else if (32'(choice) == REQ_FLUSH) begin
-      select_kind = EVENT_FLUSH;
-      select_tag  = flush_tag;
-      select_acc  = flush_acc;
-      select_slot = flush_slot;
-    end else if (32'(choice) < REQ_SENT) begin
-      select_kind = EVENT_ADMIT_END;
-      select_tag  = admit_end_tag[PORT_W'(32'(choice)-REQ_ADMIT)];
-    end else if (32'(choice) < REQ_DISCARD) begin
-      select_kind = EVENT_SENT;
-      select_acc  = acc_t'(32'(choice) - REQ_SENT);
-      select_tag  = sent_tag[select_acc];
-    end else if (32'(choice) < REQ_TIMEOUT) begin
-      select_kind = EVENT_DISCARD;
-      select_acc  = acc_t'(32'(choice) - REQ_DISCARD);
-      select_tag  = discard_tag[select_acc];
     end else begin
-      select_kind = EVENT_TIMEOUT;
-      select_acc  = acc_t'(32'(choice) - REQ_TIMEOUT);
-      select_tag  = timeout_tag[select_acc];
-      select_gen  = timeout_gen[select_acc];
-      select_slot = timeout_slot[select_acc];
+      select_valid = 1'b0;
     end
   end
 
@@ -489,10 +547,11 @@ module ytd_tile_tracker_state
           lost   = !finish;
         end
         EVENT_SENT: begin
-          if (current.state == TAG_DISPATCHED && same_acc) begin
+          if (current.state == TAG_DISPATCHED && same_gen && same_acc) begin
             write = 1'b1;
             write_record.state = TAG_SENT;
-          end else begin
+          end else if (!(current.state == TAG_WRITING && same_gen && same_acc)) begin
+            // A result taken before the tile's last beat leaves nothing to do
             lost = 1'b1;
           end
         end
