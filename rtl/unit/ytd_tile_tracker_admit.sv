@@ -327,12 +327,15 @@ module ytd_tile_tracker_admit
 
   // CLASS TAG COUNTS
   // The shared count is summed afresh every cycle, one cycle late, and the step of that cycle is added
-  // back, so a reservation changed while tags are held is followed without drift.
+  // back, so a reservation changed while tags are held is followed without drift. Each class's share
+  // above its reservation is registered before the sum, which then adds the step of its own cycle,
+  // because the compare with the reservation and the four-way add do not fit one cycle.
   logic [NUM_CLASSES-1:0] take_class;
   logic [NUM_CLASSES-1:0] give_class;
   logic [NUM_CLASSES-1:0] end_class;
   logic signed [3:0] shared_step;
   logic [NUM_CLASSES-1:0][TAG_COUNT_W-1:0] shared_over;
+  logic [NUM_CLASSES-1:0][TAG_COUNT_W-1:0] shared_over_last;
 
   for (genvar class_index = 0; class_index < NUM_CLASSES; class_index++) begin : g_over
     assign shared_over[class_index] =
@@ -395,6 +398,7 @@ module ytd_tile_tracker_admit
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       used <= '0;
+      shared_over_last <= '0;
       shared_sum <= '0;
       shared_step_last <= '0;
       reserve_plus_one <= '0;
@@ -406,7 +410,9 @@ module ytd_tile_tracker_admit
         reserve_plus_one[class_index] <= class_cfg[class_index].tag_reserve + 1'b1;
       end
       shared_step_last <= shared_step;
-      shared_sum <= shared_over[0] + shared_over[1] + shared_over[2] + shared_over[3];
+      shared_over_last <= shared_over;
+      shared_sum <= shared_over_last[0] + shared_over_last[1] + shared_over_last[2]
+          + shared_over_last[3] + TAG_COUNT_W'(shared_step_last);
       shared_total <= SHARED_W'(NUM_TAGS) - $signed(
           SHARED_W'(class_cfg[0].tag_reserve) + SHARED_W'(class_cfg[1].tag_reserve)
           + SHARED_W'(class_cfg[2].tag_reserve) + SHARED_W'(class_cfg[3].tag_reserve)
