@@ -58,6 +58,20 @@ module ytd_tile_tracker_checker
     input tag_t [NUM_ACCS-1:0]                 timeout_tag,
     input logic [NUM_ACCS-1:0][ NUM_SLOTS-1:0] slot_occupied,
     input logic [NUM_ACCS-1:0][ NUM_SLOTS-1:0] slot_waiting,
+    input tag_t [NUM_ACCS-1:0][ NUM_SLOTS-1:0] slot_tag,
+
+    // TIMER
+    input time_t                                          timeout,
+    input time_t [NUM_ACCS-1:0]                           port_time,
+    input time_t [NUM_ACCS-1:0][ NUM_SLOTS-1:0]           wait_start,
+    input gen_t  [NUM_ACCS-1:0][ NUM_SLOTS-1:0]           wait_gen,
+    input logic  [NUM_ACCS-1:0][ NUM_SLOTS-1:0]           slot_answered,
+    input logic  [NUM_ACCS-1:0][ NUM_SLOTS-1:0]           release_pending,
+    input gen_t  [NUM_ACCS-1:0][ NUM_SLOTS-1:0]           answer_gen,
+    input logic  [NUM_ACCS-1:0][           1:0]           request_valid,
+    input logic  [NUM_ACCS-1:0][           1:0][JOB_SLOT_W-1:0] request_slot,
+    input logic  [NUM_ACCS-1:0]                           header_valid,
+    input tag_id_t [NUM_ACCS-1:0]                         header_tag_id,
 
     // INTERNAL QUEUES
     input logic       return_push,
@@ -152,15 +166,24 @@ module ytd_tile_tracker_checker
       check_acc
   ));
 
-  a_check_answer :
-  assert property (@(posedge clk) disable iff (!rst_n) check_valid && check_ready |-> ##2 check_resp_valid);
+  // Checks wait in a queue of two and then go through the two stages of the tag state port
+  localparam int unsigned CHECKS_OPEN_MAX = 4;
+
+  logic [2:0] checks_open;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      checks_open <= '0;
+    end else begin
+      checks_open <= checks_open + 3'(check_valid && check_ready) - 3'(check_resp_valid);
+    end
+  end
 
   a_check_answer_only :
-  assert property (@(posedge clk) disable iff (!rst_n) check_resp_valid |-> $past(
-      check_valid, 2
-  ) && $past(
-      check_ready, 2
-  ));
+  assert property (@(posedge clk) disable iff (!rst_n) check_resp_valid |-> checks_open != '0);
+
+  a_checks_open_bounded :
+  assert property (@(posedge clk) disable iff (!rst_n) checks_open <= 3'(CHECKS_OPEN_MAX));
 
   a_end_held :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -198,9 +221,10 @@ module ytd_tile_tracker_checker
         timeout_tag[acc]
     ));
 
+    // The timer applies a release one cycle after the slot table
     a_waiting_slot_occupied :
     assert property (@(posedge clk) disable iff (!rst_n)
-        (slot_waiting[acc] & ~slot_occupied[acc]) == '0);
+        (slot_waiting[acc] & ~slot_occupied[acc] & ~release_pending[acc]) == '0);
   end
 
   // QUEUES
@@ -235,9 +259,12 @@ module ytd_tile_tracker_checker
       grant_valid && !grant_pop |-> grant_backlog < 3'd4);
 
   // URGENT WAITS
-  // Flush reports and timeouts are served within nine reserved turns of two cycles each,
-  // counting only the cycles without a commit, which always takes the port.
-  localparam int unsigned URGENT_WAIT_MAX = 18;
+  // The tag state port chooses its next request one cycle ahead, timeouts first, round robin over
+  // the accelerators, then flush reports. A timeout therefore waits for the cycle of its choice,
+  // a request chosen before it arrived and the other seven. A flush report waits for at most one
+  // timeout of every job slot, because no slot can be freed and time out again while it waits.
+  localparam int unsigned TIMEOUT_WAIT_MAX = NUM_ACCS + 1;
+  localparam int unsigned REPORT_WAIT_MAX = NUM_ACCS * NUM_SLOTS + 2;
   localparam int unsigned WAIT_W = 8;
 
   logic [NUM_ACCS:0] urgent_valid;
@@ -261,11 +288,126 @@ module ytd_tile_tracker_checker
     end
   end
 
-  for (genvar requester = 0; requester <= NUM_ACCS; requester++) begin : g_urgent
-    a_urgent_wait_bounded :
+  for (genvar acc = 0; acc < NUM_ACCS; acc++) begin : g_timeout_wait
+    a_timeout_wait_bounded :
     assert property (@(posedge clk) disable iff (!rst_n)
-        urgent_wait[requester] < WAIT_W'(URGENT_WAIT_MAX))
-    else $error("urgent requester %0d waited %0d cycles", requester, urgent_wait[requester]);
+        urgent_wait[acc] <= WAIT_W'(TIMEOUT_WAIT_MAX))
+    else $error("timeout of accelerator %0d waited %0d cycles", acc, urgent_wait[acc]);
+  end
+
+  a_report_wait_bounded :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      urgent_wait[NUM_ACCS] <= WAIT_W'(REPORT_WAIT_MAX))
+  else $error("flush report waited %0d cycles", urgent_wait[NUM_ACCS]);
+
+  // TIME TO ACT ON A TIMEOUT
+  // Counted from the first cycle in which port_time shows the wait at TIMEOUT, which is two
+  // cycles after the port, to the cycle in which the port takes the request. The compare-and-set
+  // follows two cycles later, so the interface's 160 cycles leave 156 here. Cycles with a commit
+  // are not counted, as the interface specification states.
+  localparam int unsigned ACT_LIMIT = 156;
+  localparam int unsigned ACT_W = 9;
+
+  logic [NUM_ACCS-1:0][NUM_SLOTS-1:0] overdue;
+  logic [NUM_ACCS-1:0][NUM_SLOTS-1:0][ACT_W-1:0] act_wait;
+
+  always_comb begin
+    for (int acc = 0; acc < NUM_ACCS; acc++) begin
+      for (int slot = 0; slot < NUM_SLOTS; slot++) begin
+        overdue[acc][slot] = slot_waiting[acc][slot] && (timeout != '0)
+            && (time_t'(port_time[acc] - wait_start[acc][slot]) >= timeout);
+        for (int entry = 0; entry < 2; entry++) begin
+          if (request_valid[acc][entry] && request_slot[acc][entry] == JOB_SLOT_W'(slot)) begin
+            overdue[acc][slot] = 1'b1;
+          end
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      act_wait <= '0;
+    end else begin
+      for (int acc = 0; acc < NUM_ACCS; acc++) begin
+        for (int slot = 0; slot < NUM_SLOTS; slot++) begin
+          if (!overdue[acc][slot] || (timeout_valid[acc] && timeout_ready[acc]
+                                      && timeout_slot[acc] == JOB_SLOT_W'(slot))) begin
+            act_wait[acc][slot] <= '0;
+          end else if (!commit_valid && act_wait[acc][slot] != '1) begin
+            act_wait[acc][slot] <= act_wait[acc][slot] + 1'b1;
+          end
+        end
+      end
+    end
+  end
+
+  for (genvar acc = 0; acc < NUM_ACCS; acc++) begin : g_act
+    for (genvar slot = 0; slot < NUM_SLOTS; slot++) begin : g_slot
+      a_timeout_acted :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          act_wait[acc][slot] <= ACT_W'(ACT_LIMIT))
+      else $error("timeout of accelerator %0d slot %0d not taken %0d cycles after TIMEOUT", acc, slot,
+                  act_wait[acc][slot]);
+    end
+  end
+
+  // HEADERS STOP WAITS
+  // The checker keeps the generation of the last header seen for each tag on each result port,
+  // three cycles late, which is when the timer has applied it. From then on no slot of that port
+  // may wait for that tag and generation, whether the header came before the tile's last beat or
+  // after it.
+  localparam int unsigned HEADER_DELAY = 3;
+
+  logic [HEADER_DELAY-1:0][NUM_ACCS-1:0] header_valid_late;
+  tag_id_t [HEADER_DELAY-1:0][NUM_ACCS-1:0] header_tag_id_late;
+  logic [NUM_ACCS-1:0][NUM_TAGS-1:0] header_seen;
+  gen_t [NUM_ACCS-1:0][NUM_TAGS-1:0] header_gen;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      header_valid_late <= '0;
+    end else begin
+      header_valid_late <= {header_valid_late[HEADER_DELAY-2:0], header_valid};
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    header_tag_id_late <= {header_tag_id_late[HEADER_DELAY-2:0], header_tag_id};
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      header_seen <= '0;
+    end else begin
+      for (int acc = 0; acc < NUM_ACCS; acc++) begin
+        if (free_valid) begin
+          header_seen[acc][free_tag] <= 1'b0;
+        end
+        if (header_valid_late[HEADER_DELAY-1][acc]) begin
+          header_seen[acc][header_tag_id_late[HEADER_DELAY-1][acc].tag] <= 1'b1;
+          header_gen[acc][header_tag_id_late[HEADER_DELAY-1][acc].tag] <=
+              header_tag_id_late[HEADER_DELAY-1][acc].gen;
+        end
+      end
+    end
+  end
+
+  for (genvar acc = 0; acc < NUM_ACCS; acc++) begin : g_header
+    for (genvar slot = 0; slot < NUM_SLOTS; slot++) begin : g_slot
+      a_answered_no_wait :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          slot_waiting[acc][slot] |->
+          !(slot_answered[acc][slot] && answer_gen[acc][slot] == wait_gen[acc][slot]));
+
+      a_header_stops_wait :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          slot_waiting[acc][slot] |->
+          !(header_seen[acc][slot_tag[acc][slot]]
+            && header_gen[acc][slot_tag[acc][slot]] == wait_gen[acc][slot]))
+      else $error("accelerator %0d slot %0d waits for tag %0d after its result header", acc, slot,
+                  slot_tag[acc][slot]);
+    end
   end
 
   a_abandon_one_port :
