@@ -337,9 +337,35 @@ gives the tag back when the tile is refused. A grant writes the descriptor
 into each reader's own RAM copy.
 
 Each accelerator has a table of 16 job slots, taken at commit and freed when
-the tile's result has been received or the tile ends missing. Timeouts
-(not built yet) will sweep one slot per cycle, so an expired slot is seen
-within 128 cycles.
+the tile's result has been received or the tile ends missing.
+
+The timer keeps a wait flag, start time and generation per job slot. The
+dispatcher's report of a tile's last beat starts a wait, and the writer's
+report of a result header stops it. Both are matched to a slot by tag, and
+the matches are registered before the generations are compared and the
+table is written, so no tag compare reaches a timeout request in the same
+cycle. A slot also keeps the generation of the last header seen for its tag,
+and a start for that generation starts no wait. This covers an accelerator
+that presents its result before it takes the tile's last beat.
+
+A sweep reads one slot of every accelerator per cycle, so each slot is read
+once in 16 cycles, and compares its elapsed port time with ``TIMEOUT`` in
+16-bit halves over four register stages. An expired slot is flagged until
+its request is raised. Each accelerator picks its lowest flagged slot into a
+register and raises it in the next cycle into a queue of two requests for
+the tag state port, from registered flags only. A header
+or release in the cycle of the request is not seen there, and the request
+then loses its compare-and-set.
+
+The tag state port serves one request per cycle. Commits always go first.
+Every other request is chosen one cycle ahead into a registered turn, so
+that no ready to another unit depends on the round robin. Timeouts come
+first, round robin over the accelerators, then flush reports, then the
+grants and the other requests, which take turns. A requester is not chosen
+for the cycle after it was served. Result checks wait in a queue of two
+whose ready is a register, because the writer's result port takes a header
+in the cycle its check is accepted. The time to act on a timeout is
+derived in the interface specification, section Timeouts.
 
 An accelerator is flushed when its ``acc_error`` rises, when ``acc_reset``
 rises outside a flush, and on a register flush. Every flush includes a reset

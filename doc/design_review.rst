@@ -4,7 +4,8 @@ Yvetot-TDF design review
 The plan was checked against the requirements before design work by
 working concrete cases through it, and a fault was kept only when a failing
 case showed it (R1 to R14). A second pass over the plan added six cases (S1
-to S6). Every fault led to a change in the plan or the specification, except
+to S6). Cases found later in synthesis and in the timeout design are T1 to
+T4. Every fault led to a change in the plan or the specification, except
 where the table gives the reason for none. Later changes to the architecture
 get the same check.
 
@@ -219,3 +220,57 @@ Yvetot-TDF test plan.
      - A positive deficit saturates at ``CLASS_WEIGHT`` plus 128 cells, at
        most 1.6 percentage points of an 8,192-cell window.
      - ``test_sched.py::test_s6_saturation``
+   * - T1
+     - The timer compared a start tag with the slot table, then the header's
+       generation with the chosen one, and the result gated the pick of an
+       expired slot, which fed back into the sweep flags. Synthesis put this
+       at -177.1 ps at the slow corner, 21 levels.
+     - timing
+     - Tag matches are registered, and the generations are compared and the
+       wait table written in the next cycle. A timeout request is raised from
+       registered flags only. A header or release in the cycle of the
+       request is caught by the compare-and-set at the tag state port.
+     - ``make synth`` (tracker paths),
+       ``test_faults.py::test_r7_timeout_meets_result``,
+       ``test_faults.py::test_timeout_waits``,
+       ``test_faults.py::test_random_timeouts``
+   * - T2
+     - The layout estimate of synthesis ran from the round robin pointer of
+       the tag state port through ``check_ready`` and the writer's header
+       take to ``res_tready[4]``, -37.5 ps.
+     - timing
+     - Result checks wait in a queue of two in the tracker, whose ready is a
+       register. The tag state port chooses every request but commits one
+       cycle ahead into a registered turn, so no ready to another unit
+       depends on its round robin. A check is answered two cycles later at
+       the earliest, and no requester is served in two consecutive cycles.
+     - ``make synth`` (estimate report),
+       ``test_faults.py::test_r7_timeout_meets_result``,
+       ``test_faults.py::test_r6_flush_mid_result``
+   * - T3
+     - Sixteen tiles of accelerator 0 time out together while flush reports
+       and the other accelerators' timeouts keep the tag state port busy. The
+       accelerator raised one timeout at a time, and each waited up to 19
+       cycles, so the eighth passed the 160 cycles of the interface
+       specification and the sixteenth took about 330.
+     - bound missed
+     - Timeouts go ahead of every request but commits, round robin over the
+       accelerators, and each accelerator queues two requests. The worst
+       case is 155 cycles without commits, as derived in the interface
+       specification, section Timeouts.
+     - ``test_timeouts.py::test_timeouts_under_load``, assertion
+       ``a_timeout_acted``
+   * - T4
+     - An accelerator presents the result of a tile while the fabric still
+       sends the tile's last beats. The header found no wait and was
+       dropped, and the last beat then started one. After ``TIMEOUT`` the
+       tag was timed out while its result was being written, lost its
+       compare-and-set and counted in ``CAS_LOST``, as did the last beat's
+       report.
+     - wrong count
+     - Each job slot keeps the generation of the last header seen for its
+       tag, and a start for that generation starts no wait. A last-beat
+       report for a tag whose result is already being written changes
+       nothing and is not counted.
+     - ``test_timeouts.py::test_early_result_header``, assertions
+       ``a_header_stops_wait`` and ``a_answered_no_wait``

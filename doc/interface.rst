@@ -480,9 +480,35 @@ Each wait starts the timer from zero. Cycles in which the fabric holds
 ``res_tready`` low never count, and they pause a wait without restarting it.
 While no result is in progress on a port, the fabric holds ``res_tready``
 high, so the wait for a header counts every cycle in which the port is free.
+An accelerator may present a result header before the handshake of the
+tile's last beat. No wait for the header then starts, and the report of the
+last beat changes nothing and counts in no counter.
+
 A tile times out when one wait reaches ``TIMEOUT`` cycles, and the fabric
-acts on it within 160 cycles after that. A wait that ends sooner never times
-the tile out.
+acts on it within 160 cycles after that. Cycles in which the scheduler
+commits a dispatch or a drop are not counted, because commits never wait for
+the tag state. The bound holds however many tiles time out together. A wait
+that ends sooner never times the tile out.
+
+The worst case is every job slot of every accelerator timing out in the same
+cycle while every other request for the tag state is pending:
+
+- The wait is seen 2 cycles after the port. Each job slot is looked at once
+  in 16 cycles and its timeout is raised 7 cycles later, so at most 24
+  cycles pass before it is raised.
+- An accelerator raises its timeouts one at a time, lowest job slot first.
+  A slot cannot time out twice while another slot of its accelerator waits
+  to be raised, so at most 15 of its own go first.
+- Timeouts go ahead of every other request except commits, round robin
+  over the accelerators, so each accelerator has one taken in every 8
+  cycles. Requests are chosen one cycle ahead, and one request of another
+  kind can already be chosen when the first timeout is raised, which adds
+  2 cycles.
+- The tag state is written 2 cycles after the request is taken.
+
+That gives at most 24 + 2 + 16 x 8 - 1 + 2 = 155 cycles. The tiles that a
+flush ends missing are ended after the pending timeouts, so they can end up
+to 128 cycles later under the same load.
 
 A timed-out tile ends missing and is counted in ``TIMEOUT`` and ``MISSING``.
 Its tag and job slot stay held until its result arrives or its accelerator
@@ -1082,6 +1108,11 @@ Accelerators
        timeout, or discarded as ``STALE_RESULT`` with the tile timed out.
        Exactly one of the two happens, and a timeout that finds the tag
        already changed is counted in ``CAS_LOST``.
+   * - a result header and the last beat of the same tile
+     - A header presented before the last beat is taken is checked like
+       any other, and no wait for the header starts. The tile does not time
+       out while its result is presented, and nothing is counted in
+       ``CAS_LOST`` or ``TIMEOUT``.
    * - a timeout and a flush of the same tile
      - The tile ends missing once and ``MISSING`` counts it once. Whether
        ``TIMEOUT`` also counts it is free.

@@ -287,6 +287,25 @@ compare every counter with the model.
      - a result that stops after two rows times out, its record comes before
        the rest arrives, and the rest writes nothing (S2)
 
+Timeouts (``test_timeouts.py``) read the tag state port's commits and
+timeout writes inside the fabric to measure the time to act.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Shows
+   * - ``test_timeouts_under_load``
+     - 16 silent tiles on each of accelerators 0 to 3 wait under a long
+       ``TIMEOUT``, and a write of 400 puts every wait past it in the same
+       cycle, while accelerators 4 to 7 commit and send results and 7 is
+       flushed. Each timeout is written within 160 cycles of the new value
+       applying, not counting commit cycles (T3)
+   * - ``test_early_result_header``
+     - result headers taken while 2 to 4 beats of the tile are still
+       unsent, with the tail held 4 to 15 cycles and ``TIMEOUT`` at 40. Each
+       tile is written, and ``TIMEOUT`` and ``CAS_LOST`` do not move (T4)
+
 Cover points
 ------------
 
@@ -400,10 +419,6 @@ Planned
      - a result packet cut by the accelerator's reset without ``tlast``, and
        the next result after the flush written whole. The accelerator model
        finishes a packet it has started today
-   * - tag state port under load
-     - ``test_faults.py::test_timeouts_under_commits``
-     - timeouts and flush reports act within their bounds while commits and
-       grants use the tag state port in most cycles
 
 Line and branch coverage (``make coverage``, 90 % and the cover points
 above) and formal proofs (``make formal``) do not exist yet.

@@ -123,15 +123,6 @@ tests in the `make test` run on Verilator.
   failure. 636 of 1,551 commits fall outside the model's legal set, because
   the model cannot follow the many turns that add quanta without
   committing. Whether the scheduler is wrong at any of them is not settled.
-- The fabric acts on one timeout per accelerator within about 42 cycles plus
-  the cycles taken by commits, which never wait at the tag state port. When
-  many tiles of one accelerator time out together and every other urgent
-  request is busy, each later one adds up to 19 cycles, so the eighth can
-  pass the 160 cycles of the interface specification. No test loads the
-  tag state port that far.
-- A result header presented before the tile's last beat is accepted starts
-  a wait after it, which can raise a timeout that then loses its
-  compare-and-set and counts in `CAS_LOST`.
 - A decision in flight takes the runner-up of its class when an earlier
   commit took the winner. A third decision on the same class in the
   pipeline loses its turn.
