@@ -60,6 +60,7 @@ module ytd_tile_tracker_admit
 
   localparam int unsigned GRANT_BACKLOG_LIMIT = 4;
   localparam int unsigned SHARED_W = TAG_COUNT_W + 3;
+  localparam int unsigned LATE_SPLIT = 16;
 
   // STAGE REGISTERS
   logic r_valid;
@@ -79,6 +80,7 @@ module ytd_tile_tracker_admit
   port_t h_port;
   desc_t h_desc;
   estimate_t h_min_estimate;
+  logic [TIME_W-LATE_SPLIT-1:0] h_estimate_high_next;  // high part of the estimate plus one
   tag_id_t h_tag;
   logic h_tag_taken;
   logic h_cells_taken;
@@ -254,6 +256,7 @@ module ytd_tile_tracker_admit
       h_port <= g_port;
       h_desc <= g_desc;
       h_min_estimate <= g_min_estimate;
+      h_estimate_high_next <= (TIME_W - LATE_SPLIT)'(g_min_estimate[ESTIMATE_W-1:LATE_SPLIT]) + 1'b1;
       h_tag <= g_tag;
       h_tag_taken <= g_tag_taken;
       h_cells_taken <= g_cells_taken;
@@ -287,6 +290,19 @@ module ytd_tile_tracker_admit
     end
   end
 
+  // LATE TIME
+  // The deadline less the estimate is split at bit 16 with both high results formed, because a
+  // 32-bit carry chain from the sequencer's answer does not fit the cycle.
+  logic [LATE_SPLIT:0] late_low;  // with the borrow on top
+  logic [TIME_W-LATE_SPLIT-1:0] late_high;
+  logic [TIME_W-LATE_SPLIT-1:0] late_high_borrow;
+
+  assign late_low = {1'b0, window_resp_deadline[LATE_SPLIT-1:0]}
+      - {1'b0, h_min_estimate[LATE_SPLIT-1:0]};
+  assign late_high = window_resp_deadline[TIME_W-1:LATE_SPLIT]
+      - (TIME_W - LATE_SPLIT)'(h_min_estimate[ESTIMATE_W-1:LATE_SPLIT]);
+  assign late_high_borrow = window_resp_deadline[TIME_W-1:LATE_SPLIT] - h_estimate_high_next;
+
   always_ff @(posedge clk) begin
     if (h_valid) begin
       o_ok <= (h_status == ADMIT_OK);
@@ -298,7 +314,7 @@ module ytd_tile_tracker_admit
       o_status <= h_status;
       o_context <= window_resp_context;
       o_deadline <= window_resp_deadline;
-      o_late_time <= window_resp_deadline - TIME_W'(h_min_estimate);
+      o_late_time <= {late_low[LATE_SPLIT] ? late_high_borrow : late_high, late_low[LATE_SPLIT-1:0]};
     end
   end
 
