@@ -103,7 +103,8 @@ module ytd_result_writer
 
   // ROW ENGINES AND BURST BUFFERS
   logic [NUM_ACCS-1:0] beat_write;
-  out_beat_t [NUM_ACCS-1:0] beat_out;
+  logic [NUM_ACCS-1:0][AXI_STRB_W-1:0] beat_strb;
+  logic [NUM_ACCS-1:0][AXI_DATA_W-1:0] beat_data;
   logic [NUM_ACCS-1:0][BUFFER_COUNT_W-1:0] buffer_used;
   logic [NUM_ACCS-1:0] buffer_read;
   out_beat_t [NUM_ACCS-1:0] buffer_beat;
@@ -143,7 +144,8 @@ module ytd_result_writer
         .decide_context   (decide_context),
         .decide_tile_index(decide_tile_index),
         .beat_write       (beat_write[port]),
-        .beat_out         (beat_out[port]),
+        .beat_strb        (beat_strb[port]),
+        .beat_data        (beat_data[port]),
         .buffer_used      (buffer_used[port]),
         .queue_head       (queue_head[port]),
         .queue_valid      (queue_valid[port]),
@@ -159,7 +161,8 @@ module ytd_result_writer
         .clk       (clk),
         .rst_n     (rst_n),
         .write     (beat_write[port]),
-        .write_beat(beat_out[port]),
+        .write_strb(beat_strb[port]),
+        .write_data(beat_data[port]),
         .read      (buffer_read[port]),
         .read_beat (buffer_beat[port]),
         .used      (buffer_used[port])
@@ -282,18 +285,42 @@ module ytd_result_writer
     return COUNT_STEP_W'(total);
   endfunction
 
+  // The port pulses are registered before they are counted, to keep the port count off
+  // the result streams. Counters move two cycles after their event.
+  logic stale_held;
+  logic late_held;
+  logic write_error_held;
+  logic [NUM_ACCS-1:0] flush_held;
+  logic [NUM_ACCS-1:0] result_error_held;
+  logic [NUM_ACCS-1:0] result_length_held;
+  logic [NUM_ACCS-1:0] timed_out_held;
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
+      stale_held <= 1'b0;
+      late_held <= 1'b0;
+      write_error_held <= 1'b0;
+      flush_held <= '0;
+      result_error_held <= '0;
+      result_length_held <= '0;
+      timed_out_held <= '0;
       events <= '0;
     end else begin
+      stale_held <= stale_result;
+      late_held <= late_result;
+      write_error_held <= write_error;
+      flush_held <= flush_result;
+      result_error_held <= result_error;
+      result_length_held <= result_length;
+      timed_out_held <= timed_out;
       events <= '0;
-      events[CNT_STALE_RESULT] <= COUNT_STEP_W'(stale_result);
-      events[CNT_LATE_RESULT] <= COUNT_STEP_W'(late_result);
-      events[CNT_FLUSH_RESULT] <= count_ports(flush_result);
-      events[CNT_RESULT_ERROR] <= count_ports(result_error);
-      events[CNT_RESULT_LENGTH] <= count_ports(result_length);
-      events[CNT_WRITE_ERROR] <= COUNT_STEP_W'(write_error);
-      events[CNT_TIMEOUT] <= count_ports(timed_out);
+      events[CNT_STALE_RESULT] <= COUNT_STEP_W'(stale_held);
+      events[CNT_LATE_RESULT] <= COUNT_STEP_W'(late_held);
+      events[CNT_FLUSH_RESULT] <= count_ports(flush_held);
+      events[CNT_RESULT_ERROR] <= count_ports(result_error_held);
+      events[CNT_RESULT_LENGTH] <= count_ports(result_length_held);
+      events[CNT_WRITE_ERROR] <= COUNT_STEP_W'(write_error_held);
+      events[CNT_TIMEOUT] <= count_ports(timed_out_held);
     end
   end
 

@@ -6,7 +6,8 @@ module ytd_result_writer_burst_buffer
     input  logic                           clk,
     input  logic                           rst_n,
     input  logic                           write,
-    input  out_beat_t                      write_beat,
+    input  logic      [    AXI_STRB_W-1:0] write_strb,
+    input  logic      [    AXI_DATA_W-1:0] write_data,  // one cycle after write
     input  logic                           read,
     output out_beat_t                      read_beat,   // one cycle after read
     output logic      [BUFFER_COUNT_W-1:0] used
@@ -15,6 +16,9 @@ module ytd_result_writer_burst_buffer
   logic [BUFFER_ADDR_W-1:0] write_ptr;
   logic [BUFFER_ADDR_W-1:0] read_ptr;
   logic [$bits(out_beat_t)-1:0] read_word;
+  logic slot_write;
+  logic [BUFFER_ADDR_W-1:0] slot_addr;
+  logic [AXI_STRB_W-1:0] slot_strb;
   logic ram_write;
   logic [BUFFER_ADDR_W-1:0] ram_write_addr;
   out_beat_t ram_write_beat;
@@ -32,26 +36,37 @@ module ytd_result_writer_burst_buffer
       if (read) begin
         read_ptr <= read_ptr + 1'b1;
       end
-      used <= used + BUFFER_COUNT_W'(write) - BUFFER_COUNT_W'(read);
+      // Up or down, to keep an adder off the late write
+      if (write && !read) begin
+        used <= used + 1'b1;
+      end else if (read && !write) begin
+        used <= used - 1'b1;
+      end
     end
   end
 
-  // WRITE REGISTER
-  // The beat is registered once more before the RAM to keep the byte rotation off the
-  // macro pins. Its burst passes the port queue and the issue stage first, so the beat
-  // is read at least one cycle after this late write.
+  // WRITE REGISTERS
+  // The slot and strobes wait one cycle for the data, which the row engine forms in the
+  // cycle after the write, and the beat is registered once more before the RAM to keep the
+  // byte rotation off the macro pins. The RAM is written two cycles after write. Its burst
+  // passes the port queue and both issue stages first, so the beat is read at least one
+  // cycle after this late write.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      ram_write <= 1'b0;
+      slot_write <= 1'b0;
+      ram_write  <= 1'b0;
     end else begin
-      ram_write <= write;
+      slot_write <= write;
+      ram_write  <= slot_write;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (write) begin
-      ram_write_addr <= write_ptr;
-      ram_write_beat <= write_beat;
+    slot_addr <= write_ptr;
+    slot_strb <= write_strb;
+    if (slot_write) begin
+      ram_write_addr <= slot_addr;
+      ram_write_beat <= '{data: write_data, strb: slot_strb};
     end
   end
 

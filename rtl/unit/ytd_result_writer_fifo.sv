@@ -37,7 +37,11 @@ module ytd_result_writer_fifo #(
       if (pop) begin
         read_ptr <= (read_ptr == ADDR_W'(DEPTH - 1)) ? '0 : read_ptr + 1'b1;
       end
-      count <= count + COUNT_W'(push) - COUNT_W'(pop);
+      if (push && !pop) begin
+        count <= count + 1'b1;
+      end else if (pop && !push) begin
+        count <= count - 1'b1;
+      end
     end
   end
 

@@ -93,28 +93,58 @@ module ytd_result_writer_issue
   end
 
   // ROUND ROBIN
-  logic [SOURCE_W-1:0] last_source;
-  logic [SOURCE_W-1:0] pick;
-  logic pick_valid;
+  // The pick is registered, one-hot, and granted in the next cycle only if its source still
+  // requests. This keeps the round robin off the pops, the job queue and the AW register. The
+  // next pick is made from both possible bases at once, the source granted now and the last
+  // one granted before, each held as the mask of the sources above it, and the grant selects
+  // between them.
+  logic [NUM_SOURCES-1:0] pick;  // one-hot
+  logic [SOURCE_W-1:0] pick_index;
+  logic [NUM_SOURCES-1:0] above_pick;
+  logic [NUM_SOURCES-1:0] above_last;  // sources after the last granted one
 
-  always_comb begin
-    pick_valid = 1'b0;
-    pick = '0;
-    for (int offset = 1; offset <= NUM_SOURCES; offset++) begin
-      logic [  SOURCE_W:0] sum;
-      logic [SOURCE_W-1:0] candidate;
-      sum = (SOURCE_W + 1)'(last_source) + (SOURCE_W + 1)'(offset);
-      candidate = (sum >= (SOURCE_W + 1)'(NUM_SOURCES)) ? SOURCE_W'(sum - NUM_SOURCES) : SOURCE_W'(sum);
-      if (!pick_valid && request[candidate]) begin
-        pick_valid = 1'b1;
-        pick = candidate;
-      end
+  typedef struct packed {
+    logic [NUM_SOURCES-1:0] chosen;
+    logic [NUM_SOURCES-1:0] above;
+  } rr_pick_t;
+
+  function automatic rr_pick_t round_robin(logic [NUM_SOURCES-1:0] above_base,
+                                           logic [NUM_SOURCES-1:0] requests);
+    logic [NUM_SOURCES-1:0] masked;
+    logic [NUM_SOURCES-1:0] pool;
+    logic [NUM_SOURCES-1:0] below;
+    rr_pick_t result;
+    masked = requests & above_base;
+    pool = (masked != '0) ? masked : requests;
+    below[0] = 1'b0;
+    for (int source = 1; source < NUM_SOURCES; source++) begin
+      below[source] = below[source-1] | pool[source-1];
     end
-  end
+    result.chosen = pool & ~below;
+    result.above  = below;
+    return result;
+  endfunction
+
+  function automatic logic [SOURCE_W-1:0] encode(logic [NUM_SOURCES-1:0] onehot);
+    logic [SOURCE_W-1:0] index;
+    index = '0;
+    for (int source = 0; source < NUM_SOURCES; source++) begin
+      index |= onehot[source] ? SOURCE_W'(source) : '0;
+    end
+    return index;
+  endfunction
+
+  rr_pick_t pick_after_grant;
+  rr_pick_t pick_after_hold;
+  rr_pick_t pick_next;
+
+  assign pick_after_grant = round_robin(above_pick, request[NUM_SOURCES-1:0]);
+  assign pick_after_hold = round_robin(above_last, request[NUM_SOURCES-1:0]);
 
   // GRANT
-  // The round robin picks without looking at AW, and a burst pick waits for a free AW
-  // register. This keeps AWREADY, which arrives late, off the arbiter.
+  // A burst pick waits for a free AW register, which keeps AWREADY, arriving late, off the
+  // arbiter.
+  logic pick_live;
   logic pick_record;
   logic pick_token;
   logic pick_killed;
@@ -126,25 +156,34 @@ module ytd_result_writer_issue
   burst_entry_t pick_entry;
   acc_t pick_port;
 
-  assign pick_record = pick_valid && (pick == SOURCE_W'(RECORD_SOURCE));
-  assign pick_port = acc_t'(pick);
-  assign pick_entry = queue_head[pick_port];
-  assign pick_token = pick_valid && !pick_record && pick_entry.token;
-  assign pick_killed = pick_valid && !pick_record && !pick_entry.token &&
+  assign pick_live = (pick & request[NUM_SOURCES-1:0]) != '0;
+  assign pick_record = pick[RECORD_SOURCE] && request[RECORD_SOURCE];
+  assign pick_port = acc_t'(pick_index);
+
+  always_comb begin
+    pick_entry = '0;
+    for (int port = 0; port < NUM_ACCS; port++) begin
+      pick_entry |= pick[port] ? queue_head[port] : '0;
+    end
+  end
+
+  assign pick_token = pick_live && !pick[RECORD_SOURCE] && pick_entry.token;
+  assign pick_killed = pick_live && !pick[RECORD_SOURCE] && !pick_entry.token &&
       kill[pick_port][pick_entry.packet_id];
-  assign pick_burst = pick_valid && !pick_token && !pick_killed;
-  assign grant = pick_valid && (aw_free || !pick_burst);
+  assign pick_burst = pick_live && !pick_token && !pick_killed;
+  assign grant = pick_live && (aw_free || !pick_burst);
   assign send_aw = pick_burst && aw_free;
   assign job_push = grant && !pick_token;
   assign record_ready = pick_record && aw_free && rst_n;
 
   always_comb begin
-    queue_pop = '0;
-    queue_pop[pick_port] = grant && !pick_record;
+    for (int port = 0; port < NUM_ACCS; port++) begin
+      queue_pop[port] = grant && pick[port];
+    end
   end
 
   always_comb begin
-    job_entry.source = pick;
+    job_entry.source = pick_index;
     job_entry.len = pick_record ? BEAT_LEN_W'(RECORD_BEATS - 1) : pick_entry.len;
     job_entry.discard = pick_killed;
   end
@@ -157,13 +196,21 @@ module ytd_result_writer_issue
     table_entry.tile = pick_entry.tile;
   end
 
+  assign pick_next = grant ? pick_after_grant : pick_after_hold;
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      last_source   <= SOURCE_W'(NUM_SOURCES - 1);
+      pick          <= '0;
+      pick_index    <= '0;
+      above_pick    <= '0;
+      above_last    <= '0;
       m_axi_awvalid <= 1'b0;
     end else begin
+      pick       <= pick_next.chosen;
+      pick_index <= encode(pick_next.chosen);
+      above_pick <= pick_next.above;
       if (grant) begin
-        last_source <= pick;
+        above_last <= above_pick;
       end
       if (send_aw) begin
         m_axi_awvalid <= 1'b1;
@@ -181,8 +228,9 @@ module ytd_result_writer_issue
   end
 
   // RECORD BEATS
-  // Loaded on every record pick, granted or not. The record stays presented until it
-  // is taken, and no older record is still being read once a record can be picked.
+  // Loaded on every record pick that still requests, granted or not. The record stays
+  // presented until it is taken, and no older record is still being read while the
+  // record requests.
   logic [RECORD_BEATS-1:0][AXI_DATA_W-1:0] record_beats;
 
   always_ff @(posedge clk) begin

@@ -33,7 +33,8 @@ module ytd_result_writer_row_engine
 
     // BURST BUFFER
     output logic                           beat_write,
-    output out_beat_t                      beat_out,
+    output logic      [    AXI_STRB_W-1:0] beat_strb,
+    output logic      [    AXI_DATA_W-1:0] beat_data,   // one cycle after beat_write
     input  logic      [BUFFER_COUNT_W-1:0] buffer_used,
 
     // PORT QUEUE TO THE ISSUE STAGE
@@ -84,8 +85,8 @@ module ytd_result_writer_row_engine
   // Output beat being gathered
   logic acc_open;
   logic [BEAT_ADDR_W-1:0] acc_addr;
-  logic [AXI_DATA_W-1:0] acc_data;
   logic [AXI_STRB_W-1:0] acc_strb;
+  logic acc_any;  // acc_strb has a lane set
 
   // Burst being gathered
   logic [BEAT_LEN_W:0] burst_beats;
@@ -101,79 +102,135 @@ module ytd_result_writer_row_engine
   burst_entry_t entry_held;
 
   // ROW POSITION DECODE
-  logic core_row;  // registered, to keep the row compare off the byte path
+  // The decode of a beat's position is registered when the position moves, from the next
+  // position, so that the take cycle starts from flops.
+  logic core_row;
   logic row_last_beat;
+  logic last_row;
   logic packet_last_beat;
   logic core_last_beat;
-  logic [IN_BYTES-1:0] core_mask;
+  logic core_beat;  // the beat holds core bytes
+  logic [AXI_STRB_W-1:0] beat_low_mask;  // core lanes of the beat's first output beat
+  logic [AXI_STRB_W-1:0] beat_high_mask;  // and of the one after it
+  logic low_any;
+  logic high_any;
 
-  assign row_last_beat = beat == geom.row_beats - 1'b1;
-  assign packet_last_beat = row_last_beat && (row == geom.rows - 1'b1);
-  assign core_last_beat = core_row && (end_rem > 0) && (end_rem <= REM_W'(IN_BYTES));
+  assign packet_last_beat = row_last_beat && last_row;
+
+  // NEXT POSITION
+  logic take;
+  logic row_take;  // take in PORT_ROWS, kept apart from the header arbiter's path to tready
+  logic position_load;
+  logic position_step;
+  logic [LANE_W-1:0] shift;
+  logic [LANE_W-1:0] shift_next;
+  logic core_row_next;
+  logic signed [REM_W-1:0] start_rem_next;
+  logic signed [REM_W-1:0] end_rem_next;
+  logic row_last_next;
+  logic last_row_next;
+  addr_t row_addr_next;  // row_addr plus one stride, held in its own register
+  logic [ROW_COUNT_W-1:0] row_next;
+  logic [ROW_BEAT_W-1:0] beat_next;
+
+  assign row_next = row + 1'b1;
+  assign beat_next = beat + 1'b1;
+  assign position_load = state == PORT_CHECK;
+  assign position_step = row_take;
 
   always_comb begin
-    for (int i = 0; i < IN_BYTES; i++) begin
-      core_mask[i] = core_row && (REM_W'(i) >= start_rem) && (REM_W'(i) < end_rem);
+    core_row_next = core_row;
+    start_rem_next = start_rem;
+    end_rem_next = end_rem;
+    row_last_next = row_last_beat;
+    last_row_next = last_row;
+    if (position_load) begin
+      core_row_next = (geom.core_row_start == '0) && (geom.core_row_end != '0);
+      start_rem_next = REM_W'(geom.core_start);
+      end_rem_next = REM_W'(geom.core_end);
+      row_last_next = geom.row_beats == ROW_BEAT_W'(1);
+      last_row_next = geom.rows == ROW_COUNT_W'(1);
+    end else if (row_last_beat) begin
+      core_row_next = (row_next >= geom.core_row_start) && (row_next < geom.core_row_end);
+      start_rem_next = REM_W'(geom.core_start);
+      end_rem_next = REM_W'(geom.core_end);
+      row_last_next = geom.row_beats == ROW_BEAT_W'(1);
+      last_row_next = row_next == geom.rows - 1'b1;
+    end else begin
+      start_rem_next = start_rem - REM_W'(IN_BYTES);
+      end_rem_next = end_rem - REM_W'(IN_BYTES);
+      row_last_next = beat_next == geom.row_beats - 1'b1;
     end
   end
 
-  // BYTE ROTATION
-  // The rotate amount is also held in copies beside beat_addr, one for the masks and one
-  // per group of lanes for the data, to spread the fan-out of its low bits.
-  localparam int unsigned LANE_GROUP = 8;
-  localparam int unsigned LANE_GROUPS = AXI_STRB_W / LANE_GROUP;
+  // Low bits of the next beat_addr
+  always_comb begin
+    if (position_load) begin
+      shift_next = geom.row_origin[LANE_W-1:0];
+    end else if (!row_last_beat) begin
+      shift_next = shift + LANE_W'(IN_BYTES);
+    end else if (core_row) begin
+      shift_next = row_addr_next[LANE_W-1:0];
+    end else begin
+      shift_next = row_addr[LANE_W-1:0];
+    end
+  end
 
-  logic [LANE_W-1:0] shift;
-  logic [LANE_W-1:0] shift_next;
-  logic [LANE_GROUPS-1:0][LANE_W-1:0] data_shift;
-  logic [BEAT_ADDR_W-1:0] beat_index;
+  // NEXT BEAT MASKS
+  logic [IN_BYTES-1:0] core_mask;
   logic [2*AXI_STRB_W-1:0] mask_wide;
-  logic [AXI_DATA_W-1:0] rot_data;
   logic [AXI_STRB_W-1:0] rot_mask;
   logic [AXI_STRB_W-1:0] low_mask;
   logic [AXI_STRB_W-1:0] high_mask;
   logic [AXI_STRB_W-1:0] lanes_from_shift;
 
-  assign beat_index = beat_addr[AXI_ADDR_W-1:LANE_W];
-  assign mask_wide  = {{AXI_STRB_W{1'b0}}, {(AXI_STRB_W - IN_BYTES) {1'b0}}, core_mask} << shift;
-
   always_comb begin
-    for (int lane = 0; lane < AXI_STRB_W; lane++) begin
-      logic [LANE_W-1:0] source;
-      source = LANE_W'(lane) - data_shift[lane/LANE_GROUP];
-      rot_data[8*lane+:8] = 8'h00;
-      for (int in_byte = 0; in_byte < IN_BYTES; in_byte++) begin
-        if (source == LANE_W'(in_byte)) begin
-          rot_data[8*lane+:8] = tdata[8*in_byte+:8];
-        end
-      end
+    for (int i = 0; i < IN_BYTES; i++) begin
+      core_mask[i] = core_row_next && (REM_W'(i) >= start_rem_next) && (REM_W'(i) < end_rem_next);
     end
   end
+
+  assign mask_wide = {{AXI_STRB_W{1'b0}}, {(AXI_STRB_W - IN_BYTES) {1'b0}}, core_mask} << shift_next;
   assign rot_mask = mask_wide[AXI_STRB_W-1:0] | mask_wide[2*AXI_STRB_W-1:AXI_STRB_W];
-  assign lanes_from_shift = {AXI_STRB_W{1'b1}} << shift;
+  assign lanes_from_shift = {AXI_STRB_W{1'b1}} << shift_next;
   assign low_mask = rot_mask & lanes_from_shift;
   assign high_mask = rot_mask & ~lanes_from_shift;
 
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      core_beat <= 1'b0;
+      core_last_beat <= 1'b0;
+      beat_low_mask <= '0;
+      beat_high_mask <= '0;
+      low_any <= 1'b0;
+      high_any <= 1'b0;
+    end else if (position_load || position_step) begin
+      low_any <= low_mask != '0;
+      high_any <= high_mask != '0;
+      core_beat <= core_mask != '0;
+      core_last_beat <= core_row_next && (end_rem_next > 0) && (end_rem_next <= REM_W'(IN_BYTES));
+      beat_low_mask <= low_mask;
+      beat_high_mask <= high_mask;
+    end
+  end
+
   // BEAT MERGE
+  // Only strobes and lane sources are decided here. The bytes follow one cycle later in the
+  // data stage below, which keeps the rotation and the 256-bit muxes off the emit decision.
+  logic [BEAT_ADDR_W-1:0] beat_index;
   logic same_beat;
-  logic [AXI_DATA_W-1:0] merged_data;
+  logic [AXI_STRB_W-1:0] merged_acc;  // lanes of a merged beat taken from the open beat
   logic [AXI_STRB_W-1:0] merged_strb;
 
+  assign beat_index = beat_addr[AXI_ADDR_W-1:LANE_W];
   assign same_beat = acc_open && (acc_addr == beat_index);
-
-  always_comb begin
-    for (int lane = 0; lane < AXI_STRB_W; lane++) begin
-      merged_data[8*lane+:8] = low_mask[lane] ? rot_data[8*lane+:8] :
-          (same_beat ? acc_data[8*lane+:8] : 8'h00);
-    end
-    merged_strb = low_mask | (same_beat ? acc_strb : '0);
-  end
+  assign merged_acc = same_beat ? ~beat_low_mask : '0;
+  assign merged_strb = beat_low_mask | (same_beat ? acc_strb : '0);
 
   // STREAM HANDSHAKE
   // An idle port holds tready high until a header beat is presented, so that the cycles in which
   // the accelerator owes a result count as ready ones for its tiles' timers.
   logic room;
-  logic take;
   logic early_last;
   logic late_last;
   logic core_take;
@@ -196,9 +253,10 @@ module ytd_result_writer_row_engine
   end
 
   assign take = tvalid && tready;
-  assign early_last = (state == PORT_ROWS) && take && tlast && !packet_last_beat;
-  assign late_last = (state == PORT_ROWS) && take && !tlast && packet_last_beat;
-  assign core_take = (state == PORT_ROWS) && take && !early_last && (core_mask != '0);
+  assign row_take = (state == PORT_ROWS) && tvalid && room && !abandon_pending;
+  assign early_last = row_take && tlast && !packet_last_beat;
+  assign late_last = row_take && !tlast && packet_last_beat;
+  assign core_take = row_take && !(tlast && !packet_last_beat) && core_beat;
 
   // EMIT DECISION
   // Within a row the core bytes are contiguous, so a beat never needs more than two output
@@ -206,24 +264,33 @@ module ytd_result_writer_row_engine
   logic emit;
   logic emit_final;
   logic [BEAT_ADDR_W-1:0] emit_addr;
-  logic [AXI_DATA_W-1:0] emit_data;
   logic [AXI_STRB_W-1:0] emit_strb;
+  logic [AXI_STRB_W-1:0] emit_rot;  // lanes of the emitted beat from the rotated input
+  logic [AXI_STRB_W-1:0] emit_acc;  // and from the open beat, the rest are zero
   logic next_open;
   logic [BEAT_ADDR_W-1:0] next_addr;
-  logic [AXI_DATA_W-1:0] next_data;
   logic [AXI_STRB_W-1:0] next_strb;
+  logic [AXI_STRB_W-1:0] next_rot;
+  logic [AXI_STRB_W-1:0] next_acc;
+  logic next_any;
+  logic merged_any;
   logic need_final;
+
+  assign merged_any = low_any || (same_beat && acc_any);
 
   always_comb begin
     emit = 1'b0;
     emit_final = 1'b0;
     emit_addr = acc_addr;
-    emit_data = acc_data;
     emit_strb = acc_strb;
+    emit_rot = '0;
+    emit_acc = '1;
     next_open = acc_open;
     next_addr = acc_addr;
-    next_data = acc_data;
     next_strb = acc_strb;
+    next_rot = '0;
+    next_acc = '1;
+    next_any = acc_any;
     need_final = 1'b0;
 
     if (state == PORT_FINAL) begin
@@ -233,24 +300,31 @@ module ytd_result_writer_row_engine
     end else if (core_take) begin
       if (acc_open && !same_beat) begin
         emit = 1'b1;
-        next_open = low_mask != '0;
+        next_open = low_any;
         next_addr = beat_index;
-        next_data = merged_data;
         next_strb = merged_strb;
-      end else if (high_mask != '0) begin
-        emit = merged_strb != '0;
+        next_rot = beat_low_mask;
+        next_acc = merged_acc;
+        next_any = low_any;
+      end else if (high_any) begin
+        emit = merged_any;
         emit_addr = beat_index;
-        emit_data = merged_data;
         emit_strb = merged_strb;
+        emit_rot = beat_low_mask;
+        emit_acc = merged_acc;
         next_open = 1'b1;
         next_addr = beat_index + 1'b1;
-        next_data = rot_data;
-        next_strb = high_mask;
+        next_strb = beat_high_mask;
+        next_rot = '1;
+        next_acc = '0;
+        next_any = 1'b1;
       end else begin
         next_open = 1'b1;
         next_addr = beat_index;
-        next_data = merged_data;
         next_strb = merged_strb;
+        next_rot = beat_low_mask;
+        next_acc = merged_acc;
+        next_any = merged_any;
       end
 
       // Close the row
@@ -261,8 +335,9 @@ module ytd_result_writer_row_engine
           emit = 1'b1;
           emit_final = 1'b1;
           emit_addr = next_addr;
-          emit_data = next_data;
           emit_strb = next_strb;
+          emit_rot = next_rot;
+          emit_acc = next_acc;
           next_open = 1'b0;
         end
       end
@@ -270,7 +345,61 @@ module ytd_result_writer_row_engine
   end
 
   assign beat_write = emit;
-  assign beat_out   = '{data: emit_data, strb: emit_strb};
+  assign beat_strb  = emit_strb;
+
+  // DATA STAGE
+  // The input beat, its lane sources and a one-hot byte select per lane are registered, and
+  // the bytes of the emitted beat and of the open beat are formed here, one cycle after the
+  // take. acc_data therefore lags acc_addr and acc_strb by one cycle.
+  logic [STREAM_DATA_W-1:0] data_in;
+  logic [AXI_STRB_W-1:0][IN_BYTES-1:0] lane_select;
+  logic [AXI_STRB_W-1:0] data_emit_rot;
+  logic [AXI_STRB_W-1:0] data_emit_acc;
+  logic [AXI_STRB_W-1:0] data_next_rot;
+  logic [AXI_STRB_W-1:0] data_next_acc;
+  logic [AXI_DATA_W-1:0] rot_data;
+  logic [AXI_DATA_W-1:0] acc_data;
+
+  always_ff @(posedge clk) begin
+    data_in <= tdata;
+    for (int lane = 0; lane < AXI_STRB_W; lane++) begin
+      for (int in_byte = 0; in_byte < IN_BYTES; in_byte++) begin
+        lane_select[lane][in_byte] <= shift == LANE_W'(lane - in_byte);
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      data_emit_rot <= '0;
+      data_emit_acc <= '0;
+      data_next_rot <= '0;
+      data_next_acc <= '1;
+    end else begin
+      data_emit_rot <= emit_rot;
+      data_emit_acc <= emit_acc;
+      data_next_rot <= next_rot;
+      data_next_acc <= next_acc;
+    end
+  end
+
+  always_comb begin
+    for (int lane = 0; lane < AXI_STRB_W; lane++) begin
+      rot_data[8*lane+:8] = 8'h00;
+      for (int in_byte = 0; in_byte < IN_BYTES; in_byte++) begin
+        rot_data[8*lane+:8] |= {8{lane_select[lane][in_byte]}} & data_in[8*in_byte+:8];
+      end
+      beat_data[8*lane+:8] = data_emit_rot[lane] ? rot_data[8*lane+:8] :
+          (data_emit_acc[lane] ? acc_data[8*lane+:8] : 8'h00);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int lane = 0; lane < AXI_STRB_W; lane++) begin
+      acc_data[8*lane+:8] <= data_next_rot[lane] ? rot_data[8*lane+:8] :
+          (data_next_acc[lane] ? acc_data[8*lane+:8] : 8'h00);
+    end
+  end
 
   // BURST FORMATION
   logic burst_open;
@@ -288,23 +417,17 @@ module ytd_result_writer_row_engine
       (burst_count_next == (BEAT_LEN_W + 1)'(AXI_MAX_BEATS)));
   assign cut_close = burst_open && (early_last || (abandon_pending && (state == PORT_ROWS)));
 
+  // A burst entry leaves its tile field unused and a token its address and length, so each
+  // field is selected by burst_close alone.
+  assign queue_push = burst_close || cut_close ||
+      ((state == PORT_TOKEN) && !queue_full && !abandon_pending);
+
   always_comb begin
-    queue_push = 1'b0;
-    queue_entry = '0;
+    queue_entry.token = !(burst_close || cut_close);
     queue_entry.packet_id = packet_id;
-    if (burst_close) begin
-      queue_push = 1'b1;
-      queue_entry.addr = burst_addr_next;
-      queue_entry.len = BEAT_LEN_W'(burst_beats);
-    end else if (cut_close) begin
-      queue_push = 1'b1;
-      queue_entry.addr = burst_addr;
-      queue_entry.len = BEAT_LEN_W'(burst_beats - 1'b1);
-    end else if ((state == PORT_TOKEN) && !queue_full && !abandon_pending) begin
-      queue_push = 1'b1;
-      queue_entry.token = 1'b1;
-      queue_entry.tile = tile_end;
-    end
+    queue_entry.addr = burst_close ? burst_addr_next : burst_addr;
+    queue_entry.len = burst_close ? BEAT_LEN_W'(burst_beats) : BEAT_LEN_W'(burst_beats - 1'b1);
+    queue_entry.tile = tile_end;
   end
 
   // The entry is registered before the queue to keep the emit decision off the queue
@@ -319,9 +442,7 @@ module ytd_result_writer_row_engine
   end
 
   always_ff @(posedge clk) begin
-    if (queue_push) begin
-      entry_held <= queue_entry;
-    end
+    entry_held <= queue_entry;
   end
 
   assign queue_count = queue_stored + QUEUE_COUNT_W'(push_held);
@@ -363,9 +484,10 @@ module ytd_result_writer_row_engine
 
   always_ff @(posedge clk) begin
     acc_addr <= next_addr;
-    acc_data <= next_data;
     acc_strb <= next_strb;
-    if (emit && !burst_open) begin
+    acc_any  <= next_any;
+    // Loaded in every cycle without an open burst, so that emit drives no enable here
+    if (!burst_open) begin
       burst_addr <= burst_addr_next;
     end
   end
@@ -520,7 +642,7 @@ module ytd_result_writer_row_engine
             kill[packet_id] <= 1'b1;
             discard_after <= 1'b1;
             state <= PORT_TOKEN;
-          end else if (take) begin
+          end else if (row_take) begin
             packet_ended_row <= packet_last_beat;
             if (early_last) begin
               state <= PORT_TOKEN;
@@ -599,30 +721,18 @@ module ytd_result_writer_row_engine
   end
 
   // ROW COUNTERS
-  addr_t row_addr_next;
-  logic [ROW_COUNT_W-1:0] row_next;
-
-  assign row_addr_next = row_addr + addr_t'(geom.stride);
-  assign row_next = row + 1'b1;
-
   always_ff @(posedge clk) begin
     if (geom_load) begin
       geom <= geom_in;
     end
   end
 
-  // Low bits of the next beat_addr, for the rotate copies
-  always_comb begin
-    if (state == PORT_CHECK) begin
-      shift_next = geom.row_origin[LANE_W-1:0];
-    end else if (!row_last_beat) begin
-      shift_next = shift + LANE_W'(IN_BYTES);
-    end else if (core_row) begin
-      shift_next = row_addr_next[LANE_W-1:0];
-    end else begin
-      shift_next = row_addr[LANE_W-1:0];
-    end
-  end
+  // Two adders, kept apart so that the load does not select the operand of a shared one
+  addr_t first_row_next;
+  addr_t following_row_next;
+
+  assign first_row_next = geom.row_origin + addr_t'(geom.stride);
+  assign following_row_next = row_addr_next + addr_t'(geom.stride);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -631,39 +741,43 @@ module ytd_result_writer_row_engine
       beat <= '0;
       start_rem <= '0;
       end_rem <= '0;
+      row_last_beat <= 1'b0;
+      last_row <= 1'b0;
       row_addr <= '0;
+      row_addr_next <= '0;
       beat_addr <= '0;
       shift <= '0;
-      data_shift <= '0;
-    end else if (state == PORT_CHECK) begin
+    end else if (position_load) begin
       shift <= shift_next;
-      data_shift <= {LANE_GROUPS{shift_next}};
       row <= '0;
-      core_row <= (geom.core_row_start == '0) && (geom.core_row_end != '0);
+      core_row <= core_row_next;
       beat <= '0;
-      start_rem <= REM_W'(geom.core_start);
-      end_rem <= REM_W'(geom.core_end);
+      start_rem <= start_rem_next;
+      end_rem <= end_rem_next;
+      row_last_beat <= row_last_next;
+      last_row <= last_row_next;
       row_addr <= geom.row_origin;
+      row_addr_next <= first_row_next;
       beat_addr <= geom.row_origin;
-    end else if (state == PORT_ROWS && take) begin
+    end else if (position_step) begin
       shift <= shift_next;
-      data_shift <= {LANE_GROUPS{shift_next}};
+      start_rem <= start_rem_next;
+      end_rem <= end_rem_next;
+      row_last_beat <= row_last_next;
+      last_row <= last_row_next;
       if (row_last_beat) begin
         row <= row_next;
-        core_row <= (row_next >= geom.core_row_start) && (row_next < geom.core_row_end);
+        core_row <= core_row_next;
         beat <= '0;
-        start_rem <= REM_W'(geom.core_start);
-        end_rem <= REM_W'(geom.core_end);
         if (core_row) begin
-          row_addr  <= row_addr_next;
+          row_addr <= row_addr_next;
+          row_addr_next <= following_row_next;
           beat_addr <= row_addr_next;
         end else begin
           beat_addr <= row_addr;
         end
       end else begin
-        beat <= beat + 1'b1;
-        start_rem <= start_rem - REM_W'(IN_BYTES);
-        end_rem <= end_rem - REM_W'(IN_BYTES);
+        beat <= beat_next;
         beat_addr <= beat_addr + addr_t'(IN_BYTES);
       end
     end
@@ -672,7 +786,7 @@ module ytd_result_writer_row_engine
   // EVENTS
   assign flush_result  = ((state == PORT_IDLE) && take && !header_take)
       || (flushing && !flushing_last && in_progress);
-  assign result_error = (state == PORT_ROWS) && take && tlast && packet_last_beat && tuser;
+  assign result_error = row_take && tlast && packet_last_beat && tuser;
   assign result_length = early_last || late_last || (start_rows && packet_ended);
 
 endmodule
