@@ -727,11 +727,17 @@ module ytd_result_writer_row_engine
     end
   end
 
-  // Two adders, kept apart so that the load does not select the operand of a shared one
+  // The second row's address is summed when the geometry is loaded. A sum in PORT_CHECK
+  // would share the adder below and put the state decode in front of it.
   addr_t first_row_next;
   addr_t following_row_next;
 
-  assign first_row_next = geom.row_origin + addr_t'(geom.stride);
+  always_ff @(posedge clk) begin
+    if (geom_load) begin
+      first_row_next <= geom_in.row_origin + addr_t'(geom_in.stride);
+    end
+  end
+
   assign following_row_next = row_addr_next + addr_t'(geom.stride);
 
   always_ff @(posedge clk) begin
