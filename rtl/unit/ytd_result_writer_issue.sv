@@ -68,16 +68,21 @@ module ytd_result_writer_issue
   logic job_room;
   logic aw_free;
   logic record_loaded;
-  logic [2**SOURCE_W-1:0] request;  // padded to a power of two for the round robin index
+  logic [NUM_SOURCES-1:0] request;
+  logic [NUM_SOURCES-1:0] waiting;  // bursts held back by the outstanding limit alone
+  logic [NUM_SOURCES-1:0] candidates;
   logic [NUM_ACCS-1:0] head_killed;
   logic can_burst;
+  logic can_burst_later;
 
-  assign aw_free   = !m_axi_awvalid || m_axi_awready;
+  assign aw_free = !m_axi_awvalid || m_axi_awready;
   assign can_burst = !drain && burst_room && table_room && job_room;
+  assign can_burst_later = !drain && !burst_room && table_room && job_room;
 
   always_comb begin
     for (int port = 0; port < NUM_ACCS; port++) begin
       head_killed[port] = kill[port][queue_head[port].packet_id];
+      waiting[port] = 1'b0;
       if (!queue_valid[port]) begin
         request[port] = 1'b0;
       end else if (queue_head[port].token) begin
@@ -86,11 +91,16 @@ module ytd_result_writer_issue
         request[port] = job_room;
       end else begin
         request[port] = can_burst;
+        waiting[port] = can_burst_later;
       end
     end
-    request[2**SOURCE_W-1:NUM_SOURCES] = '0;
     request[RECORD_SOURCE] = record_valid && !record_loaded && can_burst;
+    waiting[RECORD_SOURCE] = record_valid && !record_loaded && can_burst_later;
   end
+
+  // When no source can go, the pick is placed on a burst that waits for a B, so that it is
+  // granted in the cycle in which the B frees its place.
+  assign candidates = (request != '0) ? request : waiting;
 
   // ROUND ROBIN
   // The pick is registered, one-hot, and granted in the next cycle only if its source still
@@ -138,8 +148,8 @@ module ytd_result_writer_issue
   rr_pick_t pick_after_hold;
   rr_pick_t pick_next;
 
-  assign pick_after_grant = round_robin(above_pick, request[NUM_SOURCES-1:0]);
-  assign pick_after_hold = round_robin(above_last, request[NUM_SOURCES-1:0]);
+  assign pick_after_grant = round_robin(above_pick, candidates);
+  assign pick_after_hold = round_robin(above_last, candidates);
 
   // GRANT
   // A burst pick waits for a free AW register, which keeps AWREADY, arriving late, off the
@@ -156,7 +166,7 @@ module ytd_result_writer_issue
   burst_entry_t pick_entry;
   acc_t pick_port;
 
-  assign pick_live = (pick & request[NUM_SOURCES-1:0]) != '0;
+  assign pick_live = (pick & request) != '0;
   assign pick_record = pick[RECORD_SOURCE] && request[RECORD_SOURCE];
   assign pick_port = acc_t'(pick_index);
 
