@@ -6,7 +6,7 @@ module ytd_result_writer_burst_buffer
     input  logic                           clk,
     input  logic                           rst_n,
     input  logic                           write,
-    input  logic      [    AXI_STRB_W-1:0] write_strb,
+    input  logic      [    AXI_STRB_W-1:0] write_strb,  // one cycle after write
     input  logic      [    AXI_DATA_W-1:0] write_data,  // one cycle after write
     input  logic                           read,
     output out_beat_t                      read_beat,   // one cycle after read
@@ -18,7 +18,6 @@ module ytd_result_writer_burst_buffer
   logic [$bits(out_beat_t)-1:0] read_word;
   logic slot_write;
   logic [BUFFER_ADDR_W-1:0] slot_addr;
-  logic [AXI_STRB_W-1:0] slot_strb;
   logic ram_write;
   logic [BUFFER_ADDR_W-1:0] ram_write_addr;
   out_beat_t ram_write_beat;
@@ -46,7 +45,7 @@ module ytd_result_writer_burst_buffer
   end
 
   // WRITE REGISTERS
-  // The slot and strobes wait one cycle for the data, which the row engine forms in the
+  // The slot waits one cycle for the strobes and data, which the row engine forms in the
   // cycle after the write, and the beat is registered once more before the RAM to keep the
   // byte rotation off the macro pins. The RAM is written two cycles after write. Its burst
   // passes the port queue and both issue stages first, so the beat is read at least one
@@ -63,10 +62,9 @@ module ytd_result_writer_burst_buffer
 
   always_ff @(posedge clk) begin
     slot_addr <= write_ptr;
-    slot_strb <= write_strb;
     if (slot_write) begin
       ram_write_addr <= slot_addr;
-      ram_write_beat <= '{data: write_data, strb: slot_strb};
+      ram_write_beat <= '{data: write_data, strb: write_strb};
     end
   end
 

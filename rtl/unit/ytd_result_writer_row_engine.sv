@@ -33,7 +33,7 @@ module ytd_result_writer_row_engine
 
     // BURST BUFFER
     output logic                           beat_write,
-    output logic      [    AXI_STRB_W-1:0] beat_strb,
+    output logic      [    AXI_STRB_W-1:0] beat_strb,   // one cycle after beat_write
     output logic      [    AXI_DATA_W-1:0] beat_data,   // one cycle after beat_write
     input  logic      [BUFFER_COUNT_W-1:0] buffer_used,
 
@@ -85,8 +85,7 @@ module ytd_result_writer_row_engine
   // Output beat being gathered
   logic acc_open;
   logic [BEAT_ADDR_W-1:0] acc_addr;
-  logic [AXI_STRB_W-1:0] acc_strb;
-  logic acc_any;  // acc_strb has a lane set
+  logic acc_any;  // the open beat has a strobe set
 
   // Burst being gathered
   logic [BEAT_LEN_W:0] burst_beats;
@@ -215,17 +214,13 @@ module ytd_result_writer_row_engine
   end
 
   // BEAT MERGE
-  // Only strobes and lane sources are decided here. The bytes follow one cycle later in the
-  // data stage below, which keeps the rotation and the 256-bit muxes off the emit decision.
+  // Only addresses and the choice of beats are decided here. Strobes and bytes follow one
+  // cycle later in the data stage below, which keeps the lane muxes off the emit decision.
   logic [BEAT_ADDR_W-1:0] beat_index;
   logic same_beat;
-  logic [AXI_STRB_W-1:0] merged_acc;  // lanes of a merged beat taken from the open beat
-  logic [AXI_STRB_W-1:0] merged_strb;
 
   assign beat_index = beat_addr[AXI_ADDR_W-1:LANE_W];
   assign same_beat = acc_open && (acc_addr == beat_index);
-  assign merged_acc = same_beat ? ~beat_low_mask : '0;
-  assign merged_strb = beat_low_mask | (same_beat ? acc_strb : '0);
 
   // STREAM HANDSHAKE
   // An idle port holds tready high until a header beat is presented, so that the cycles in which
@@ -261,17 +256,25 @@ module ytd_result_writer_row_engine
   // EMIT DECISION
   // Within a row the core bytes are contiguous, so a beat never needs more than two output
   // beats. The second one, when it is also the row's last, is written in PORT_FINAL.
+  typedef enum logic [1:0] {
+    EMIT_OPEN,    // the open beat
+    EMIT_MERGED,  // the open beat merged with the low lanes of the input
+    EMIT_NEXT     // the beat that the take would leave open
+  } emit_select_e;
+
+  typedef enum logic [1:0] {
+    NEXT_HOLD,
+    NEXT_MERGED,
+    NEXT_HIGH  // the high lanes of the input
+  } next_select_e;
+
   logic emit;
   logic emit_final;
   logic [BEAT_ADDR_W-1:0] emit_addr;
-  logic [AXI_STRB_W-1:0] emit_strb;
-  logic [AXI_STRB_W-1:0] emit_rot;  // lanes of the emitted beat from the rotated input
-  logic [AXI_STRB_W-1:0] emit_acc;  // and from the open beat, the rest are zero
+  emit_select_e emit_select;
   logic next_open;
   logic [BEAT_ADDR_W-1:0] next_addr;
-  logic [AXI_STRB_W-1:0] next_strb;
-  logic [AXI_STRB_W-1:0] next_rot;
-  logic [AXI_STRB_W-1:0] next_acc;
+  next_select_e next_select;
   logic next_any;
   logic merged_any;
   logic need_final;
@@ -282,14 +285,10 @@ module ytd_result_writer_row_engine
     emit = 1'b0;
     emit_final = 1'b0;
     emit_addr = acc_addr;
-    emit_strb = acc_strb;
-    emit_rot = '0;
-    emit_acc = '1;
+    emit_select = EMIT_OPEN;
     next_open = acc_open;
     next_addr = acc_addr;
-    next_strb = acc_strb;
-    next_rot = '0;
-    next_acc = '1;
+    next_select = NEXT_HOLD;
     next_any = acc_any;
     need_final = 1'b0;
 
@@ -302,28 +301,20 @@ module ytd_result_writer_row_engine
         emit = 1'b1;
         next_open = low_any;
         next_addr = beat_index;
-        next_strb = merged_strb;
-        next_rot = beat_low_mask;
-        next_acc = merged_acc;
+        next_select = NEXT_MERGED;
         next_any = low_any;
       end else if (high_any) begin
         emit = merged_any;
         emit_addr = beat_index;
-        emit_strb = merged_strb;
-        emit_rot = beat_low_mask;
-        emit_acc = merged_acc;
+        emit_select = EMIT_MERGED;
         next_open = 1'b1;
         next_addr = beat_index + 1'b1;
-        next_strb = beat_high_mask;
-        next_rot = '1;
-        next_acc = '0;
+        next_select = NEXT_HIGH;
         next_any = 1'b1;
       end else begin
         next_open = 1'b1;
         next_addr = beat_index;
-        next_strb = merged_strb;
-        next_rot = beat_low_mask;
-        next_acc = merged_acc;
+        next_select = NEXT_MERGED;
         next_any = merged_any;
       end
 
@@ -335,9 +326,7 @@ module ytd_result_writer_row_engine
           emit = 1'b1;
           emit_final = 1'b1;
           emit_addr = next_addr;
-          emit_strb = next_strb;
-          emit_rot = next_rot;
-          emit_acc = next_acc;
+          emit_select = EMIT_NEXT;
           next_open = 1'b0;
         end
       end
@@ -345,23 +334,26 @@ module ytd_result_writer_row_engine
   end
 
   assign beat_write = emit;
-  assign beat_strb  = emit_strb;
 
   // DATA STAGE
-  // The input beat, its lane sources and a one-hot byte select per lane are registered, and
-  // the bytes of the emitted beat and of the open beat are formed here, one cycle after the
-  // take. acc_data therefore lags acc_addr and acc_strb by one cycle.
+  // The input beat, its masks, the beat choices and a one-hot byte select per lane are
+  // registered, and the strobes and bytes of the emitted beat and of the open beat are formed
+  // here, one cycle after the take. acc_strb and acc_data therefore lag acc_addr by one cycle.
   logic [STREAM_DATA_W-1:0] data_in;
   logic [AXI_STRB_W-1:0][IN_BYTES-1:0] lane_select;
-  logic [AXI_STRB_W-1:0] data_emit_rot;
-  logic [AXI_STRB_W-1:0] data_emit_acc;
-  logic [AXI_STRB_W-1:0] data_next_rot;
-  logic [AXI_STRB_W-1:0] data_next_acc;
+  logic [AXI_STRB_W-1:0] data_low_mask;
+  logic [AXI_STRB_W-1:0] data_high_mask;
+  logic data_same_beat;
+  emit_select_e data_emit_select;
+  next_select_e data_next_select;
   logic [AXI_DATA_W-1:0] rot_data;
   logic [AXI_DATA_W-1:0] acc_data;
+  logic [AXI_STRB_W-1:0] acc_strb;
 
   always_ff @(posedge clk) begin
     data_in <= tdata;
+    data_low_mask <= beat_low_mask;
+    data_high_mask <= beat_high_mask;
     for (int lane = 0; lane < AXI_STRB_W; lane++) begin
       for (int in_byte = 0; in_byte < IN_BYTES; in_byte++) begin
         lane_select[lane][in_byte] <= shift == LANE_W'(lane - in_byte);
@@ -371,33 +363,83 @@ module ytd_result_writer_row_engine
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      data_emit_rot <= '0;
-      data_emit_acc <= '0;
-      data_next_rot <= '0;
-      data_next_acc <= '1;
+      data_same_beat <= 1'b0;
+      data_emit_select <= EMIT_OPEN;
+      data_next_select <= NEXT_HOLD;
     end else begin
-      data_emit_rot <= emit_rot;
-      data_emit_acc <= emit_acc;
-      data_next_rot <= next_rot;
-      data_next_acc <= next_acc;
+      data_same_beat <= same_beat;
+      data_emit_select <= emit_select;
+      data_next_select <= next_select;
     end
   end
 
+  // Lane sources
+  logic [AXI_STRB_W-1:0] merged_from_open;
+  logic [AXI_STRB_W-1:0] merged_strb;
+  logic [AXI_STRB_W-1:0] next_from_input;
+  logic [AXI_STRB_W-1:0] next_from_open;
+  logic [AXI_STRB_W-1:0] next_strb;
+  logic [AXI_STRB_W-1:0] emit_from_input;
+  logic [AXI_STRB_W-1:0] emit_from_open;
+
+  assign merged_from_open = data_same_beat ? ~data_low_mask : '0;
+  assign merged_strb = data_low_mask | (data_same_beat ? acc_strb : '0);
+
+  always_comb begin
+    unique case (data_next_select)
+      NEXT_MERGED: begin
+        next_from_input = data_low_mask;
+        next_from_open = merged_from_open;
+        next_strb = merged_strb;
+      end
+      NEXT_HIGH: begin
+        next_from_input = '1;
+        next_from_open = '0;
+        next_strb = data_high_mask;
+      end
+      default: begin
+        next_from_input = '0;
+        next_from_open = '1;
+        next_strb = acc_strb;
+      end
+    endcase
+
+    unique case (data_emit_select)
+      EMIT_MERGED: begin
+        emit_from_input = data_low_mask;
+        emit_from_open = merged_from_open;
+        beat_strb = merged_strb;
+      end
+      EMIT_NEXT: begin
+        emit_from_input = next_from_input;
+        emit_from_open = next_from_open;
+        beat_strb = next_strb;
+      end
+      default: begin
+        emit_from_input = '0;
+        emit_from_open = '1;
+        beat_strb = acc_strb;
+      end
+    endcase
+  end
+
+  // Bytes
   always_comb begin
     for (int lane = 0; lane < AXI_STRB_W; lane++) begin
       rot_data[8*lane+:8] = 8'h00;
       for (int in_byte = 0; in_byte < IN_BYTES; in_byte++) begin
         rot_data[8*lane+:8] |= {8{lane_select[lane][in_byte]}} & data_in[8*in_byte+:8];
       end
-      beat_data[8*lane+:8] = data_emit_rot[lane] ? rot_data[8*lane+:8] :
-          (data_emit_acc[lane] ? acc_data[8*lane+:8] : 8'h00);
+      beat_data[8*lane+:8] = emit_from_input[lane] ? rot_data[8*lane+:8] :
+          (emit_from_open[lane] ? acc_data[8*lane+:8] : 8'h00);
     end
   end
 
   always_ff @(posedge clk) begin
+    acc_strb <= next_strb;
     for (int lane = 0; lane < AXI_STRB_W; lane++) begin
-      acc_data[8*lane+:8] <= data_next_rot[lane] ? rot_data[8*lane+:8] :
-          (data_next_acc[lane] ? acc_data[8*lane+:8] : 8'h00);
+      acc_data[8*lane+:8] <= next_from_input[lane] ? rot_data[8*lane+:8] :
+          (next_from_open[lane] ? acc_data[8*lane+:8] : 8'h00);
     end
   end
 
@@ -484,7 +526,6 @@ module ytd_result_writer_row_engine
 
   always_ff @(posedge clk) begin
     acc_addr <= next_addr;
-    acc_strb <= next_strb;
     acc_any  <= next_any;
     // Loaded in every cycle without an open burst, so that emit drives no enable here
     if (!burst_open) begin
