@@ -195,6 +195,39 @@ module ytd_result_writer_row_engine
   assign low_mask = rot_mask & lanes_from_shift;
   assign high_mask = rot_mask & ~lanes_from_shift;
 
+  // Whether the next beat fills low or high lanes is found for each way the position can
+  // move and selected last, which keeps the state decode off the mask reduction.
+  function automatic logic [1:0] lanes_used(logic row_in_core, logic signed [REM_W-1:0] first,
+                                            logic signed [REM_W-1:0] last,
+                                            logic [LANE_W-1:0] lane_shift);
+    logic [IN_BYTES-1:0] bytes;
+    logic [2*AXI_STRB_W-1:0] spread;
+    logic [AXI_STRB_W-1:0] lanes;
+    logic [AXI_STRB_W-1:0] from_shift;
+    for (int i = 0; i < IN_BYTES; i++) begin
+      bytes[i] = row_in_core && (REM_W'(i) >= first) && (REM_W'(i) < last);
+    end
+    spread = {{AXI_STRB_W{1'b0}}, {(AXI_STRB_W - IN_BYTES) {1'b0}}, bytes} << lane_shift;
+    lanes = spread[AXI_STRB_W-1:0] | spread[2*AXI_STRB_W-1:AXI_STRB_W];
+    from_shift = {AXI_STRB_W{1'b1}} << lane_shift;
+    return {(lanes & ~from_shift) != '0, (lanes & from_shift) != '0};
+  endfunction
+
+  logic [1:0] used_at_load;
+  logic [1:0] used_at_row_end;
+  logic [1:0] used_in_row;
+  logic [1:0] used_next;
+
+  assign used_at_load = lanes_used((geom.core_row_start == '0) && (geom.core_row_end != '0),
+                                   REM_W'(geom.core_start), REM_W'(geom.core_end),
+                                   geom.row_origin[LANE_W-1:0]);
+  assign used_at_row_end = lanes_used(
+      (row_next >= geom.core_row_start) && (row_next < geom.core_row_end), REM_W'(geom.core_start),
+      REM_W'(geom.core_end), core_row ? row_addr_next[LANE_W-1:0] : row_addr[LANE_W-1:0]);
+  assign used_in_row = lanes_used(core_row, start_rem - REM_W'(IN_BYTES), end_rem - REM_W'(IN_BYTES),
+                                  shift + LANE_W'(IN_BYTES));
+  assign used_next = position_load ? used_at_load : (row_last_beat ? used_at_row_end : used_in_row);
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       core_beat <= 1'b0;
@@ -204,8 +237,7 @@ module ytd_result_writer_row_engine
       low_any <= 1'b0;
       high_any <= 1'b0;
     end else if (position_load || position_step) begin
-      low_any <= low_mask != '0;
-      high_any <= high_mask != '0;
+      {high_any, low_any} <= used_next;
       core_beat <= core_mask != '0;
       core_last_beat <= core_row_next && (end_rem_next > 0) && (end_rem_next <= REM_W'(IN_BYTES));
       beat_low_mask <= low_mask;
@@ -779,7 +811,15 @@ module ytd_result_writer_row_engine
     end
   end
 
-  assign following_row_next = row_addr_next + addr_t'(geom.stride);
+  // Carry select above the stride's width, to keep a 40-bit carry chain out of the stage
+  logic [STRIDE_W:0] low_sum;
+  logic [AXI_ADDR_W-STRIDE_W-1:0] high_bits;
+  logic [AXI_ADDR_W-STRIDE_W-1:0] high_carried;
+
+  assign low_sum = {1'b0, row_addr_next[STRIDE_W-1:0]} + {1'b0, geom.stride};
+  assign high_bits = row_addr_next[AXI_ADDR_W-1:STRIDE_W];
+  assign high_carried = high_bits + 1'b1;
+  assign following_row_next = {low_sum[STRIDE_W] ? high_carried : high_bits, low_sum[STRIDE_W-1:0]};
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
