@@ -118,7 +118,8 @@ module ytd_result_writer_row_engine
 
   // NEXT POSITION
   logic take;
-  logic row_take;  // take in PORT_ROWS, kept apart from the header arbiter's path to tready
+  logic row_ready;  // tready in PORT_ROWS, kept apart from the header arbiter's path to tready
+  logic row_take;
   logic position_load;
   logic position_step;
   logic [LANE_W-1:0] shift;
@@ -272,7 +273,7 @@ module ytd_result_writer_row_engine
     if (rst_n) begin
       unique case (state)
         PORT_IDLE: tready = !tvalid || header_take || flushing;
-        PORT_ROWS: tready = room && !abandon_pending;
+        PORT_ROWS: tready = row_ready;
         PORT_DISCARD: tready = 1'b1;
         default: tready = 1'b0;
       endcase
@@ -280,7 +281,8 @@ module ytd_result_writer_row_engine
   end
 
   assign take = tvalid && tready;
-  assign row_take = (state == PORT_ROWS) && tvalid && room && !abandon_pending;
+  assign row_ready = room && !abandon_pending;
+  assign row_take = (state == PORT_ROWS) && tvalid && row_ready;
   assign early_last = row_take && tlast && !packet_last_beat;
   assign late_last = row_take && !tlast && packet_last_beat;
   assign core_take = row_take && !(tlast && !packet_last_beat) && core_beat;
@@ -576,12 +578,12 @@ module ytd_result_writer_row_engine
       wait_next <= time_t'(1);
     end else if (state != PORT_ROWS || tvalid) begin
       wait_next <= time_t'(1);
-    end else if (tready) begin
+    end else if (row_ready) begin
       wait_next <= wait_next + 1'b1;
     end
   end
 
-  assign timed_out = (state == PORT_ROWS) && !tvalid && tready && (timeout != '0)
+  assign timed_out = (state == PORT_ROWS) && !tvalid && row_ready && (timeout != '0)
       && (wait_next >= timeout);
 
   // PORT STATE
