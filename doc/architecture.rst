@@ -364,12 +364,39 @@ stops at 16 beats, at a 4 KB boundary and at the end of the row. The
 destination of pixel (x, y) is the surface base plus ``(frame mod 4)`` buffer
 pitches, plus ``y`` strides, plus ``x`` pixels.
 
+The row engine works in two stages:
+
+- In the cycle in which it takes a beat, it decides which output beats the
+  beat closes and which it leaves open, and forms bursts from their
+  addresses. Everything it reads there is a flop. The core lanes of the
+  beat, the row end and the next row's address are registered when the
+  position moves, one beat ahead.
+- In the next cycle, the data stage rotates the input bytes through a
+  one-hot select per lane and forms the strobes and bytes of the emitted
+  beat and of the open one.
+
+The burst buffer counts a beat in the cycle of the decision, but writes its
+RAM two cycles later, once the data stage has delivered the bytes and they
+have been registered again in front of the macro. A burst is read no sooner
+than three cycles after the decision on its last beat, one cycle after that
+write.
+
 One issue stage arbitrates complete bursts of the eight ports and the
 sequencer's record writes, sends AW and then W, and pushes each burst into a
 64-entry outstanding FIFO. B responses come back in order on the single ID.
 While ``CTRL.DRAIN`` is set no new burst starts. When the B of a tile's last
 burst returns, the tile ends written, unless a burst had an error response,
 the result flagged an error, its length was wrong, or it was abandoned.
+
+The round robin of the issue stage is registered. Its one-hot pick is
+granted in the next cycle if that source still requests, and the next pick
+is made from both possible bases, selected by the grant. When no source can
+go, the pick is placed on a burst that only waits for the outstanding limit,
+so that a B that frees a place is followed by an AW one cycle later, as
+without the register. A burst, token or record therefore reaches the
+outstanding FIFO one cycle later than the request alone would allow. We
+register the writer's event pulses once before counting them, so its
+counters move two cycles after the event.
 
 Frame sequencer
 ---------------
