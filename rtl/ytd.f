@@ -39,6 +39,7 @@ rtl/unit/ytd_egress_engine.sv
 rtl/unit/ytd_dispatcher.sv
 rtl/unit/ytd_result_writer_fifo.sv
 rtl/unit/ytd_result_writer_admission.sv
+rtl/unit/ytd_result_writer_data_stage.sv
 rtl/unit/ytd_result_writer_row_engine.sv
 rtl/unit/ytd_result_writer_burst_buffer.sv
 rtl/unit/ytd_result_writer_issue.sv

@@ -149,7 +149,7 @@ module ytd_result_writer_issue
   rr_pick_t pick_next;
 
   assign pick_after_grant = round_robin(above_pick, candidates);
-  assign pick_after_hold = round_robin(above_last, candidates);
+  assign pick_after_hold  = round_robin(above_last, candidates);
 
   // GRANT
   // A burst pick waits for a free AW register, which keeps AWREADY, arriving late, off the
@@ -166,9 +166,9 @@ module ytd_result_writer_issue
   burst_entry_t pick_entry;
   acc_t pick_port;
 
-  assign pick_live = (pick & request) != '0;
+  assign pick_live   = (pick & request) != '0;
   assign pick_record = pick[RECORD_SOURCE] && request[RECORD_SOURCE];
-  assign pick_port = acc_t'(pick_index);
+  assign pick_port   = acc_t'(pick_index);
 
   always_comb begin
     pick_entry = '0;

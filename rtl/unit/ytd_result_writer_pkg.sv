@@ -101,6 +101,19 @@ package ytd_result_writer_pkg;
     logic discard;
   } write_job_t;
 
+  // OUTPUT BEAT CHOICES of a row engine
+  typedef enum logic [1:0] {
+    EMIT_OPEN,    // the open beat
+    EMIT_MERGED,  // the open beat merged with the low lanes of the input
+    EMIT_NEXT     // the beat that the take would leave open
+  } emit_select_e;
+
+  typedef enum logic [1:0] {
+    NEXT_HOLD,
+    NEXT_MERGED,
+    NEXT_HIGH  // the high lanes of the input
+  } next_select_e;
+
   // Result beat as written into a port buffer
   typedef struct packed {
     logic [AXI_DATA_W-1:0] data;

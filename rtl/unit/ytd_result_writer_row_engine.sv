@@ -32,10 +32,10 @@ module ytd_result_writer_row_engine
     input  tile_idx_t  decide_tile_index,
 
     // BURST BUFFER
-    output logic                           beat_write,
-    output logic      [    AXI_STRB_W-1:0] beat_strb,   // one cycle after beat_write
-    output logic      [    AXI_DATA_W-1:0] beat_data,   // one cycle after beat_write
-    input  logic      [BUFFER_COUNT_W-1:0] buffer_used,
+    output logic                      beat_write,
+    output logic [    AXI_STRB_W-1:0] beat_strb,   // one cycle after beat_write
+    output logic [    AXI_DATA_W-1:0] beat_data,   // one cycle after beat_write
+    input  logic [BUFFER_COUNT_W-1:0] buffer_used,
 
     // PORT QUEUE TO THE ISSUE STAGE
     output burst_entry_t                      queue_head,
@@ -139,27 +139,27 @@ module ytd_result_writer_row_engine
   assign position_step = row_take;
 
   always_comb begin
-    core_row_next = core_row;
+    core_row_next  = core_row;
     start_rem_next = start_rem;
-    end_rem_next = end_rem;
-    row_last_next = row_last_beat;
-    last_row_next = last_row;
+    end_rem_next   = end_rem;
+    row_last_next  = row_last_beat;
+    last_row_next  = last_row;
     if (position_load) begin
-      core_row_next = (geom.core_row_start == '0) && (geom.core_row_end != '0);
+      core_row_next  = (geom.core_row_start == '0) && (geom.core_row_end != '0);
       start_rem_next = REM_W'(geom.core_start);
-      end_rem_next = REM_W'(geom.core_end);
-      row_last_next = geom.row_beats == ROW_BEAT_W'(1);
-      last_row_next = geom.rows == ROW_COUNT_W'(1);
+      end_rem_next   = REM_W'(geom.core_end);
+      row_last_next  = geom.row_beats == ROW_BEAT_W'(1);
+      last_row_next  = geom.rows == ROW_COUNT_W'(1);
     end else if (row_last_beat) begin
-      core_row_next = (row_next >= geom.core_row_start) && (row_next < geom.core_row_end);
+      core_row_next  = (row_next >= geom.core_row_start) && (row_next < geom.core_row_end);
       start_rem_next = REM_W'(geom.core_start);
-      end_rem_next = REM_W'(geom.core_end);
-      row_last_next = geom.row_beats == ROW_BEAT_W'(1);
-      last_row_next = row_next == geom.rows - 1'b1;
+      end_rem_next   = REM_W'(geom.core_end);
+      row_last_next  = geom.row_beats == ROW_BEAT_W'(1);
+      last_row_next  = row_next == geom.rows - 1'b1;
     end else begin
       start_rem_next = start_rem - REM_W'(IN_BYTES);
-      end_rem_next = end_rem - REM_W'(IN_BYTES);
-      row_last_next = beat_next == geom.row_beats - 1'b1;
+      end_rem_next   = end_rem - REM_W'(IN_BYTES);
+      row_last_next  = beat_next == geom.row_beats - 1'b1;
     end
   end
 
@@ -219,14 +219,21 @@ module ytd_result_writer_row_engine
   logic [1:0] used_in_row;
   logic [1:0] used_next;
 
-  assign used_at_load = lanes_used((geom.core_row_start == '0) && (geom.core_row_end != '0),
-                                   REM_W'(geom.core_start), REM_W'(geom.core_end),
-                                   geom.row_origin[LANE_W-1:0]);
+  assign used_at_load = lanes_used(
+      (geom.core_row_start == '0) && (geom.core_row_end != '0),
+      REM_W'(geom.core_start),
+      REM_W'(geom.core_end),
+      geom.row_origin[LANE_W-1:0]
+  );
   assign used_at_row_end = lanes_used(
-      (row_next >= geom.core_row_start) && (row_next < geom.core_row_end), REM_W'(geom.core_start),
-      REM_W'(geom.core_end), core_row ? row_addr_next[LANE_W-1:0] : row_addr[LANE_W-1:0]);
-  assign used_in_row = lanes_used(core_row, start_rem - REM_W'(IN_BYTES), end_rem - REM_W'(IN_BYTES),
-                                  shift + LANE_W'(IN_BYTES));
+      (row_next >= geom.core_row_start) && (row_next < geom.core_row_end),
+      REM_W'(geom.core_start),
+      REM_W'(geom.core_end),
+      core_row ? row_addr_next[LANE_W-1:0] : row_addr[LANE_W-1:0]
+  );
+  assign used_in_row = lanes_used(
+      core_row, start_rem - REM_W'(IN_BYTES), end_rem - REM_W'(IN_BYTES), shift + LANE_W'(IN_BYTES)
+  );
   assign used_next = position_load ? used_at_load : (row_last_beat ? used_at_row_end : used_in_row);
 
   always_ff @(posedge clk) begin
@@ -253,7 +260,7 @@ module ytd_result_writer_row_engine
   logic same_beat;
 
   assign beat_index = beat_addr[AXI_ADDR_W-1:LANE_W];
-  assign same_beat = acc_open && (acc_addr == beat_index);
+  assign same_beat  = acc_open && (acc_addr == beat_index);
 
   // STREAM HANDSHAKE
   // An idle port holds tready high until a header beat is presented, so that the cycles in which
@@ -290,18 +297,6 @@ module ytd_result_writer_row_engine
   // EMIT DECISION
   // Within a row the core bytes are contiguous, so a beat never needs more than two output
   // beats. The second one, when it is also the row's last, is written in PORT_FINAL.
-  typedef enum logic [1:0] {
-    EMIT_OPEN,    // the open beat
-    EMIT_MERGED,  // the open beat merged with the low lanes of the input
-    EMIT_NEXT     // the beat that the take would leave open
-  } emit_select_e;
-
-  typedef enum logic [1:0] {
-    NEXT_HOLD,
-    NEXT_MERGED,
-    NEXT_HIGH  // the high lanes of the input
-  } next_select_e;
-
   logic emit;
   logic emit_final;
   logic [BEAT_ADDR_W-1:0] emit_addr;
@@ -370,112 +365,19 @@ module ytd_result_writer_row_engine
   assign beat_write = emit;
 
   // DATA STAGE
-  // The input beat, its masks, the beat choices and a one-hot byte select per lane are
-  // registered, and the strobes and bytes of the emitted beat and of the open beat are formed
-  // here, one cycle after the take. acc_strb and acc_data therefore lag acc_addr by one cycle.
-  logic [STREAM_DATA_W-1:0] data_in;
-  logic [AXI_STRB_W-1:0][IN_BYTES-1:0] lane_select;
-  logic [AXI_STRB_W-1:0] data_low_mask;
-  logic [AXI_STRB_W-1:0] data_high_mask;
-  logic data_same_beat;
-  emit_select_e data_emit_select;
-  next_select_e data_next_select;
-  logic [AXI_DATA_W-1:0] rot_data;
-  logic [AXI_DATA_W-1:0] acc_data;
-  logic [AXI_STRB_W-1:0] acc_strb;
-
-  always_ff @(posedge clk) begin
-    data_in <= tdata;
-    data_low_mask <= beat_low_mask;
-    data_high_mask <= beat_high_mask;
-    for (int lane = 0; lane < AXI_STRB_W; lane++) begin
-      for (int in_byte = 0; in_byte < IN_BYTES; in_byte++) begin
-        lane_select[lane][in_byte] <= shift == LANE_W'(lane - in_byte);
-      end
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      data_same_beat <= 1'b0;
-      data_emit_select <= EMIT_OPEN;
-      data_next_select <= NEXT_HOLD;
-    end else begin
-      data_same_beat <= same_beat;
-      data_emit_select <= emit_select;
-      data_next_select <= next_select;
-    end
-  end
-
-  // Lane sources
-  logic [AXI_STRB_W-1:0] merged_from_open;
-  logic [AXI_STRB_W-1:0] merged_strb;
-  logic [AXI_STRB_W-1:0] next_from_input;
-  logic [AXI_STRB_W-1:0] next_from_open;
-  logic [AXI_STRB_W-1:0] next_strb;
-  logic [AXI_STRB_W-1:0] emit_from_input;
-  logic [AXI_STRB_W-1:0] emit_from_open;
-
-  assign merged_from_open = data_same_beat ? ~data_low_mask : '0;
-  assign merged_strb = data_low_mask | (data_same_beat ? acc_strb : '0);
-
-  always_comb begin
-    unique case (data_next_select)
-      NEXT_MERGED: begin
-        next_from_input = data_low_mask;
-        next_from_open = merged_from_open;
-        next_strb = merged_strb;
-      end
-      NEXT_HIGH: begin
-        next_from_input = '1;
-        next_from_open = '0;
-        next_strb = data_high_mask;
-      end
-      default: begin
-        next_from_input = '0;
-        next_from_open = '1;
-        next_strb = acc_strb;
-      end
-    endcase
-
-    unique case (data_emit_select)
-      EMIT_MERGED: begin
-        emit_from_input = data_low_mask;
-        emit_from_open = merged_from_open;
-        beat_strb = merged_strb;
-      end
-      EMIT_NEXT: begin
-        emit_from_input = next_from_input;
-        emit_from_open = next_from_open;
-        beat_strb = next_strb;
-      end
-      default: begin
-        emit_from_input = '0;
-        emit_from_open = '1;
-        beat_strb = acc_strb;
-      end
-    endcase
-  end
-
-  // Bytes
-  always_comb begin
-    for (int lane = 0; lane < AXI_STRB_W; lane++) begin
-      rot_data[8*lane+:8] = 8'h00;
-      for (int in_byte = 0; in_byte < IN_BYTES; in_byte++) begin
-        rot_data[8*lane+:8] |= {8{lane_select[lane][in_byte]}} & data_in[8*in_byte+:8];
-      end
-      beat_data[8*lane+:8] = emit_from_input[lane] ? rot_data[8*lane+:8] :
-          (emit_from_open[lane] ? acc_data[8*lane+:8] : 8'h00);
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    acc_strb <= next_strb;
-    for (int lane = 0; lane < AXI_STRB_W; lane++) begin
-      acc_data[8*lane+:8] <= next_from_input[lane] ? rot_data[8*lane+:8] :
-          (next_from_open[lane] ? acc_data[8*lane+:8] : 8'h00);
-    end
-  end
+  ytd_result_writer_data_stage u_data_stage (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .tdata      (tdata),
+      .shift      (shift),
+      .low_mask   (beat_low_mask),
+      .high_mask  (beat_high_mask),
+      .same_beat  (same_beat),
+      .emit_select(emit_select),
+      .next_select(next_select),
+      .beat_strb  (beat_strb),
+      .beat_data  (beat_data)
+  );
 
   // BURST FORMATION
   logic burst_open;
