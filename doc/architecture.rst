@@ -248,14 +248,23 @@ Queue manager
 -------------
 
 Ready lists are linked lists in tag space, with a next-tag RAM of 1,024 by 10
-bits (1R1W) and a head, tail and entry count per stream. A head file of 32
-entries in flops holds what the scheduler needs: tag, head cell, cells,
-model, class, frame context, deadline, late time and admission time. After a
-dequeue the stream's head is invalid for the few cycles the next entry takes
-to read. An enqueue that meets the dequeue of the last entry, or a refill
-still pending on the old tail, loads the new tag straight into the head
-file, and the next-tag write is forwarded to a refill read of the same
-address.
+bits (1R1W) and a head, tail and entry count per stream. A head file in flops
+holds the first two entries of each stream with what the scheduler needs:
+tag, head cell, cells, model, class, frame context, deadline, late time and
+admission time. A dequeue promotes the entry behind the head, so the head is
+valid again in the next cycle. Every append to a list that is not empty
+writes the old tail's link, and an append goes straight into the head file
+only when every entry of its list is already there.
+
+A stream with room in its head file and entries beyond it asks for a refill.
+The refill reads the link of the last cached entry, then that entry's head
+cell and descriptor, and lands two cycles later. Refills are served one per
+cycle, round robin after the last stream served, so a request can wait for
+up to 31 others. The stream being dequeued goes ahead of the round robin
+whenever it is waiting for a refill. Its link is therefore read no later
+than the cycle that dequeues its last cached entry, while the tag is still
+in the list. A later read could follow a link that was rewritten after the
+tag was released, granted to another stream and appended to there.
 
 Class accounting counts cells per class. Cells are reserved at admission,
 released one by one as the buffer frees them, and released in one step for

@@ -219,3 +219,18 @@ Yvetot-TDF test plan.
      - A positive deficit saturates at ``CLASS_WEIGHT`` plus 128 cells, at
        most 1.6 percentage points of an 8,192-cell window.
      - ``test_sched.py::test_s6_saturation``
+   * - QM1
+     - Stream 3 holds three tiles and waits for a refill behind the round
+       robin, which can take about 31 cycles. Its head is dropped at frame
+       close and the entry behind it is dispatched in that time. The dropped
+       tag is granted to a tile of stream 9 and a second tile is appended
+       behind it, so the link that stream 3's refill then reads points into
+       stream 9's list, and a stream 9 tile is dispatched twice.
+     - data corruption
+     - A stream dequeued while it waits for a refill goes ahead of the
+       round robin, so its link is read no later than the dequeue of its
+       last cached entry, before the tag can be released.
+     - ``test_cbqm.py::test_refill_tag_reuse`` and the queue manager
+       checker's assertions on listed tags. There is no top-level test,
+       because the dequeue order that holds a refill back is chosen by the
+       scheduler and cannot be set from the ports.

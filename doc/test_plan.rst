@@ -60,6 +60,11 @@ writer alone (``test_writer.py``), and the frame sequencer alone
    * - ``test_cbqm.py::test_reset_mid_traffic``
      - a reset in the middle of traffic, then a request in the first cycle
        after it
+   * - ``test_cbqm.py::test_refill_tag_reuse``
+     - stream 3's last cached entry is dropped while its refill waits behind
+       a run of refill requests from higher streams, its tag is given to a
+       stream 9 tile and linked to a second one within 24 cycles, and
+       stream 3 still presents only its own tiles and every tile ends once
    * - ``test_writer.py::test_surfaces_random_geometry``
      - every pixel size with random geometry and halos, every byte of every
        surface against the model
@@ -108,6 +113,12 @@ writer alone (``test_writer.py``), and the frame sequencer alone
    * - ``test_seq.py::test_reopen_during_sweep``
      - a context reopened while the deadline sweep reads it closes on its
        new deadline
+
+The queue manager's checker backs the ready list tests in every bench that
+holds the unit. It keeps a flag per tag from its append to its dequeue, and
+asserts that a refill reads only the link of a listed tag, and that a stream
+whose last cached entry is dequeued with entries left has its refill in
+flight or requested in that cycle.
 
 Top-level tests
 ---------------

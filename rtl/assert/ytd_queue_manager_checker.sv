@@ -28,6 +28,11 @@ module ytd_queue_manager_checker
     input logic [NUM_STREAMS-1:0][TAG_COUNT_W-1:0] list_count,
     input head_t [NUM_STREAMS-1:0] second,
     input logic [NUM_STREAMS-1:0] refill_busy,
+    input logic append_valid,
+    input tag_t append_tag,
+    input logic refill_request,
+    input stream_t refill_stream,
+    input tag_t refill_from,
 
     input logic req_valid,
     input logic resp_valid,
@@ -100,6 +105,36 @@ module ytd_queue_manager_checker
         second[stream].tag
     )))
     else $error("stream %0d did not promote its prefetched entry at a dequeue", stream);
+  end
+
+  // REFILL LINKS
+  // A tag is listed from its append to its dequeue. A refill that reads the link of a tag already
+  // dequeued can follow a list that the tag joined after its release.
+  logic [NUM_TAGS-1:0] listed;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      listed <= '0;
+    end else begin
+      if (commit_valid) begin
+        listed[commit_tag] <= 1'b0;
+      end
+      if (append_valid) begin
+        listed[append_tag] <= 1'b1;
+      end
+    end
+  end
+
+  assert property (@(posedge clk) disable iff (!rst_n) refill_request |-> listed[refill_from])
+  else $error("stream %0d refill reads the link of tag %0d, which has left its list",
+              refill_stream, refill_from);
+
+  for (genvar stream = 0; stream < NUM_STREAMS; stream++) begin : g_front
+    assert property (@(posedge clk) disable iff (!rst_n)
+        commit_valid && (commit_stream == stream_t'(stream)) && !second[stream].valid
+        && (list_count[stream] > TAG_COUNT_W'(1))
+        |-> refill_busy[stream] || (refill_request && (refill_stream == stream_t'(stream))))
+    else $error("stream %0d dequeued its last cached entry before its link was read", stream);
   end
 
   // ACCOUNTING

@@ -176,10 +176,13 @@ module ytd_queue_manager_ready_lists
 
   // REFILL REQUESTS
   // A stream asks for a refill when its cache has room and the list holds entries beyond it.
-  // Requests are served one per cycle, round robin after the last stream served.
+  // Requests are served one per cycle, round robin after the last stream served, except that the
+  // stream being dequeued goes first. Its link is read before the tag leaves the list, because a
+  // released tag can be granted to another stream and relinked there while the refill waits.
   logic [NUM_STREAMS-1:0] need;
   logic [NUM_STREAMS-1:0] need_after;  // streams above the last one served
   logic [NUM_STREAMS-1:0] need_upper;
+  logic urgent;  // dequeue of a stream that is waiting for a refill
   stream_t request_first;
   stream_t request_first_upper;
   stream_t request_stream;
@@ -205,7 +208,9 @@ module ytd_queue_manager_ready_lists
     end
   end
 
-  assign request_stream = (need_upper != '0) ? request_first_upper : request_first;
+  assign urgent = deq_valid && need[deq_stream];
+  assign request_stream = urgent ? deq_stream
+      : (need_upper != '0) ? request_first_upper : request_first;
   assign request_from   = front[request_stream];
 
   always_ff @(posedge clk) begin

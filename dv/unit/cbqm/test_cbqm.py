@@ -989,3 +989,100 @@ async def test_reset_mid_traffic(dut):
     dut._log.info(f"first request after reset answered {STATUS_NAMES.get(first.status)}")
     await after.probe_accounts()
     after.finish()
+
+
+# Dequeue order that keeps stream 3 behind the refill round robin: each stream dequeued from
+# step 9 on asks for a refill above the last one served, and the doubled dequeues before it
+# leave two requests waiting, which cover the two steps that dequeue stream 3.
+STARVE_PREFIX = (8, 8, 4, 5, 5, 8, 4, 3, 3)
+STARVE_STREAMS = (3, 4, 5, 8) + tuple(range(10, NUM_STREAMS))
+STARVE_VICTIM = 3
+STARVE_REUSE = 9
+STARVE_DEPTH = 6
+# Cycles from the dequeue of stream 3's last cached entry to its refill under plain round robin
+STARVE_WAIT = 24
+
+
+@cocotb.test()
+async def test_refill_tag_reuse(dut):
+    """A stream's last cached tag is dropped, reused and relinked by another stream while its refill waits."""
+    bench = await make_bench(dut)
+    bench.schedule = False
+    for depth in range(STARVE_DEPTH):
+        for stream in STARVE_STREAMS:
+            bench.new_tile(stream, 0, 1, port=(stream + depth) % NUM_PORTS)
+    queued = STARVE_DEPTH * len(STARVE_STREAMS)
+    start = bench.cycle
+    while bench.ready.total() < queued:
+        if bench.cycle - start > 4000:
+            raise CheckError("watchdog: the lists were not filled in 4000 cycles")
+        await bench.step()
+    await bench.run(40)
+
+    schedule = list(STARVE_PREFIX) + list(range(10, NUM_STREAMS))
+    reuse_tiles = []
+    reused_tag = None
+    front_drop = None
+    relinked = None
+    last_drop = -3
+    for index, stream in enumerate(schedule):
+        # The schedule runs until a few steps after the second stream 9 tile is enqueued
+        if relinked is not None and bench.cycle - relinked > 3:
+            break
+        heads = unpack_array(HEAD, bench.read("head"), NUM_STREAMS)
+        tile = bench.ready.front(stream)
+        if not heads[stream]["valid"] or tile is None:
+            raise CheckError(f"schedule step {index}: stream {stream} has no valid head")
+        victim_step = index - STARVE_PREFIX.index(STARVE_VICTIM)
+        idle = [reader.index for reader in bench.readers if reader.idle()]
+        # drop_room is read a cycle ahead of the commit, so no other drop follows a drop, and the
+        # two steps before stream 3's drops leave the job FIFO to drain. Steps drop where they can
+        # and dispatch in between, because eight readers do not last the whole schedule.
+        may_drop = index - last_drop >= 2 and victim_step not in (-2, -1)
+        if victim_step in (0, 1):
+            drop = True
+        elif may_drop:
+            drop = True
+        elif idle:
+            drop = False
+        else:
+            raise CheckError(f"schedule step {index}: no idle reader, and a drop in the step "
+                             f"before")
+        if drop and not bench.read("head_drop_room"):
+            raise CheckError(f"schedule step {index}: no drop room")
+        if drop:
+            last_drop = index
+        bench.commit = (tile, 0 if drop else bench.rng.choice(idle), drop)
+        if victim_step == 1:
+            # The second drop takes the last cached entry of stream 3. Its tag goes first to a
+            # tile of stream 9, with a second tile of stream 9 behind it on the same port.
+            reused_tag = tile.tag
+            front_drop = bench.cycle + 1
+        await bench.step()
+        if victim_step == 1:
+            spare = [tag for tag in bench.free_tags if tag != reused_tag]
+            bench.free_tags = deque([reused_tag] + spare)
+            reuse_tiles = [bench.new_tile(STARVE_REUSE, 0, 1, port=0) for _ in range(2)]
+        if reuse_tiles and relinked is None:
+            relinked = getattr(reuse_tiles[1], "enqueue_cycle", None)
+
+    while relinked is None and bench.cycle - front_drop < 4 * STARVE_WAIT:
+        await bench.step()
+        relinked = getattr(reuse_tiles[1], "enqueue_cycle", None)
+    if reuse_tiles[0].tag != reused_tag:
+        bench.error(f"stream {STARVE_REUSE} got tag {reuse_tiles[0].tag}, "
+                    f"not the dropped tag {reused_tag}")
+    if relinked is None or relinked - front_drop >= STARVE_WAIT:
+        bench.error(f"tag {reused_tag} was not relinked within {STARVE_WAIT} cycles of its drop "
+                    f"(enqueue behind it at {relinked}, drop at {front_drop})")
+    dut._log.info(f"tag {reused_tag} dropped from stream {STARVE_VICTIM} at cycle {front_drop}, "
+                  f"given to stream {STARVE_REUSE} and linked to tag {reuse_tiles[1].tag} "
+                  f"{relinked - front_drop if relinked else None} cycles later")
+
+    bench.schedule = True
+    await bench.quiesce()
+    ends = Counter(id(tile) for tile in bench.done_tiles + bench.reclaimed)
+    if len(ends) != queued + 2 or any(seen > 1 for seen in ends.values()):
+        bench.error(f"{len(ends)} of {queued + 2} tiles read back or dropped, "
+                    f"{sum(seen > 1 for seen in ends.values())} of them more than once")
+    bench.finish()

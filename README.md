@@ -135,10 +135,6 @@ tests in the `make test` run on Verilator.
 - A decision in flight takes the runner-up of its class when an earlier
   commit took the winner. A third decision on the same class in the
   pipeline loses its turn.
-- The entry behind a stream's head is refilled in round-robin order and can
-  wait up to about 31 cycles. If every cached entry of the list is dequeued
-  in that time, the refill reads the link of the last dequeued tag, which is
-  safe unless that tag is reused within the wait. No assertion checks this.
 - The frame sequencer's 4,096 bitmap valid flags have no reset. A frame
   open clears its flags before anything reads them, and the tests start
   from random values.
