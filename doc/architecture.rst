@@ -395,7 +395,8 @@ a stream is enabled opens its own frame.
 
 Each context has a 1,024-bit bitmap in a 1R1W RAM of 4,096 by 32 bits,
 updated by read-modify-write with forwarding and cleared at open through
-per-word valid flags. A written tile sets its bit and counts only on a 0 to
+per-word valid flags. The 4,096 flags are flops cleared by the unit's
+reset, which adds no cycle after the reset at any port. A written tile sets its bit and counts only on a 0 to
 1 change. A frame closes when its written count reaches the expected count,
 or when its deadline plus the stream's grace has passed, found by a sweep
 that visits each context once every 128 cycles. A closing frame refuses new

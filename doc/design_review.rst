@@ -234,3 +234,24 @@ Yvetot-TDF test plan.
        checker's assertions on listed tags. There is no top-level test,
        because the dequeue order that holds a refill back is chosen by the
        scheduler and cannot be set from the ports.
+   * - FS1
+     - The 4,096 bitmap word flags had no reset. An open clears a context's
+       flags before an outcome or a record reads them, so no port showed a
+       fault, but control state was left to initial values.
+     - rule
+     - The flags are flops cleared by the unit's reset. Nothing changes at
+       the ports after a reset.
+     - checker assertion on the reset cycle, every ``test_seq.py`` test from
+       a random start state on Verilator
+   * - FS2
+     - An open enabled the wide context registers through the window
+       check's stream mux, frame subtraction and slot mask
+       (``ctx_expected``, 29 levels, -54.3 ps at 600 MHz).
+     - timing
+     - The open mask is worked out for all 32 streams in parallel, with
+       prefix subtractors, and picked at each context by the request's
+       stream. A written tile is counted a cycle after its bit test, with a
+       forward for the next tile of the same context, and a context is not
+       taken for its record while a count is pending. The window answer and
+       the context update keep their cycles.
+     - ``make synth``, ``test_seq.py``

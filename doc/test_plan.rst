@@ -120,6 +120,11 @@ asserts that a refill reads only the link of a listed tag, and that a stream
 whose last cached entry is dequeued with entries left has its refill in
 flight or requested in that cycle.
 
+The frame sequencer's checker asserts that a reset cycle clears every bitmap
+word flag. On Verilator every register starts from a random value, so the
+flags hold random values until the first reset cycle of every
+``test_seq.py`` test.
+
 Top-level tests
 ---------------
 

@@ -36,5 +36,6 @@ bind ytd_frame_sequencer ytd_frame_sequencer_checker u_checker (
     .now                (cfg.now),
     .stream_cfg         (cfg.stream_cfg),
     .ctx_deadline       (ctx_deadline),
-    .ctx_reason         (ctx_reason)
+    .ctx_reason         (ctx_reason),
+    .word_valid         (word_valid)
 );

@@ -46,7 +46,8 @@ module ytd_frame_sequencer_checker
     input time_t now,
     input stream_cfg_t [NUM_STREAMS-1:0] stream_cfg,
     input time_t [NUM_CONTEXTS-1:0] ctx_deadline,
-    input close_reason_e [NUM_CONTEXTS-1:0] ctx_reason
+    input close_reason_e [NUM_CONTEXTS-1:0] ctx_reason,
+    input logic [NUM_CONTEXTS-1:0][TILES_PER_FRAME/32-1:0] word_valid
 );
 
   localparam logic [STATE_W-1:0] CTX_FREE = 3'd0;
@@ -54,6 +55,10 @@ module ytd_frame_sequencer_checker
   localparam logic [STATE_W-1:0] CTX_CLOSING = 3'd2;
   localparam int unsigned SWEEP_GRACE_AGE = 4;  // cycles from the sweep's read of grace to the close
   localparam int unsigned SLOT_W = $clog2(CONTEXTS_PER_STREAM);
+
+  // BITMAP WORD FLAGS
+  assert property (@(posedge clk) !rst_n |=> word_valid == '0)
+  else $error("bitmap word flags not cleared by the reset");
 
   // WINDOW CHECK
   assert property (@(posedge clk) disable iff (!rst_n) window_resp_valid == $past(window_req_valid))

@@ -118,6 +118,78 @@ module ytd_frame_sequencer
 
   assign w_open = window.req_valid && (w_open_mask != '0);
 
+  // PREFIX SUBTRACTOR
+  // Synthesis builds a ripple-carry subtractor here, which is too slow in front of the opens
+  function automatic frame_t frame_minus(frame_t a, frame_t b);
+    frame_t half_sum;
+    frame_t carry_generate;
+    frame_t carry_propagate;
+
+    half_sum = a ^ ~b;
+    carry_generate = a & ~b;
+    carry_propagate = half_sum;
+    carry_generate[0] = carry_generate[0] | carry_propagate[0];
+    for (int distance = 1; distance < FRAME_W; distance = distance * 2) begin
+      for (int bit_index = FRAME_W - 1; bit_index >= distance; bit_index--) begin
+        carry_generate[bit_index] = carry_generate[bit_index]
+            | (carry_propagate[bit_index] & carry_generate[bit_index-distance]);
+        carry_propagate[bit_index] = carry_propagate[bit_index]
+            & carry_propagate[bit_index-distance];
+      end
+    end
+    return half_sum ^ {carry_generate[FRAME_W-2:0], 1'b1};
+  endfunction
+
+  // OPENS PER CONTEXT
+  // The open mask is worked out for every stream in parallel and picked by the request's stream
+  // at each context, because the mask taken through the stream mux above is too late to enable
+  // the wide context registers.
+  logic [NUM_STREAMS-1:0][CONTEXTS_PER_STREAM-1:0] stream_open_mask;
+  logic [NUM_STREAMS-1:0] stream_open;
+  logic [NUM_STREAMS-1:0] stream_holding;
+  logic [NUM_STREAMS-1:0] stream_restart;
+  logic [NUM_CONTEXTS-1:0] ctx_open;
+
+  for (genvar s = 0; s < NUM_STREAMS; s++) begin : g_stream_open
+    logic signed [FRAME_W-1:0] from_oldest;
+    logic signed [FRAME_W-1:0] from_next;
+    logic holding;
+    logic restart;
+
+    assign holding = window_start[s] != next_frame[s];
+    assign from_oldest = frame_minus(w_frame, window_start[s]);
+    assign from_next = frame_minus(w_frame, next_frame[s]);
+    assign stream_holding[s] = holding;
+    assign stream_restart[s] = restart;
+
+    always_comb begin
+      stream_open_mask[s] = '0;
+      restart = 1'b0;
+      if (holding) begin
+        if (from_oldest >= 0 && from_oldest <= WINDOW_LAST && from_next >= 0) begin
+          for (int slot = 0; slot < CONTEXTS_PER_STREAM; slot++) begin
+            stream_open_mask[s][slot] = SLOT_W'(slot - next_frame[s]) <= from_next[SLOT_W-1:0];
+          end
+        end
+      end else if (!started[s] || from_next > WINDOW_LAST) begin
+        restart = 1'b1;
+      end else if (from_next >= 0) begin
+        for (int slot = 0; slot < CONTEXTS_PER_STREAM; slot++) begin
+          stream_open_mask[s][slot] = SLOT_W'(slot - next_frame[s]) <= from_next[SLOT_W-1:0];
+        end
+      end
+      if (restart) begin
+        stream_open_mask[s][w_frame[SLOT_W-1:0]] = 1'b1;
+      end
+    end
+
+    assign stream_open[s] = window.req_valid && (w_stream == stream_t'(s));
+
+    for (genvar slot = 0; slot < CONTEXTS_PER_STREAM; slot++) begin : g_slot
+      assign ctx_open[s*CONTEXTS_PER_STREAM+slot] = stream_open[s] && stream_open_mask[s][slot];
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       window.resp_valid <= 1'b0;
@@ -233,11 +305,13 @@ module ytd_frame_sequencer
   logic                             d2_full;  // tile count reached with this tile
   logic         [ NUM_CONTEXTS-1:0] d2_here;  // context of the tile, one-hot
   logic                             d1_open;
+  logic                             d1_counted;  // previous tile of this context not yet counted
 
   assign d1_addr = {d1_context, d1_word};
   assign d1_open = w_open && w_stream == d1_context[CONTEXT_W-1:SLOT_W] &&
       w_open_mask[d1_context[SLOT_W-1:0]];
   assign d1_mask = bitmap_word_t'(1) << d1_bit;
+  assign d1_counted = d2_valid && ((d2_here & d1_here) != '0);
 
   // The RAM returns the old word when the previous cycle wrote the same address
   always_comb begin
@@ -266,7 +340,12 @@ module ytd_frame_sequencer
       d1_forward <= d1_set && d1_addr == {done_context, done_word};
       forward_data <= ram_write_data;
       d2_valid <= d1_set;
-      d2_full <= ctx_written[d1_context] + 1'b1 == ctx_expected[d1_context] && !d1_open;
+      if (d1_counted) begin
+        d2_full <= ctx_written[d1_context] + TILE_COUNT_W'(2) == ctx_expected[d1_context]
+            && !d1_open;
+      end else begin
+        d2_full <= ctx_written[d1_context] + 1'b1 == ctx_expected[d1_context] && !d1_open;
+      end
       d2_here <= d1_here;
     end
   end
@@ -415,7 +494,8 @@ module ytd_frame_sequencer
   logic     [ NUM_STREAMS-1:0] record_stall;
 
   for (genvar c = 0; c < NUM_CONTEXTS; c++) begin : g_quiet
-    assign ctx_quiet[c] = ctx_state[c] == CTX_CLOSING && ctx_in_flight[c] == '0;
+    assign ctx_quiet[c] = ctx_state[c] == CTX_CLOSING && ctx_in_flight[c] == '0 &&
+        !(d2_valid && d2_here[c]);
   end
 
   ytd_frame_sequencer_records #(
@@ -471,7 +551,7 @@ module ytd_frame_sequencer
         automatic logic done_here = d1_here[c];
 
         // open
-        if (w_open && w_stream == stream && w_open_mask[slot]) begin
+        if (ctx_open[c]) begin
           ctx_state[c] <= CTX_OPEN;
           ctx_frame[c] <= w_frame - frame_t'(SLOT_W'(w_frame[SLOT_W-1:0] - slot));
           ctx_deadline[c] <= w_open_deadline;
@@ -486,7 +566,9 @@ module ytd_frame_sequencer
         end else if (done_here && !check_here) begin
           ctx_in_flight[c] <= ctx_in_flight[c] - 1'b1;
         end
-        if (done_here && d1_set) begin
+        // A written tile is counted a cycle after its bit test, because the test ends late on the
+        // RAM data and would have to enable every context's count.
+        if (d2_valid && d2_here[c]) begin
           ctx_written[c] <= ctx_written[c] + 1'b1;
         end
 
@@ -519,20 +601,19 @@ module ytd_frame_sequencer
   end
 
   // BITMAP WORD VALID FLAGS
-  // The flags have no reset, because every context is opened, which clears them, before an
-  // outcome or a record reads them. A written tile marks its word without waiting for the bit test
-  // on the RAM data, because a bit that is already set means that the word was written since the
-  // open.
+  // A written tile marks its word without waiting for the bit test on the RAM data, because a
+  // bit that is already set means that the word was written since the open.
   always_ff @(posedge clk) begin
-    for (int c = 0; c < NUM_CONTEXTS; c++) begin
-      automatic logic [SLOT_W-1:0] slot = SLOT_W'(c);
-      automatic stream_t stream = stream_t'(c >> SLOT_W);
-
-      if (w_open && w_stream == stream && w_open_mask[slot]) begin
-        word_valid[c] <= '0;
-      end
-      if (d1_here[c] && d1_written) begin
-        word_valid[c][d1_word] <= 1'b1;
+    if (!rst_n) begin
+      word_valid <= '0;
+    end else begin
+      for (int c = 0; c < NUM_CONTEXTS; c++) begin
+        if (ctx_open[c]) begin
+          word_valid[c] <= '0;
+        end
+        if (d1_here[c] && d1_written) begin
+          word_valid[c][d1_word] <= 1'b1;
+        end
       end
     end
   end
@@ -548,7 +629,7 @@ module ytd_frame_sequencer
       ring_write <= '0;
     end else begin
       for (int s = 0; s < NUM_STREAMS; s++) begin
-        automatic logic open_here = w_open && w_stream == stream_t'(s);
+        automatic logic open_here = stream_open[s] && (stream_open_mask[s] != '0);
 
         started[s] <= cfg.stream_cfg[s].enable && (started[s] || open_here);
 
@@ -557,9 +638,9 @@ module ytd_frame_sequencer
         end
 
         // A stream that holds nothing starts its window at the first frame opened
-        if (open_here && !w_holding) begin
-          window_start[s] <= w_restart ? w_frame : next_frame[s];
-          record_frame[s] <= w_restart ? w_frame : next_frame[s];
+        if (open_here && !stream_holding[s]) begin
+          window_start[s] <= stream_restart[s] ? w_frame : next_frame[s];
+          record_frame[s] <= stream_restart[s] ? w_frame : next_frame[s];
         end else if (sweep_release && s3_stream == stream_t'(s)) begin
           window_start[s] <= window_start[s] + 1'b1;
         end

@@ -135,9 +135,6 @@ tests in the `make test` run on Verilator.
 - A decision in flight takes the runner-up of its class when an earlier
   commit took the winner. A third decision on the same class in the
   pipeline loses its turn.
-- The frame sequencer's 4,096 bitmap valid flags have no reset. A frame
-  open clears its flags before anything reads them, and the tests start
-  from random values.
 - Completion records are still built one at a time, 11 cycles each.
 - The top-level accelerator model finishes a result packet it has started,
   so no top-level test cuts a result with `acc_reset` (planned in the test
