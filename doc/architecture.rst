@@ -276,6 +276,13 @@ way, with a reservation and a limit per class in ``CLASS_TAGS``, and the
 tracker applies that rule. One class whose tiles cannot be served therefore
 cannot take every tag and stop the ports of the others.
 
+The request is compared against a room per part. The reserve and limit rooms
+are taken from the used count, which holds every admission and release up to
+the previous cycle. The shared room is registered one admission behind, with
+the other classes' counts two cycles old and the last two admissions added
+back, and sees a whole release one cycle after the used count. Cell frees
+reach the counts a few cycles late. Both delays can only refuse more.
+
 Scheduler
 ---------
 

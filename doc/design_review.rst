@@ -234,6 +234,22 @@ Yvetot-TDF test plan.
        checker's assertions on listed tags. There is no top-level test,
        because the dequeue order that holds a refill back is chosen by the
        scheduler and cannot be set from the ports.
+   * - QM2
+     - The limit room of each class was summed in one cycle from the used
+       count, the frees and the whole release that the tile tracker's
+       admission stage drives late in the cycle (``limit_behind``, 23
+       levels, -34.1 ps at 600 MHz).
+     - timing
+     - The reserve and limit rooms are taken from the used count, which
+       already holds the previous cycle's admission and release. The release
+       is left out of the registered shared room and reaches it through the
+       used count one cycle later, which can only refuse more. Rooms, counts
+       and the take use prefix adders, because synthesis builds ripple-carry
+       adders there.
+     - ``make synth`` (the queue manager's worst path went from -34.1 ps
+       to +13.6 ps, now into ``used``),
+       ``test_cbqm.py::test_release_then_request``,
+       ``test_cbqm.py::test_reservation_edges``
    * - FS1
      - The 4,096 bitmap word flags had no reset. An open clears a context's
        flags before an outcome or a record reads them, so no port showed a

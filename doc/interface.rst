@@ -1026,7 +1026,10 @@ Admission and ready lists
      - The admission can see the count before or after the release. Cells
        are released as they are read out for an accelerator, ahead of the
        beats that carry them, and a tag is released within 16 cycles after
-       its tile ends. The testbench accepts either outcome while the margin
+       its tile ends. The cells that an admission gives back when a later
+       check refuses its tile reach the shared part one cycle after the
+       class count, so an admission in the next cycle can still be refused
+       for shared room. The testbench accepts either outcome while the margin
        lies within the cells of tiles being sent and the tags of tiles that
        ended in the last 16 cycles.
    * - tiles of one stream ending on two ports

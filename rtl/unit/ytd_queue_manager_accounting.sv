@@ -36,6 +36,29 @@ module ytd_queue_manager_accounting
 
   typedef logic signed [SUM_W-1:0] sum_t;
 
+  // PREFIX ADDER
+  // Synthesis builds a ripple-carry adder for these sums, which does not fit the cycle behind a
+  // late release or in front of the admission compares, so the rooms and counts use this one.
+  function automatic sum_t fast_add(sum_t a, sum_t b, logic carry_in);
+    logic [SUM_W-1:0] half_sum;
+    logic [SUM_W-1:0] carry_generate;
+    logic [SUM_W-1:0] carry_propagate;
+
+    half_sum = a ^ b;
+    carry_generate = a & b;
+    carry_propagate = half_sum;
+    carry_generate[0] = carry_generate[0] | (carry_propagate[0] & carry_in);
+    for (int distance = 1; distance < SUM_W; distance = distance * 2) begin
+      for (int bit_index = SUM_W - 1; bit_index >= distance; bit_index--) begin
+        carry_generate[bit_index] = carry_generate[bit_index]
+            | (carry_propagate[bit_index] & carry_generate[bit_index-distance]);
+        carry_propagate[bit_index] = carry_propagate[bit_index]
+            & carry_propagate[bit_index-distance];
+      end
+    end
+    return half_sum ^ {carry_generate[SUM_W-2:0], carry_in};
+  endfunction
+
   // FREES AND ABORT RELEASES
   logic abort_held;
   class_t abort_class_held;
@@ -134,14 +157,12 @@ module ytd_queue_manager_accounting
   sum_t last_cells;  // cells of the admission one cycle ago
 
   // ROOM PER CLASS
-  // The request arrives late in its cycle, so the rule is checked as compares of it
-  // against rooms, the largest request that passes each part. The rooms are registered
-  // one admission behind and only the previous cycle's admission is taken off at the
-  // check. A configuration write reaches the rooms one cycle after the used counts.
-  sum_t [NUM_CLASSES-1:0] reserve_behind;  // reserve - used, without the last admission
-  sum_t [NUM_CLASSES-1:0] limit_behind;
-  sum_t [NUM_CLASSES-1:0] shared_behind;  // also less others_late and the takes before it
-  sum_t [NUM_CLASSES-1:0] last_own;
+  // The request arrives late in its cycle, so the rule is checked as compares of it against
+  // rooms, the largest request that passes each part. The reserve and limit rooms are taken from
+  // the used counts, which already hold the previous cycle's admission and release. The shared
+  // room is registered one admission behind, and the previous cycle's admission is taken off at
+  // the check.
+  sum_t [NUM_CLASSES-1:0] shared_behind;  // reserve - used - others_late and the takes before it
   sum_t [NUM_CLASSES-1:0] last_shared;
   sum_t [NUM_CLASSES-1:0] reserve_room;
   sum_t [NUM_CLASSES-1:0] limit_room;
@@ -149,18 +170,18 @@ module ytd_queue_manager_accounting
 
   always_comb begin
     for (int class_index = 0; class_index < NUM_CLASSES; class_index++) begin
-      last_own[class_index] = '0;
       last_shared[class_index] = '0;
       if (take_valid[0]) begin
         if (take_class[0] == class_t'(class_index)) begin
-          last_own[class_index] = last_cells;
           last_shared[class_index] = last_cells;
         end else begin
           last_shared[class_index] = take_cells[0];
         end
       end
-      reserve_room[class_index] = reserve_behind[class_index] - last_own[class_index];
-      limit_room[class_index]   = limit_behind[class_index] - last_own[class_index];
+      reserve_room[class_index] = fast_add(sum_t'(class_cfg[class_index].reserve),
+                                           ~sum_t'(used[class_index]), 1'b1);
+      limit_room[class_index] = fast_add(sum_t'(class_cfg[class_index].limit),
+                                         ~sum_t'(used[class_index]), 1'b1);
       shared_room[class_index]  = shared_behind[class_index] - last_shared[class_index];
     end
   end
@@ -187,7 +208,7 @@ module ytd_queue_manager_accounting
     end else if (request_reserve_room < 0) begin
       take = request;
     end else begin
-      take = request - request_reserve_room;
+      take = fast_add(request, ~request_reserve_room, 1'b1);
     end
 
     admit = req_valid && (within_reserve || (within_limit && within_shared));
@@ -225,20 +246,20 @@ module ytd_queue_manager_accounting
 
   // USED CELLS
   // Both outcomes of the admission are summed in parallel and picked by it.
+  sum_t [NUM_CLASSES-1:0] used_freed;
+  sum_t [NUM_CLASSES-1:0] released;
   sum_t [NUM_CLASSES-1:0] used_kept;
   sum_t [NUM_CLASSES-1:0] used_grown;
 
   always_comb begin
     for (int class_index = 0; class_index < NUM_CLASSES; class_index++) begin
-      used_kept[class_index] = sum_t'(used[class_index]) - decrement[class_index];
+      released[class_index] = '0;
       if (release_valid && (release_class == class_t'(class_index))) begin
-        used_kept[class_index] -= sum_t'(release_cells);
+        released[class_index] = sum_t'(release_cells);
       end
-      used_grown[class_index] = sum_t'(used[class_index]) - decrement[class_index]
-          + sum_t'(req_cells);
-      if (release_valid && (release_class == class_t'(class_index))) begin
-        used_grown[class_index] -= sum_t'(release_cells);
-      end
+      used_freed[class_index] = fast_add(sum_t'(used[class_index]), ~decrement[class_index], 1'b1);
+      used_kept[class_index] = fast_add(used_freed[class_index], ~released[class_index], 1'b1);
+      used_grown[class_index] = fast_add(used_kept[class_index], sum_t'(req_cells), 1'b0);
     end
   end
 
@@ -256,42 +277,38 @@ module ytd_queue_manager_accounting
     end
   end
 
-  // ROOMS ONE ADMISSION BEHIND
-  // others_late lags the used counts by two cycles. The two registered takes and this
-  // cycle's admission, taken off at the next check, cover what it misses. Each room is
-  // written as one sum so that synthesis can build it as a single adder tree.
-  sum_t [NUM_CLASSES-1:0] released;
+  // SHARED ROOM ONE ADMISSION BEHIND
+  // others_late lags the used counts by two cycles. The two registered takes and this cycle's
+  // admission, taken off at the next check, cover what it misses. A whole release reaches this
+  // room a cycle after the used count, because the release comes late from the admission
+  // pipeline and the sum would not fit behind it.
   sum_t [NUM_CLASSES-1:0][TAKE_AGES-1:0] take_other;
+  sum_t [NUM_CLASSES-1:0] shared_taken;  // others_late and the two takes
+  sum_t [NUM_CLASSES-1:0] shared_behind_next;
 
   always_comb begin
     for (int class_index = 0; class_index < NUM_CLASSES; class_index++) begin
-      released[class_index] = '0;
-      if (release_valid && (release_class == class_t'(class_index))) begin
-        released[class_index] = sum_t'(release_cells);
-      end
       for (int age = 0; age < TAKE_AGES; age++) begin
         take_other[class_index][age] = '0;
         if (take_valid[age] && (take_class[age] != class_t'(class_index))) begin
           take_other[class_index][age] = take_cells[age];
         end
       end
+      shared_taken[class_index] = fast_add(others_late[class_index],
+                                           fast_add(take_other[class_index][0],
+                                                    take_other[class_index][1], 1'b0), 1'b0);
+      shared_behind_next[class_index] = fast_add(
+          fast_add(reserve_room[class_index], decrement[class_index], 1'b0),
+          ~shared_taken[class_index], 1'b1);
     end
   end
 
   always_ff @(posedge clk) begin
     for (int class_index = 0; class_index < NUM_CLASSES; class_index++) begin
       if (!rst_n) begin
-        reserve_behind[class_index] <= sum_t'(class_cfg[class_index].reserve);
-        limit_behind[class_index]   <= sum_t'(class_cfg[class_index].limit);
-        shared_behind[class_index]  <= sum_t'(class_cfg[class_index].reserve) + sum_t'(NUM_CELLS);
+        shared_behind[class_index] <= sum_t'(class_cfg[class_index].reserve) + sum_t'(NUM_CELLS);
       end else begin
-        reserve_behind[class_index] <= sum_t'(class_cfg[class_index].reserve) +
-            decrement[class_index] + released[class_index] - sum_t'(used[class_index]);
-        limit_behind[class_index] <= sum_t'(class_cfg[class_index].limit) +
-            decrement[class_index] + released[class_index] - sum_t'(used[class_index]);
-        shared_behind[class_index] <= sum_t'(class_cfg[class_index].reserve) +
-            decrement[class_index] + released[class_index] - sum_t'(used[class_index]) -
-            others_late[class_index] - take_other[class_index][0] - take_other[class_index][1];
+        shared_behind[class_index] <= shared_behind_next[class_index];
       end
     end
   end
