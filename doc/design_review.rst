@@ -270,4 +270,7 @@ Yvetot-TDF test plan.
        forward for the next tile of the same context, and a context is not
        taken for its record while a count is pending. The window answer and
        the context update keep their cycles.
-     - ``make synth``, ``test_seq.py``
+     - ``make synth`` (three runs, worst frame sequencer path -54.9 ps,
+       -22.5 ps and -107.5 ps, the last into ``ctx_deadline`` behind the
+       request frame's fan-out to the 64 subtractors, so not met),
+       ``test_seq.py``

@@ -116,9 +116,13 @@ tests in the `make test` run on Verilator.
   layout (`make synth`). The worst paths are in the tile tracker's timeout
   sweep (tag compare into the sweep stages), the result writer's row
   engines and burst queues, the scheduler's slack subtraction and deficit
-  update, the frame sequencer's context update (-54 ps) and the queue
-  manager's class check (-34 ps). Figures move by 20 ps or more between
-  runs.
+  update, and the frame sequencer's context update (-107.5 ps into
+  `ctx_deadline` after its rework, from -54 ps before). The queue manager's
+  class check now has +13.6 ps, short of the 50 ps kept for layout. Figures
+  move by 20 ps or more between runs.
+- `dv/run.py` exits 0 when a test fails in Python while the simulator
+  itself ends cleanly, so only the results files (`dv/summary.py`) show
+  such a failure.
 - `test_sched.py::test_random_stress` fails and is marked as an expected
   failure. 636 of 1,551 commits fall outside the model's legal set, because
   the model cannot follow the many turns that add quanta without
