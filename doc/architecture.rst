@@ -248,14 +248,23 @@ Queue manager
 -------------
 
 Ready lists are linked lists in tag space, with a next-tag RAM of 1,024 by 10
-bits (1R1W) and a head, tail and entry count per stream. A head file of 32
-entries in flops holds what the scheduler needs: tag, head cell, cells,
-model, class, frame context, deadline, late time and admission time. After a
-dequeue the stream's head is invalid for the few cycles the next entry takes
-to read. An enqueue that meets the dequeue of the last entry, or a refill
-still pending on the old tail, loads the new tag straight into the head
-file, and the next-tag write is forwarded to a refill read of the same
-address.
+bits (1R1W) and a head, tail and entry count per stream. A head file in flops
+holds the first two entries of each stream with what the scheduler needs:
+tag, head cell, cells, model, class, frame context, deadline, late time and
+admission time. A dequeue promotes the entry behind the head, so the head is
+valid again in the next cycle. Every append to a list that is not empty
+writes the old tail's link, and an append goes straight into the head file
+only when every entry of its list is already there.
+
+A stream with room in its head file and entries beyond it asks for a refill.
+The refill reads the link of the last cached entry, then that entry's head
+cell and descriptor, and lands two cycles later. Refills are served one per
+cycle, round robin after the last stream served, so a request can wait for
+up to 31 others. The stream being dequeued goes ahead of the round robin
+whenever it is waiting for a refill. Its link is therefore read no later
+than the cycle that dequeues its last cached entry, while the tag is still
+in the list. A later read could follow a link that was rewritten after the
+tag was released, granted to another stream and appended to there.
 
 Class accounting counts cells per class. Cells are reserved at admission,
 released one by one as the buffer frees them, and released in one step for
@@ -266,6 +275,13 @@ stays within its limit and the shared part has room. Tags are shared the same
 way, with a reservation and a limit per class in ``CLASS_TAGS``, and the
 tracker applies that rule. One class whose tiles cannot be served therefore
 cannot take every tag and stop the ports of the others.
+
+The request is compared against a room per part. The reserve and limit rooms
+are taken from the used count, which holds every admission and release up to
+the previous cycle. The shared room is registered one admission behind, with
+the other classes' counts two cycles old and the last two admissions added
+back, and sees a whole release one cycle after the used count. Cell frees
+reach the counts a few cycles late. Both delays can only refuse more.
 
 Scheduler
 ---------
@@ -479,7 +495,8 @@ a stream is enabled opens its own frame.
 
 Each context has a 1,024-bit bitmap in a 1R1W RAM of 4,096 by 32 bits,
 updated by read-modify-write with forwarding and cleared at open through
-per-word valid flags. A written tile sets its bit and counts only on a 0 to
+per-word valid flags. The 4,096 flags are flops cleared by the unit's
+reset, which adds no cycle after the reset at any port. A written tile sets its bit and counts only on a 0 to
 1 change. A frame closes when its written count reaches the expected count,
 or when its deadline plus the stream's grace has passed, found by a sweep
 that visits each context once every 128 cycles. A closing frame refuses new

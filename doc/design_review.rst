@@ -351,3 +351,58 @@ Yvetot-TDF test plan.
        nothing and is not counted.
      - ``test_timeouts.py::test_early_result_header``, assertions
        ``a_header_stops_wait`` and ``a_answered_no_wait``
+   * - QM1
+     - Stream 3 holds three tiles and waits for a refill behind the round
+       robin, which can take about 31 cycles. Its head is dropped at frame
+       close and the entry behind it is dispatched in that time. The dropped
+       tag is granted to a tile of stream 9 and a second tile is appended
+       behind it, so the link that stream 3's refill then reads points into
+       stream 9's list, and a stream 9 tile is dispatched twice.
+     - data corruption
+     - A stream dequeued while it waits for a refill goes ahead of the
+       round robin, so its link is read no later than the dequeue of its
+       last cached entry, before the tag can be released.
+     - ``test_cbqm.py::test_refill_tag_reuse`` and the queue manager
+       checker's assertions on listed tags. There is no top-level test,
+       because the dequeue order that holds a refill back is chosen by the
+       scheduler and cannot be set from the ports.
+   * - QM2
+     - The limit room of each class was summed in one cycle from the used
+       count, the frees and the whole release that the tile tracker's
+       admission stage drives late in the cycle (``limit_behind``, 23
+       levels, -34.1 ps at 600 MHz).
+     - timing
+     - The reserve and limit rooms are taken from the used count, which
+       already holds the previous cycle's admission and release. The release
+       is left out of the registered shared room and reaches it through the
+       used count one cycle later, which can only refuse more. Rooms, counts
+       and the take use prefix adders, because synthesis builds ripple-carry
+       adders there.
+     - ``make synth`` (the queue manager's worst path went from -34.1 ps
+       to +13.6 ps, now into ``used``),
+       ``test_cbqm.py::test_release_then_request``,
+       ``test_cbqm.py::test_reservation_edges``
+   * - FS1
+     - The 4,096 bitmap word flags had no reset. An open clears a context's
+       flags before an outcome or a record reads them, so no port showed a
+       fault, but control state was left to initial values.
+     - rule
+     - The flags are flops cleared by the unit's reset. Nothing changes at
+       the ports after a reset.
+     - checker assertion on the reset cycle, every ``test_seq.py`` test from
+       a random start state on Verilator
+   * - FS2
+     - An open enabled the wide context registers through the window
+       check's stream mux, frame subtraction and slot mask
+       (``ctx_expected``, 29 levels, -54.3 ps at 600 MHz).
+     - timing
+     - The open mask is worked out for all 32 streams in parallel, with
+       prefix subtractors, and picked at each context by the request's
+       stream. A written tile is counted a cycle after its bit test, with a
+       forward for the next tile of the same context, and a context is not
+       taken for its record while a count is pending. The window answer and
+       the context update keep their cycles.
+     - ``make synth`` (three runs, worst frame sequencer path -54.9 ps,
+       -22.5 ps and -107.5 ps, the last into ``ctx_deadline`` behind the
+       request frame's fan-out to the 64 subtractors, so not met),
+       ``test_seq.py``

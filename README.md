@@ -143,19 +143,16 @@ tests in the `make test` run on Verilator.
   layout (`make synth`). The worst paths are in the tile tracker's timeout
   sweep (tag compare into the sweep stages), the result writer's row
   engines and burst queues, the scheduler's slack subtraction and deficit
-  update, the frame sequencer's context update (-54 ps) and the queue
-  manager's class check (-34 ps). Figures move by 20 ps or more between
-  runs.
+  update, and the frame sequencer's context update (-107.5 ps into
+  `ctx_deadline` after its rework, from -54 ps before). The queue manager's
+  class check now has +13.6 ps, short of the 50 ps kept for layout. Figures
+  move by 20 ps or more between runs.
+- `dv/run.py` exits 0 when a test fails in Python while the simulator
+  itself ends cleanly, so only the results files (`dv/summary.py`) show
+  such a failure.
 - A decision in flight takes the runner-up of its class when an earlier
   commit took the winner. A third decision on the same class in the
   pipeline loses its turn.
-- The entry behind a stream's head is refilled in round-robin order and can
-  wait up to about 31 cycles. If every cached entry of the list is dequeued
-  in that time, the refill reads the link of the last dequeued tag, which is
-  safe unless that tag is reused within the wait. No assertion checks this.
-- The frame sequencer's 4,096 bitmap valid flags have no reset. A frame
-  open clears its flags before anything reads them, and the tests start
-  from random values.
 - Completion records are still built one at a time, 11 cycles each.
 - `make formal` has no proof yet of scheduler progress (an eligible head
   with a ready accelerator committed within a bound) or of record order in
