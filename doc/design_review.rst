@@ -4,16 +4,23 @@ Yvetot-TDF design review
 The plan was checked against the requirements before design work by
 working concrete cases through it, and a fault was kept only when a failing
 case showed it (R1 to R14). A second pass over the plan added six cases (S1
-to S6). Cases found later in synthesis and in the timeout design are T1 to
-T4. Every fault led to a change in the plan or the specification, except
-where the table gives the reason for none. Later changes to the architecture
-get the same check.
+to S6). Every fault led to a change in the plan or the specification, except
+where the table gives the reason for none.
 
-Cases T1 to T4 were worked through when the top-level tests were extended.
+Cases T1 to T5 were worked through when the top-level tests were extended.
 Each is a case that a design built against the plan could get wrong and that
-no earlier test could catch. The specification already held the rule for each
-of them, so they changed the testbench and not the plan. T5 is a fault that
-the new credit check found in the fabric.
+no earlier test could catch. The specification already held the rule for T1
+to T4, so they changed the testbench and not the plan. T5 is a fault that
+the new credit check found in the fabric. S7 is the scheduler testbench's
+view of turns that add quanta without a commit.
+
+T6 to T9, QM1, QM2, FS1 and FS2 came from closing the clock in synthesis and
+from hazards found by reasoning in the tile tracker, the queue manager and
+the frame sequencer. The changes to the tag state port and to the cycles in
+which a scheduler decision reads its inputs were then checked again from the
+architecture and the interface specification alone, and that check found U1
+to U6. The result writer's added output cycle (tile ends, frame done and
+record ready one cycle later) did not get such a check.
 
 The last column names the tests that exist for a case, at the unit or the
 top level. Where a test shows only part of a case, the row says which part

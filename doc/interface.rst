@@ -435,8 +435,9 @@ A decision then goes through these steps:
    quanta. Every backlogged class gets ``d = min(d + q, q + 128)``. This
    includes a decision that finds no eligible class at all.
 #. The class served is the first eligible class, in round-robin order after
-   the class of the last dispatch, whose deficit is now positive. When there
-   is none, the decision dispatches nothing.
+   the class of the last dispatch, whose deficit is now positive. After
+   reset the class of the last dispatch is class 3, so class 0 comes first.
+   When there is none, the decision dispatches nothing.
 #. The tile taken is the winner of the served class when it passes its
    checks (Decision timing), and otherwise the runner-up when that one
    passes them. A candidate fails them when an earlier commit took it or it
