@@ -397,6 +397,13 @@ the tag state port, from registered flags only. A header
 or release in the cycle of the request is not seen there, and the request
 then loses its compare-and-set.
 
+A header that stops a wait also drops the slot from every stage of the sweep
+and clears its expiry flag. The sweep reads port time two cycles late and
+needs six more cycles to raise a request, so a header taken up to five
+cycles after the wait reached ``TIMEOUT`` still raises no request. A header
+taken later meets the raised request at the tag state port, where the first
+of the two to be served wins and the other loses its compare-and-set.
+
 The tag state port serves one request per cycle. Commits always go first.
 Every other request is chosen one cycle ahead into a registered turn, so
 that no ready to another unit depends on the round robin. Timeouts come
@@ -406,6 +413,24 @@ for the cycle after it was served. Result checks wait in a queue of two
 whose ready is a register, because the writer's result port takes a header
 in the cycle its check is accepted. The time to act on a timeout is
 derived in the interface specification, section Timeouts.
+
+The port reads the tag state in one cycle and compares and writes it in the
+next. A RAM read in the cycle of a write to the same tag returns the old
+record, so the compare stage takes the record of the previous cycle's write
+when the tags match. Requests for one tag in back-to-back cycles therefore
+see each other's writes, and no request waits for a pending write.
+
+A flush report is not chosen while the check queue holds a check of the same
+accelerator, and the check takes the report's place in the order. Such a
+check was queued before the flush started, because the writer takes no
+header of an accelerator in a flush, so it finds its tile still dispatched
+or sent and the flush report then abandons the result being written. This
+adds at most four cycles to the wait of a flush report.
+
+A timeout is accepted for a tile that is dispatched or sent with the wait's
+generation, because the wait starts at the handshake of the last beat while
+its report may still wait for the port. A report that arrives after the
+timeout finds the tile timed out and changes nothing.
 
 An accelerator is flushed when its ``acc_error`` rises, when ``acc_reset``
 rises outside a flush, and on a register flush. Every flush includes a reset

@@ -15,6 +15,11 @@ no earlier test could catch. The specification already held the rule for each
 of them, so they changed the testbench and not the plan. T5 is a fault that
 the new credit check found in the fabric.
 
+Cases U1, U2, U3, U5 and U6 were raised against the tag state port with
+its registered turn and check queue, from the documents alone. We worked
+each one through the RTL. Where the RTL already handled a case, the row gives
+the mechanism and the assertion that now holds it.
+
 The last column names the tests that exist for a case, at the unit or the
 top level. Where a test shows only part of a case, the row says which part
 has no test yet. A test that fails is listed under Known issues in the
@@ -351,3 +356,57 @@ Yvetot-TDF test plan.
        nothing and is not counted.
      - ``test_timeouts.py::test_early_result_header``, assertions
        ``a_header_stops_wait`` and ``a_answered_no_wait``
+   * - U1
+     - The time to act on a timeout leaves out cycles with a commit, and
+       commits can take the tag state port in most cycles, so the bound of
+       160 cycles cannot be used in real time.
+     - bound missed
+     - No change to the scheduler. The interface specification, section
+       Timeouts, now gives the real-time bound of 1,348 cycles with its
+       derivation (commits limited by the 1,024 tags and the grants written
+       in the interval).
+     - assertion ``a_timeout_acted_real``,
+       ``test_timeouts.py::test_timeouts_under_load`` (real-time check)
+   * - U2
+     - Tile X's header is taken one cycle before its wait reaches
+       ``TIMEOUT``, the sweep raises the timeout anyway, and the timeout is
+       served ahead of X's queued check and wins, so a result that the
+       specification takes is discarded as ``STALE_RESULT``.
+     - none, the RTL handles it
+     - The header's stop drops the slot from every stage of the sweep and
+       clears its expiry flag, and a request is raised only from a flag
+       that is still set, so a header taken up to five cycles after the
+       wait reached ``TIMEOUT`` raises no request.
+     - assertion ``a_header_stops_request``,
+       ``test_faults.py::test_r7_timeout_meets_result``
+   * - U3
+     - Tile Y's header is taken and its check queued, then Y's accelerator
+       is flushed while timeouts hold the check. The flush report ends Y
+       missing and advances its generation, the check answers stale, and
+       the writer counts ``STALE_RESULT`` as well as ``FLUSH_RESULT``.
+     - wrong count
+     - A flush report is not chosen while a queued check names its
+       accelerator, and the check takes the report's turn.
+     - assertion ``a_check_before_report``,
+       ``test_timeouts.py::test_check_ahead_of_flush_report``
+   * - U5
+     - A tile's last-beat report waits behind a storm of timeouts while
+       its own wait reaches ``TIMEOUT``. The timeout is taken on the
+       dispatched tile, and the late report then lost its compare-and-set
+       and counted in ``CAS_LOST``.
+     - wrong count
+     - The timeout was already accepted on a dispatched tile, and the wait
+       starts at the handshake of the last beat, so the bound held. A
+       last-beat report for a timed-out tile of its generation now changes
+       nothing and counts nothing.
+     - assertion ``a_sent_after_timeout_quiet``,
+       ``test_timeouts.py::test_timeout_before_last_beat_report``
+   * - U6
+     - A timeout of tag Z is taken in one cycle and a check of Z in the
+       next. The check's RAM read returns the record from before the
+       timeout's write, so it accepts the result of a timed-out tile.
+     - none, the RTL handles it
+     - The compare stage takes the record of the previous cycle's write
+       when the tags match, so back-to-back requests for one tag see each
+       other's writes.
+     - assertion ``a_cas_reads_last_write``, run in every top-level test

@@ -395,11 +395,24 @@ timeout writes inside the fabric to measure the time to act.
        ``TIMEOUT``, and a write of 400 puts every wait past it in the same
        cycle, while accelerators 4 to 7 commit and send results and 7 is
        flushed. Each timeout is written within 160 cycles of the new value
-       applying, not counting commit cycles (T8)
+       applying, not counting commit cycles (T8), and within 1,348 cycles
+       counting them (U1)
    * - ``test_early_result_header``
      - result headers taken while 2 to 4 beats of the tile are still
        unsent, with the tail held 4 to 15 cycles and ``TIMEOUT`` at 40. Each
        tile is written, and ``TIMEOUT`` and ``CAS_LOST`` do not move (T9)
+   * - ``test_timeout_before_last_beat_report``
+     - 96 silent tiles on accelerators 0 to 5 time out together under a
+       ``TIMEOUT`` of 2, and the last beat of a tile on accelerator 6 is let
+       go once the first of them is taken. Its timeout is taken before its
+       last-beat report, and ``TIMEOUT`` and ``MISSING`` move by 97 with no
+       ``CAS_LOST`` (U5)
+   * - ``test_check_ahead_of_flush_report``
+     - a result header on accelerator 6 taken during a storm of 96
+       timeouts, with ``acc_error`` raised in the next cycle. The flush
+       report is pending before the check is served, the check is served
+       first, the tile ends missing and only ``FLUSH_RESULT`` counts the
+       result (U3)
 
 Cover points
 ------------

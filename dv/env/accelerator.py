@@ -17,8 +17,9 @@ from .ingress import pause_pattern
 # Cycles after a cause in which a flush may start, so events there can fall on either side
 FLUSH_START_CYCLES = 4
 
-# Cycles within which the fabric acts on a timeout
+# Cycles within which the fabric acts on a timeout, without and with commit cycles
 TIMEOUT_ACT_CYCLES = 160
+TIMEOUT_ACT_REAL_CYCLES = 1348
 
 # A result cut by the accelerator's reset stays off the port until the reset aborts it
 CUT_HOLD_CYCLES = 1 << 20

@@ -1,10 +1,11 @@
-"""Top-level tests of tile timeouts: the time to act under a busy tag state port, and early result headers."""
+"""Top-level tests of tile timeouts: the time to act under a busy tag state port, early result headers, late
+last-beat reports and result checks queued at a flush."""
 
 import cocotb
 from cocotb.triggers import ClockCycles, RisingEdge
 from pyuvm import uvm_root
 
-from env.accelerator import TIMEOUT_ACT_CYCLES, Packet, packet_beats
+from env.accelerator import FLUSH_START_CYCLES, TIMEOUT_ACT_CYCLES, TIMEOUT_ACT_REAL_CYCLES, Packet, packet_beats
 from env.environment import Settings
 from model.spec import NUM_ACCS, REG_TIMEOUT, payload_beats, unpack_acc_header
 from model.ytd_model import result_packet
@@ -131,6 +132,9 @@ class TimeoutsUnderLoad(DirectedFaultTest):
             if acted - reached - commits > TIMEOUT_ACT_CYCLES:
                 model.error(f"acc {job.tile.acc}: tag {job.tag} timed out {acted - reached} cycles after its wait "
                             f"passed TIMEOUT, {commits} of them with a commit")
+            if acted - reached > TIMEOUT_ACT_REAL_CYCLES:
+                model.error(f"acc {job.tile.acc}: tag {job.tag} timed out {acted - reached} cycles after its wait "
+                            f"passed TIMEOUT, past the bound in real time")
             model.tile_timeout(job.tile)
         window = self.commits_between(reached, reached + max(delays, default=0))
         env.log.info("TIMEOUT written at %d, cycles to each timeout without commits: %s", written, sorted(delays))
@@ -248,6 +252,218 @@ class EarlyResultHeader(DirectedFaultTest):
                                            halo_bottom=0 if tile_y == 1 else 2))
 
 
+class TimeoutBeforeLastBeatReport(TimeoutsUnderLoad):
+    """A tile times out while the report of its last beat still waits behind a storm of timeouts.
+
+    Six accelerators hold sixteen silent tiles each, and a write of a small TIMEOUT times them out
+    together. The last beat of a tile of accelerator 6 is let go once the first of them is taken, so
+    its report waits behind the other timeouts while its own wait reaches TIMEOUT and is acted on.
+    """
+
+    settings = Settings(seed="timeout-before-sent", watchdog=150_000, memory_latency=(4, 20),
+                        result_latency=(4, 20))
+    timeout_cycles = 2
+    silent_accs = 6
+    late_acc = 6
+    late_length = 600
+
+    async def watch_sent(self):
+        """Cycle in which the tag state port takes each last-beat report of the late accelerator."""
+        dut = self.env.dut
+        state = tracker_state(dut)
+        self.sent_taken = {}
+        while True:
+            await RisingEdge(dut.clk)
+            if dut.rst_n.value != 1:
+                continue
+            served = int(state.sent_valid.value) & int(state.sent_ready.value)
+            if served >> self.late_acc & 1:
+                tag = int(state.sent_tag.value) >> (10 * self.late_acc) & 0x3FF
+                self.sent_taken.setdefault(tag, self.env.cycle())
+
+    async def scenario(self):
+        env = self.env
+        model = env.model
+        await self.set_timeout(self.long_timeout)
+        watcher = cocotb.start_soon(self.watch_port())
+        sent_watcher = cocotb.start_soon(self.watch_sent())
+        silent = list(range(self.silent_accs))
+        for index in silent:
+            env.accs[index].plan = lambda job: "silent"
+
+        silent_count = self.silent_accs * self.jobs
+        for number in range(silent_count):
+            await self.send_one(number, 16)
+        await env.wait_for(lambda: all(len(env.accs[index].jobs) == self.jobs for index in silent), step=4)
+        for index in silent:
+            env.accs[index].plan = None
+        silent_jobs = [job for index in silent for job in env.accs[index].jobs]
+        last_out = max(job.last_beat for job in silent_jobs)
+
+        # The late tile stops a few beats before its end
+        agent = env.accs[self.late_acc]
+        agent.hold = lambda job: True
+        beats = EarlyResultHeader.watch_beats(self, self.late_acc)
+        total = 1 + payload_beats(self.late_length)
+        await self.send_one(silent_count, self.late_length)
+        await env.wait_for(lambda: self.beats_taken >= total - 3, step=1)
+        agent.sink.pause = True
+
+        names = ["TIMEOUT", "CAS_LOST", "MISSING"]
+        before = await env.counter_values(names)
+        await env.wait_for(lambda: env.cycle() >= last_out + 40, step=4)
+        await env.regs.write(REG_TIMEOUT, self.timeout_cycles)
+        for each in env.accs:
+            each.timeout = self.timeout_cycles
+        await env.wait_for(lambda: len(self.acted) > 0, step=1)
+        storm = env.cycle()
+        agent.sink.pause = False
+        await env.wait_for(lambda: len(agent.jobs) == 1, step=1)
+        late_job = agent.jobs[0]
+        await ClockCycles(env.dut.clk, 2 * TIMEOUT_ACT_CYCLES)
+        beats.cancel()
+
+        acted = self.acted.get(late_job.tag)
+        taken = self.sent_taken.get(late_job.tag)
+        env.log.info("storm from %d, late tile's last beat at %d, timeout taken at %s, report taken at %s",
+                     storm, late_job.last_beat, acted, taken)
+        if acted is None or taken is None or acted >= taken:
+            model.error(f"tag {late_job.tag}: timeout at {acted} not ahead of its last-beat report at {taken}, "
+                        f"the case was not reached")
+        delta = await self.counters_delta(before)
+        expected = {"TIMEOUT": silent_count + 1, "MISSING": silent_count + 1}
+        if delta != expected:
+            model.error(f"counters moved by {delta}, expected {expected} and no CAS_LOST")
+        for job in silent_jobs + [late_job]:
+            model.tile_timeout(job.tile)
+
+        # Timed-out tags are held until their accelerators are flushed
+        await self.set_timeout(0)
+        agent.hold = None
+        for index in silent + [self.late_acc]:
+            await self.fault(index, "register")
+            await env.wait_for(lambda: not env.accs[index].flushing, step=8)
+        watcher.cancel()
+        sent_watcher.cancel()
+        await self.send_rest(silent_count + 1, self.tiles_x * self.tiles_y)
+        await self.settle_lost()
+
+
+class CheckAheadOfFlushReport(TimeoutsUnderLoad):
+    """A result header is taken during a storm of timeouts and its accelerator errors in the next cycle.
+
+    The check of the header waits behind the timeouts, and the flush report of the tile arrives while
+    it waits. The check must be answered first, so that the result counts once in FLUSH_RESULT and
+    its tile ends missing once, with nothing counted in STALE_RESULT.
+    """
+
+    settings = Settings(seed="check-ahead-of-flush", watchdog=150_000, memory_latency=(4, 20),
+                        result_latency=(4, 20))
+    timeout_cycles = 300
+    silent_accs = 6
+    late_acc = 6
+
+    async def watch_check(self, tag):
+        """First cycle with a flush report of the late accelerator, and the cycle the tile's check is served."""
+        dut = self.env.dut
+        state = tracker_state(dut)
+        self.report_seen = None
+        self.check_served = None
+        while True:
+            await RisingEdge(dut.clk)
+            if dut.rst_n.value != 1:
+                continue
+            if self.report_seen is None and state.flush_valid.value == 1 \
+                    and int(state.flush_acc.value) == self.late_acc:
+                self.report_seen = self.env.cycle()
+            if self.check_served is None and state.check_pop.value == 1 \
+                    and int(state.check_head_tag_id.value) & 0x3FF == tag:
+                self.check_served = self.env.cycle()
+
+    async def scenario(self):
+        env = self.env
+        model = env.model
+        await self.set_timeout(self.long_timeout)
+        watcher = cocotb.start_soon(self.watch_port())
+        silent = list(range(self.silent_accs))
+        for index in silent:
+            env.accs[index].plan = lambda job: "silent"
+
+        silent_count = self.silent_accs * self.jobs
+        for number in range(silent_count):
+            await self.send_one(number, 16)
+        await env.wait_for(lambda: all(len(env.accs[index].jobs) == self.jobs for index in silent), step=4)
+        for index in silent:
+            env.accs[index].plan = None
+        silent_jobs = [job for index in silent for job in env.accs[index].jobs]
+        last_out = max(job.last_beat for job in silent_jobs)
+
+        # The late tile waits well under TIMEOUT when the storm starts
+        agent = env.accs[self.late_acc]
+        agent.hold = lambda job: True
+        write_at = last_out + self.timeout_cycles + 40
+        await env.wait_for(lambda: env.cycle() >= write_at - 100, step=4)
+        count = len(model.tiles)
+        await self.send_one(silent_count, 300)
+        await env.wait_for(lambda: len(agent.jobs) == 1, step=1)
+        tile = model.tiles[count]
+        job, item = await self.result_of(self.late_acc, tile, rows_before_stall=1, stall=400)
+        check_watcher = cocotb.start_soon(self.watch_check(job.tag))
+
+        names = ["TIMEOUT", "CAS_LOST", "MISSING", "STALE_RESULT", "FLUSH_RESULT"]
+        before = await env.counter_values(names)
+        await env.wait_for(lambda: env.cycle() >= write_at, step=1)
+        await env.regs.write(REG_TIMEOUT, self.timeout_cycles)
+        for each in env.accs:
+            each.timeout = self.timeout_cycles
+        await env.wait_for(lambda: len(self.acted) > 0, step=1)
+
+        # Header during the storm, error in the next cycle
+        verdict_tile, _ = model.result(self.late_acc, job.tag, job.generation)
+        env.surface.expect_tile(verdict_tile)
+        agent.sending = job
+        agent.finish_before_reset = True
+        agent.driver.send(item)
+        await env.wait_for(lambda: item.position >= 1, step=1)
+        header_taken = env.cycle()
+        agent.error_input.value = 1
+        await env.wait_for(lambda: agent.flushing and agent.flush_cause is not None, step=1)
+        await ClockCycles(env.dut.clk, FLUSH_START_CYCLES + 4)
+        agent.driver.stall_left = 0
+        await item.done.wait()
+        await env.wait_for(lambda: agent.reset_seen, step=1)
+        await ClockCycles(env.dut.clk, 10)
+        agent.error_input.value = 0
+        agent.sending = None
+        await env.wait_for(lambda: not agent.flushing, step=4)
+        await ClockCycles(env.dut.clk, 2 * TIMEOUT_ACT_CYCLES)
+        await env.wait_for(lambda: env.memory.idle(), step=4)
+
+        env.log.info("header taken at %d, first flush report at %s, check served at %s", header_taken,
+                     self.report_seen, self.check_served)
+        if self.report_seen is None or self.check_served is None or self.report_seen >= self.check_served:
+            model.error(f"flush report at {self.report_seen} not pending before the check at "
+                        f"{self.check_served}, the case was not reached")
+        delta = await self.counters_delta(before)
+        expected = {"TIMEOUT": silent_count, "MISSING": silent_count + 1, "FLUSH_RESULT": 1}
+        if delta != expected:
+            model.error(f"counters moved by {delta}, expected {expected}")
+        if tile.final != "missing":
+            model.error(f"tile {tile.uid} ends {tile.final}, not missing")
+        for silent_job in silent_jobs:
+            model.tile_timeout(silent_job.tile)
+
+        agent.hold = None
+        await self.set_timeout(0)
+        for index in silent:
+            await self.fault(index, "register")
+            await env.wait_for(lambda: not env.accs[index].flushing, step=8)
+        watcher.cancel()
+        check_watcher.cancel()
+        await self.send_rest(silent_count + 1, self.tiles_x * self.tiles_y)
+        await self.settle_lost()
+
+
 # TESTS
 @cocotb.test()
 async def test_timeouts_under_load(dut):
@@ -259,3 +475,15 @@ async def test_timeouts_under_load(dut):
 async def test_early_result_header(dut):
     """A result header taken before the tile's last beat starts no wait, so nothing times out or loses a CAS."""
     await uvm_root().run_test(EarlyResultHeader)
+
+
+@cocotb.test()
+async def test_timeout_before_last_beat_report(dut):
+    """A timeout taken before the tile's last-beat report wins, and the late report changes and counts nothing."""
+    await uvm_root().run_test(TimeoutBeforeLastBeatReport)
+
+
+@cocotb.test()
+async def test_check_ahead_of_flush_report(dut):
+    """A check queued before a flush is answered ahead of the flush reports, so nothing counts STALE_RESULT."""
+    await uvm_root().run_test(CheckAheadOfFlushReport)

@@ -34,6 +34,7 @@ module ytd_tile_tracker_checker
     input tag_id_t check_tag_id,
     input acc_t    check_acc,
     input logic    check_resp_valid,
+    input logic    check_pop,
     input logic    end_valid,
     input logic    end_ready,
     input tag_id_t end_tag_id,
@@ -42,6 +43,7 @@ module ytd_tile_tracker_checker
     input logic [NUM_ACCS-1:0] sent_valid,
     input logic [NUM_ACCS-1:0] sent_ready,
     input tag_t [NUM_ACCS-1:0] sent_tag,
+    input gen_t [NUM_ACCS-1:0] sent_gen,
     input logic [NUM_ACCS-1:0] discard_valid,
     input logic [NUM_ACCS-1:0] discard_ready,
     input tag_t [NUM_ACCS-1:0] discard_tag,
@@ -72,6 +74,19 @@ module ytd_tile_tracker_checker
     input logic  [NUM_ACCS-1:0][           1:0][JOB_SLOT_W-1:0] request_slot,
     input logic  [NUM_ACCS-1:0]                           header_valid,
     input tag_id_t [NUM_ACCS-1:0]                         header_tag_id,
+    input logic    [NUM_ACCS-1:0]                         timer_fire,
+    input logic    [NUM_ACCS-1:0][JOB_SLOT_W-1:0]         timer_pick_slot,
+
+    // TAG STATE PORT
+    input logic       cas_valid,
+    input tag_t       cas_tag,
+    input tag_state_e cas_state,
+    input gen_t       cas_gen,
+    input logic       state_write,
+    input tag_t       state_write_tag,
+    input tag_state_e state_write_state,
+    input gen_t       state_write_gen,
+    input logic       count_cas_lost,
 
     // INTERNAL QUEUES
     input logic       return_push,
@@ -88,6 +103,7 @@ module ytd_tile_tracker_checker
     input logic       report_valid,
     input logic       report_ready,
     input tag_t       report_tag,
+    input acc_t       report_acc,
 
     // ABANDONS
     input logic [NUM_ACCS-1:0] abandon
@@ -262,9 +278,10 @@ module ytd_tile_tracker_checker
   // The tag state port chooses its next request one cycle ahead, timeouts first, round robin over
   // the accelerators, then flush reports. A timeout therefore waits for the cycle of its choice,
   // a request chosen before it arrived and the other seven. A flush report waits for at most one
-  // timeout of every job slot, because no slot can be freed and time out again while it waits.
+  // timeout of every job slot, because no slot can be freed and time out again while it waits,
+  // and for the two queued checks of its accelerator, two cycles each.
   localparam int unsigned TIMEOUT_WAIT_MAX = NUM_ACCS + 1;
-  localparam int unsigned REPORT_WAIT_MAX = NUM_ACCS * NUM_SLOTS + 2;
+  localparam int unsigned REPORT_WAIT_MAX = NUM_ACCS * NUM_SLOTS + 2 + 4;
   localparam int unsigned WAIT_W = 8;
 
   logic [NUM_ACCS:0] urgent_valid;
@@ -342,6 +359,30 @@ module ytd_tile_tracker_checker
     end
   end
 
+  // The same wait in real time. Commits in it are bounded by the 1,024 tiles that can be queued
+  // when it starts and the tiles admitted during it, as derived in the interface specification.
+  localparam int unsigned ACT_REAL_LIMIT = 1344;
+  localparam int unsigned ACT_REAL_W = 11;
+
+  logic [NUM_ACCS-1:0][NUM_SLOTS-1:0][ACT_REAL_W-1:0] act_real_wait;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      act_real_wait <= '0;
+    end else begin
+      for (int acc = 0; acc < NUM_ACCS; acc++) begin
+        for (int slot = 0; slot < NUM_SLOTS; slot++) begin
+          if (!overdue[acc][slot] || (timeout_valid[acc] && timeout_ready[acc]
+                                      && timeout_slot[acc] == JOB_SLOT_W'(slot))) begin
+            act_real_wait[acc][slot] <= '0;
+          end else if (act_real_wait[acc][slot] != '1) begin
+            act_real_wait[acc][slot] <= act_real_wait[acc][slot] + 1'b1;
+          end
+        end
+      end
+    end
+  end
+
   for (genvar acc = 0; acc < NUM_ACCS; acc++) begin : g_act
     for (genvar slot = 0; slot < NUM_SLOTS; slot++) begin : g_slot
       a_timeout_acted :
@@ -349,6 +390,12 @@ module ytd_tile_tracker_checker
           act_wait[acc][slot] <= ACT_W'(ACT_LIMIT))
       else $error("timeout of accelerator %0d slot %0d not taken %0d cycles after TIMEOUT", acc, slot,
                   act_wait[acc][slot]);
+
+      a_timeout_acted_real :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          act_real_wait[acc][slot] <= ACT_REAL_W'(ACT_REAL_LIMIT))
+      else $error("timeout of accelerator %0d slot %0d not taken %0d cycles after TIMEOUT, commits counted",
+                  acc, slot, act_real_wait[acc][slot]);
     end
   end
 
@@ -400,6 +447,14 @@ module ytd_tile_tracker_checker
           slot_waiting[acc][slot] |->
           !(slot_answered[acc][slot] && answer_gen[acc][slot] == wait_gen[acc][slot]));
 
+      a_header_stops_request :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          timer_fire[acc] && timer_pick_slot[acc] == JOB_SLOT_W'(slot) |->
+          !(header_seen[acc][slot_tag[acc][slot]]
+            && header_gen[acc][slot_tag[acc][slot]] == wait_gen[acc][slot]))
+      else $error("accelerator %0d slot %0d raises a timeout for tag %0d after its result header", acc, slot,
+                  slot_tag[acc][slot]);
+
       a_header_stops_wait :
       assert property (@(posedge clk) disable iff (!rst_n)
           slot_waiting[acc][slot] |->
@@ -409,6 +464,112 @@ module ytd_tile_tracker_checker
                   slot_tag[acc][slot]);
     end
   end
+
+  // TAG STATE SHADOW
+  // Every compare-and-set must see the last record written for its tag, also when the write was
+  // made in one of the two cycles before, which the state RAM does not return yet.
+  tag_state_e shadow_state[NUM_TAGS];
+  gen_t shadow_gen[NUM_TAGS];
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      for (int tag = 0; tag < NUM_TAGS; tag++) begin
+        shadow_state[tag] <= TAG_FREE;
+        shadow_gen[tag]   <= '0;
+      end
+    end else if (state_write) begin
+      shadow_state[state_write_tag] <= state_write_state;
+      shadow_gen[state_write_tag]   <= state_write_gen;
+    end
+  end
+
+  a_cas_reads_last_write :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      cas_valid |-> cas_state == shadow_state[cas_tag] && cas_gen == shadow_gen[cas_tag])
+  else $error("tag %0d compared as %s gen %0d, last written %s gen %0d", cas_tag, cas_state.name(),
+              cas_gen, shadow_state[cas_tag].name(), shadow_gen[cas_tag]);
+
+  // LAST BEAT AFTER A TIMEOUT
+  // A last-beat report served after the timeout of its tile changes nothing and counts nothing.
+  localparam int unsigned CAS_DELAY = 2;
+
+  logic [CAS_DELAY-1:0] sent_late_valid;
+  tag_t [CAS_DELAY-1:0] sent_late_tag;
+  gen_t [CAS_DELAY-1:0] sent_late_gen;
+  logic sent_served;
+  tag_t sent_served_tag;
+  gen_t sent_served_gen;
+
+  always_comb begin
+    sent_served = 1'b0;
+    sent_served_tag = '0;
+    sent_served_gen = '0;
+    for (int acc = 0; acc < NUM_ACCS; acc++) begin
+      if (sent_valid[acc] && sent_ready[acc]) begin
+        sent_served = 1'b1;
+        sent_served_tag = sent_tag[acc];
+        sent_served_gen = sent_gen[acc];
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      sent_late_valid <= '0;
+    end else begin
+      sent_late_valid <= {sent_late_valid[CAS_DELAY-2:0], sent_served};
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    sent_late_tag <= {sent_late_tag[CAS_DELAY-2:0], sent_served_tag};
+    sent_late_gen <= {sent_late_gen[CAS_DELAY-2:0], sent_served_gen};
+  end
+
+  a_one_sent_served :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(sent_valid & sent_ready));
+
+  a_sent_after_timeout_quiet :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      sent_late_valid[CAS_DELAY-1] && shadow_state[sent_late_tag[CAS_DELAY-1]] == TAG_TIMED_OUT
+      && shadow_gen[sent_late_tag[CAS_DELAY-1]] == sent_late_gen[CAS_DELAY-1]
+      |-> !count_cas_lost && !(state_write && state_write_tag == sent_late_tag[CAS_DELAY-1]))
+  else $error("last-beat report of timed-out tag %0d changed or counted", sent_late_tag[CAS_DELAY-1]);
+
+  // CHECKS BEFORE FLUSH REPORTS
+  // A check queued for an accelerator is served before any flush report of that accelerator,
+  // so that a result taken before the flush is not answered stale.
+  logic [1:0] queued_checks;
+  logic queued_head;
+  acc_t queued_acc[2];
+  logic check_push;
+
+  assign check_push = check_valid && check_ready;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      queued_checks <= '0;
+      queued_head   <= 1'b0;
+    end else begin
+      queued_checks <= queued_checks + 2'(check_push) - 2'(check_pop);
+      if (check_pop) begin
+        queued_head <= !queued_head;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (check_push) begin
+      queued_acc[queued_head^queued_checks[0]] <= check_acc;
+    end
+  end
+
+  a_check_before_report :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      report_valid && report_ready |->
+      !((queued_checks != '0) && queued_acc[queued_head] == report_acc)
+      && !((queued_checks == 2'd2) && queued_acc[!queued_head] == report_acc))
+  else $error("flush report of accelerator %0d served before its queued check", report_acc);
 
   a_abandon_one_port :
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(abandon));

@@ -235,10 +235,22 @@ module ytd_tile_tracker_state
   assign grant_pop = !commit_valid && !others_served && (grant_count != '0);
   assign hold_turn = turn_valid && !others_served && request[turn];
 
+  // A flush report waits while a queued check names its accelerator, and the check takes the
+  // report's place in the order. Its header was taken before the flush started, so it must find
+  // the tile still held and not ended missing by the report.
+  logic check_blocks_flush;
+
+  assign check_blocks_flush = ((check_count != '0) && !check_pop
+      && (check_queue_acc[check_head] == flush_acc))
+      || ((check_count == 2'(CHECK_DEPTH)) && (check_queue_acc[!check_head] == flush_acc));
+
   always_comb begin
     candidate = request;
     if (others_served) begin
       candidate[turn] = 1'b0;
+    end
+    if (check_blocks_flush) begin
+      candidate[REQ_FLUSH] = 1'b0;
     end
     normal_candidate = candidate;
     normal_candidate[REQ_FLUSH] = 1'b0;
@@ -292,6 +304,9 @@ module ytd_tile_tracker_state
         end else if (candidate[REQ_FLUSH]) begin
           turn_valid <= 1'b1;
           turn <= REQ_W'(REQ_FLUSH);
+        end else if (flush_valid && check_blocks_flush && candidate[REQ_CHECK]) begin
+          turn_valid <= 1'b1;
+          turn <= REQ_W'(REQ_CHECK);
         end else if (any_normal && (grant_count_next == '0 || !others_last_next)) begin
           turn_valid <= 1'b1;
           turn <= normal_choice;
@@ -550,8 +565,8 @@ module ytd_tile_tracker_state
           if (current.state == TAG_DISPATCHED && same_gen && same_acc) begin
             write = 1'b1;
             write_record.state = TAG_SENT;
-          end else if (!(current.state == TAG_WRITING && same_gen && same_acc)) begin
-            // A result taken before the tile's last beat leaves nothing to do
+          end else if (!((current.state == TAG_WRITING || timed_out) && same_gen && same_acc)) begin
+            // A result taken, or a timeout acted on, before the report leaves nothing to do
             lost = 1'b1;
           end
         end

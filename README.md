@@ -157,6 +157,9 @@ tests in the `make test` run on Verilator.
   open clears its flags before anything reads them, and the tests start
   from random values.
 - Completion records are still built one at a time, 11 cycles each.
+- The time to act on a timeout is 160 cycles only when commit cycles are
+  left out. Commits are not held back for pending timeouts, so the bound in
+  real time is 1,348 cycles (interface specification, section Timeouts).
 - `make formal` has no proof yet of scheduler progress (an eligible head
   with a ready accelerator committed within a bound) or of record order in
   the frame sequencer (records in frame order, each after every B of its
