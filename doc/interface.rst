@@ -578,12 +578,6 @@ An accelerator may present a result header before the handshake of the
 tile's last beat. No wait for the header then starts, and the report of the
 last beat changes nothing and counts in no counter.
 
-The wait starts at the handshake of the last beat, not when the tracker
-records the tile as sent. A tile can therefore time out while the report of
-its last beat still waits for the tag state. The timeout is taken for a tile
-that is dispatched or sent, and the later report changes nothing and counts
-in no counter.
-
 A tile times out when one wait reaches ``TIMEOUT`` cycles, and the fabric
 acts on it within 160 cycles after that. Cycles in which the scheduler
 commits a dispatch or a drop are not counted, because commits never wait for
@@ -607,8 +601,9 @@ cycle while every other request for the tag state is pending:
 - The tag state is written 2 cycles after the request is taken.
 
 That gives at most 24 + 2 + 16 x 8 - 1 + 2 = 155 cycles. The tiles that a
-flush ends missing are ended after the pending timeouts, so they can end up
-to 128 cycles later under the same load.
+flush ends missing are ended after the pending timeouts and after the
+checks of that accelerator queued before the flush, so they can end up to
+132 cycles later under the same load.
 
 In real time every commit in that interval adds one cycle. The scheduler can
 commit in every cycle, but each commit takes a tile from a ready list, so the
@@ -616,14 +611,21 @@ number of commits is limited by the tiles that can be queued:
 
 - At most 1,024 tiles are queued when the wait reaches ``TIMEOUT``, one per
   tag.
-- A tile admitted later needs its grant written to the tag state in a cycle
-  without a commit, and at most 4 grants can wait for that. At most 160
-  cycles without a commit fall in the interval, so at most 164 more tiles
-  are admitted.
+- A tile is admitted only while fewer than 4 grants are in flight or wait
+  to be written to the tag state, and a grant is written only in a cycle
+  without a commit.
+  At most 160 cycles without a commit fall in the interval, so at most 164
+  more tiles are admitted.
 
 The fabric therefore acts on a timeout within 160 + 1,024 + 164 = 1,348
 cycles after the wait reaches ``TIMEOUT``. Software and testbenches that
 need a bound in real time use this figure.
+
+The wait starts at the handshake of the last beat, not when the tracker
+records the tile as sent. A tile can therefore time out while the report of
+its last beat still waits for the tag state. The timeout is taken for a tile
+that is dispatched or sent, and the later report changes nothing and counts
+in no counter.
 
 A timed-out tile ends missing and is counted in ``TIMEOUT`` and ``MISSING``.
 Its tag and job slot stay held until its result arrives or its accelerator
