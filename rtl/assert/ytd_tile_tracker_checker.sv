@@ -403,7 +403,9 @@ module ytd_tile_tracker_checker
   // The checker keeps the generation of the last header seen for each tag on each result port,
   // three cycles late, which is when the timer has applied it. From then on no slot of that port
   // may wait for that tag and generation, whether the header came before the tile's last beat or
-  // after it.
+  // after it. A grant forgets the headers seen before it, because the timer matches headers to
+  // occupied job slots only, so a header of a free tag (tag 0 in the first cycle after a reset)
+  // stops no later wait.
   localparam int unsigned HEADER_DELAY = 3;
 
   logic [HEADER_DELAY-1:0][NUM_ACCS-1:0] header_valid_late;
@@ -430,6 +432,9 @@ module ytd_tile_tracker_checker
       for (int acc = 0; acc < NUM_ACCS; acc++) begin
         if (free_valid) begin
           header_seen[acc][free_tag] <= 1'b0;
+        end
+        if (grant_valid) begin
+          header_seen[acc][grant_tag_id.tag] <= 1'b0;
         end
         if (header_valid_late[HEADER_DELAY-1][acc]) begin
           header_seen[acc][header_tag_id_late[HEADER_DELAY-1][acc].tag] <= 1'b1;
