@@ -402,7 +402,7 @@ and clears its expiry flag. The sweep reads port time two cycles late and
 needs six more cycles to raise a request, so a header taken up to five
 cycles after the wait reached ``TIMEOUT`` still raises no request. A header
 taken later meets the raised request at the tag state port, where the first
-of the two to be served wins and the other loses its compare-and-set.
+of the two to be served wins.
 
 The tag state port serves one request per cycle. Commits always go first.
 Every other request is chosen one cycle ahead into a registered turn, so
@@ -423,8 +423,8 @@ see each other's writes, and no request waits for a pending write.
 A flush report is not chosen while the check queue holds a check of the same
 accelerator, and the check takes the report's place in the order. Such a
 check was queued before the flush started, because the writer takes no
-header of an accelerator in a flush, so it finds its tile still dispatched
-or sent and the flush report then abandons the result being written. This
+header of an accelerator in a flush, so it finds the tile as it was before
+the flush, and the flush report then abandons a result being written. This
 adds at most four cycles to the wait of a flush report.
 
 A timeout is accepted for a tile that is dispatched or sent with the wait's
