@@ -15,7 +15,7 @@ SLANG ?= slang
 include tools/tools.mk
 include syn/synth.mk
 
-.PHONY: all lint elab test test-verilator test-sim model mutants mutants-ci mutants-prove venv clean
+.PHONY: all lint elab test test-verilator test-sim model mutants mutants-prove venv clean
 
 all: lint elab test
 
@@ -43,8 +43,8 @@ elab:
 	cat $(BUILD)/elab/elab.log
 
 # TEST: model self-checks, then every cocotb bench on Verilator and on the team's
-# simulator, benches side by side, then the mutants' CI share. A bench that
-# crashes leaves no results and fails in the summary.
+# simulator, benches side by side. A bench that crashes leaves no results and
+# fails in the summary.
 BENCHES := $(shell awk '!/^\#/ && NF { print $$1 }' dv/benches.txt)
 TEST_JOBS ?= 4
 
@@ -53,7 +53,6 @@ test: venv
 	rm -rf $(BUILD)/test
 	-$(MAKE) --no-print-directory --keep-going -j$(TEST_JOBS) test-verilator test-sim
 	$(PYTHON) dv/summary.py $(BUILD)/test
-	$(MAKE) --no-print-directory mutants-ci
 
 test-verilator: $(BENCHES:%=verilator-%)
 
@@ -78,21 +77,16 @@ model:
 	  grep -q "No error found" $(BUILD)/model/$$name.log || { echo "model $$name failed"; exit 1; }; \
 	done
 
-# MUTANTS: each row of dv/mutants/table.csv applied to a copy of the RTL and run
-# against its test
+# MUTANTS: every row of dv/mutants/table.csv applied to a copy of the RTL and run
+# against its own test, every answer of dv/mutants/survivors.csv run or proved,
+# and the proofs' controls. Fails unless each row is killed, proved equivalent
+# or waived, with at most two waivers.
+MUTANT_JOBS ?= 4
+
 mutants: venv
-	$(PYTHON) dv/mutants/run.py --jobs 3
+	$(PYTHON) dv/mutants/run.py --checker "$(MUTANT_EQUIV)" --jobs $(MUTANT_JOBS)
 
-# CI share: every mutant of the units whose survivors are all answered in
-# dv/mutants/survivors.csv, each against the test that kills it
-MUTANT_CI_UNITS := cell_buffer,egress_engine,frame_sequencer,queue_manager,regs,result_writer,scheduler,tile_tracker
-
-mutants-ci: venv
-	$(PYTHON) dv/mutants/run.py --resolved --units $(MUTANT_CI_UNITS) --jobs $(TEST_JOBS) \
-	  --build $(BUILD)/mutants-ci --results $(BUILD)/mutants-ci/results.csv
-
-# Proofs of the survivors marked proved-equivalent, and control mutants that
-# must come out different, outside CI for their run time
+# Proofs of the survivors marked proved-equivalent and their controls alone
 mutants-prove: venv
 	$(PYTHON) dv/mutants/prove.py --checker "$(MUTANT_EQUIV)" --build $(BUILD)/mutants-prove
 

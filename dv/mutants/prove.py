@@ -132,6 +132,15 @@ def prove(row, top, checker, build, timeout):
     return verdict, reason, round(time.monotonic() - start)
 
 
+def check_one(row, check, checker, build, timeout):
+    """Verdict, reason and seconds of one check named as in survivors.csv."""
+    if check.startswith("induction:"):
+        return induction(row, check, build, timeout)
+    if checker is None:
+        return "no answer", "no equivalence checker given", 0
+    return prove(row, check.split()[-1], checker, build, timeout)
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("ids", nargs="*", help="mutant ids, all proved ones and the controls when none given")
@@ -159,11 +168,8 @@ def main():
 
     failures = []
     for identifier, check, expected in checks:
-        if check.startswith("induction:"):
-            verdict, reason, seconds = induction(table[identifier], check, args.build.resolve(), args.timeout)
-        else:
-            verdict, reason, seconds = prove(table[identifier], check.split()[-1], args.checker,
-                                             args.build.resolve(), args.timeout)
+        verdict, reason, seconds = check_one(table[identifier], check, args.checker, args.build.resolve(),
+                                             args.timeout)
         role = "survivor" if expected == "equivalent" else "control"
         print(f"{identifier} ({role}, {check}): {verdict}, {reason} [{seconds} s]", flush=True)
         if verdict != expected:

@@ -1,4 +1,4 @@
-"""Runs the mutants of dv/mutants/table.csv, each on its own copy of rtl/, and writes results.csv."""
+"""Runs the mutants of dv/mutants/table.csv, each on its own copy of rtl/, and judges every row with its answer."""
 
 import argparse
 import csv
@@ -16,8 +16,10 @@ ROOT = Path(__file__).resolve().parent.parent.parent
 HERE = Path(__file__).resolve().parent
 TABLE = HERE / "table.csv"
 SURVIVORS = HERE / "survivors.csv"
-RESULTS = HERE / "results.csv"
-RESULT_COLUMNS = ["id", "result", "reason", "test", "rtl", "seconds"]
+RESULTS = ROOT / "build" / "mutants" / "results.csv"
+RESULT_COLUMNS = ["id", "unit", "kind", "test", "result", "reason", "answer", "answer_result", "answer_reason",
+                  "verdict", "rtl", "seconds"]
+MAX_WAIVERS = 2
 DESIGN_LIST = ROOT / "rtl" / "ytd.f"
 BENCH_LIST = ROOT / "dv" / "benches.txt"
 
@@ -25,13 +27,14 @@ BENCH_LIST = ROOT / "dv" / "benches.txt"
 ASSERTION_MESSAGES = ("Assertion failed", "%Error: ", "$stop", "$fatal")
 
 
-def bench_toplevels():
-    toplevels = {}
+def bench_builds():
+    """Toplevel and extra sources of each bench, which together decide its build."""
+    builds = {}
     for line in BENCH_LIST.read_text().splitlines():
         if line.strip() and not line.lstrip().startswith("#"):
-            name, toplevel, *_ = line.split()
-            toplevels[name] = toplevel
-    return toplevels
+            name, toplevel, _module, _python_dir, *extra = line.split()
+            builds[name] = (toplevel, tuple(extra))
+    return builds
 
 
 def survivor_resolutions():
@@ -139,12 +142,11 @@ def run_command(command, log_path, timeout):
     return True
 
 
-def run_one(row, timeout, toplevels, version, build):
+def run_one(row, checks, timeout, builds, build):
+    """Runs checks (bench:test) on one copy of the design, mutated unless the row has no new line."""
     start = time.monotonic()
-    identifier = row["id"]
-    folder = build / str(identifier)
-    bench = row["test"].split(":")[0]
-    tests = [entry.split(":")[1] for entry in row["test"].split()]
+    identifier = str(row["id"])
+    folder = build / identifier
     design = copy_design(folder)
 
     note = ""
@@ -154,36 +156,87 @@ def run_one(row, timeout, toplevels, version, build):
         except LookupError as error:
             # A vanished line is a table matter, never a pass
             result = "line gone" if str(error) in ("line gone", "file gone") else "invalid"
-            return dict(id=identifier, result=result, reason=str(error), test=row["test"], rtl=version,
+            return dict(id=identifier, verdicts={check: (result, str(error)) for check in checks}, note="",
                         seconds=0)
 
-    command = [sys.executable, str(ROOT / "dv" / "run.py"), "--bench", bench, "--design", str(design), "--build",
-               str(folder / "run")]
-    for test in tests:
-        command += ["--test", test]
-    if run_command(command, folder / "run.log", timeout):
-        verdicts = [judge(folder / "run" / bench, toplevels[bench], test) for test in tests]
-        result, reason = verdicts[0]
-        if len(tests) > 1:
-            passed = all(verdict[0] == "survived" for verdict in verdicts)
-            result = "passed" if passed else "failed"
-            reason = "; ".join(f"{test} {verdict[1]}" for test, verdict in zip(tests, verdicts))
-    else:
-        result, reason = "invalid", f"wall-clock time-out after {timeout} s"
+    # Benches with the same toplevel and sources share one build
+    groups = {}
+    for check in checks:
+        bench, test = check.split(":")
+        groups.setdefault(builds[bench], {}).setdefault(bench, []).append(test)
 
-    # The build must have read the mutated copy and not the file in rtl/
-    if not result.startswith("invalid") and row.get("new") is not None:
-        sources = " ".join(path.read_text() for path in (folder / "run" / bench / "sim_build").glob("*__ver.d"))
-        if str((folder / row["file"]).resolve()) not in sources:
-            result, reason = "invalid", "the build did not read the mutated copy"
+    verdicts = {}
+    for (toplevel, _extra), benches in groups.items():
+        first = next(iter(benches))
+        built = folder / "run" / first / "sim_build"
+        for bench, tests in benches.items():
+            command = [sys.executable, str(ROOT / "dv" / "run.py"), "--bench", bench, "--design", str(design),
+                       "--build", str(folder / "run")]
+            if bench != first:
+                if not (built / toplevel).exists():
+                    verdicts.update({f"{bench}:{test}": ("invalid", "build error") for test in tests})
+                    continue
+                (folder / "run" / bench).mkdir(parents=True, exist_ok=True)
+                (folder / "run" / bench / "sim_build").symlink_to(built)
+                command.append("--reuse")
+            for test in tests:
+                command += ["--test", test]
+            remaining = timeout - (time.monotonic() - start)
+            if remaining > 0 and run_command(command, folder / f"run_{bench}.log", remaining):
+                verdicts.update({f"{bench}:{test}": judge(folder / "run" / bench, toplevel, test) for test in tests})
+            else:
+                verdicts.update({f"{bench}:{test}": ("invalid", f"wall-clock time-out after {timeout} s")
+                                 for test in tests})
 
-    # The simulator builds are large, so only the logs stay
-    shutil.rmtree(folder / "run" / bench / "sim_build", ignore_errors=True)
+        # The build must have read the mutated copy and not the file in rtl/
+        if row.get("new") is not None:
+            sources = " ".join(path.read_text() for path in built.glob("*__ver.d"))
+            if str((folder / row["file"]).resolve()) not in sources:
+                for bench, tests in benches.items():
+                    for test in tests:
+                        if verdicts[f"{bench}:{test}"][0] != "invalid":
+                            verdicts[f"{bench}:{test}"] = ("invalid", "the build did not read the mutated copy")
+
+        # The simulator builds are large, so only the logs stay
+        for bench in benches:
+            link = folder / "run" / bench / "sim_build"
+            if link.is_symlink():
+                link.unlink()
+        shutil.rmtree(built, ignore_errors=True)
     shutil.rmtree(folder / "rtl", ignore_errors=True)
-    if note:
-        reason = f"{reason} ({note})"
-    return dict(id=identifier, result=result, reason=reason, test=row["test"], rtl=version,
-                seconds=round(time.monotonic() - start))
+    return dict(id=identifier, verdicts=verdicts, note=note, seconds=round(time.monotonic() - start))
+
+
+# JUDGE A ROW
+def own_result(row, verdicts):
+    """Result of a row against the tests of its own table entry: killed when any of them kills it."""
+    results = [verdicts[check] for check in row["test"].split()]
+    for wanted in ("killed", "line gone", "invalid"):
+        for result in results:
+            if result[0] == wanted:
+                return result
+    return results[0]
+
+
+def verdict_of(row, own, resolution, answer):
+    """Final verdict of a row and whether it is settled."""
+    if own[0] in ("line gone", "invalid"):
+        return own[0], False
+    if resolution is None:
+        return ("killed", True) if own[0] == "killed" else ("survived, no answer", False)
+    kind = resolution["resolution"]
+    if own[0] == "killed":
+        # A proof of equivalence for a mutant that a test kills means the proof or the test is wrong
+        if kind == "proved-equivalent" and answer and answer[0] == "equivalent":
+            return "killed, yet proved equivalent", False
+        return "killed", True
+    if kind == "killed-by":
+        return ("killed by its answer", True) if answer[0] == "killed" else ("answer did not kill", False)
+    if kind == "proved-equivalent":
+        return ("proved equivalent", True) if answer[0] == "equivalent" else ("proof failed", False)
+    if kind == "waived":
+        return "waived", True
+    return f"unknown resolution {kind}", False
 
 
 def select_rows(args):
@@ -194,99 +247,171 @@ def select_rows(args):
     if args.units:
         units = set(args.units.split(","))
         rows = [row for row in rows if row["unit"] in units]
+    return rows
 
-    # Survivors run against the test that kills them, and proved or waived ones are only listed
-    skipped = []
-    if args.resolved:
-        resolutions = survivor_resolutions()
-        selected = []
-        for row in rows:
-            resolution = resolutions.get(row["id"])
-            if resolution is None:
-                selected.append(row)
-            elif resolution["resolution"] == "killed-by":
-                selected.append(dict(row, test=resolution["check"]))
-            else:
-                skipped.append(f"{row['id']}: {resolution['resolution']} ({resolution['check']})")
-        rows = selected
+
+def write_results(path, lines):
+    """Later runs replace the rows of the same mutants and keep the others."""
+    previous = {}
+    if path.exists():
+        with path.open(newline="") as handle:
+            previous = {line["id"]: line for line in csv.DictReader(handle)}
+    for line in lines:
+        previous[str(line["id"])] = line
+    path.parent.mkdir(parents=True, exist_ok=True)
+    with path.open("w", newline="") as handle:
+        writer = csv.DictWriter(handle, fieldnames=RESULT_COLUMNS, extrasaction="ignore")
+        writer.writeheader()
+        for identifier in sorted(previous, key=int):
+            writer.writerow(previous[identifier])
+
+
+def baseline(rows, resolutions, args, builds):
+    """Every test of the table and of survivors.csv on the unmutated design, one build per toplevel."""
+    checks = {check for row in rows for check in row["test"].split()}
+    for row in rows:
+        resolution = resolutions.get(row["id"])
+        if resolution and resolution["resolution"] == "killed-by":
+            checks.update(resolution["check"].split())
     if args.test:
-        rows = [dict(row, test=args.test) for row in rows]
-    return rows, skipped
+        checks = set(args.test.split())
+    groups = {}
+    for check in sorted(checks):
+        groups.setdefault(builds[check.split(":")[0]], []).append(check)
+    runs = [({"id": f"baseline-{key[0]}", "new": None}, group) for key, group in groups.items()]
+    with ThreadPoolExecutor(args.jobs) as pool:
+        futures = [pool.submit(run_one, row, group, args.timeout, builds, args.build.resolve())
+                   for row, group in runs]
+        failing = []
+        for future in futures:
+            outcome = future.result()
+            for check, (result, reason) in sorted(outcome["verdicts"].items()):
+                print(f"{check}: {'passed' if result == 'survived' else result} ({reason}) [{outcome['seconds']} s]",
+                      flush=True)
+                if result != "survived":
+                    failing.append(check)
+    for check in failing:
+        print(f"{check} does not pass on the unmutated design")
+    return 1 if failing else 0
 
 
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("ids", nargs="*", help="mutant ids, all when none given")
-    parser.add_argument("--jobs", type=int, default=2, help="mutants run at once, at most 4")
-    parser.add_argument("--timeout", type=int, default=1200, help="wall-clock limit of one run in seconds")
+    parser.add_argument("--jobs", type=int, default=2, help="runs and proofs at once, at most 4")
+    parser.add_argument("--timeout", type=int, default=1200,
+                        help="wall-clock limit of one mutant's runs, and of one proof, in seconds")
+    parser.add_argument("--checker", help="equivalence command taking top, original list, mutated list, folder")
     parser.add_argument("--baseline", action="store_true",
-                        help="run every test of the table on the unmutated design instead")
+                        help="run every test of the table and of survivors.csv on the unmutated design instead")
     parser.add_argument("--units", help="comma-separated units whose mutants run")
-    parser.add_argument("--test", help="bench:test to run instead of the table's test")
-    parser.add_argument("--resolved", action="store_true",
-                        help="run each survivor against its killing test from survivors.csv")
+    parser.add_argument("--test", help="bench:test to run instead of the table's test, with no answers")
     parser.add_argument("--build", type=Path, default=ROOT / "build" / "mutants", help="folder of the runs")
     parser.add_argument("--results", type=Path, default=RESULTS, help="results file")
     args = parser.parse_args()
+    args.jobs = max(1, min(args.jobs, 4))
 
-    rows, skipped = select_rows(args)
-    for line in skipped:
-        print(f"not run, {line}")
+    rows = select_rows(args)
     if not rows:
         print("no mutant selected")
         return 1
-
+    builds = bench_builds()
+    resolutions = {} if args.test else survivor_resolutions()
+    if args.test:
+        rows = [dict(row, test=args.test) for row in rows]
     if args.baseline:
-        # One build per bench runs every test that the table names on it
-        tests = sorted({test for row in rows for test in row["test"].split()})
-        benches = sorted({test.split(":")[0] for test in tests})
-        rows = [{"id": f"baseline-{bench}", "test": " ".join(test for test in tests if test.startswith(bench + ":")),
-                 "new": None} for bench in benches]
+        return baseline(rows, resolutions, args, builds)
 
-    toplevels = bench_toplevels()
+    # Proofs need the equivalence checker of the flow, and prove.py imports this file
+    import prove
+    answered = [row for row in rows if row["id"] in resolutions]
+    if not args.checker and any(resolutions[row["id"]]["resolution"] == "proved-equivalent" for row in answered):
+        print("--checker is needed for the proofs of survivors.csv")
+        return 1
+
+    # Each row runs its own test and the test that answers it on one copy. Proofs and the top-level
+    # builds go first, because they take longest.
+    runs = []
+    for row in rows:
+        checks = row["test"].split()
+        resolution = resolutions.get(row["id"])
+        if resolution and resolution["resolution"] == "killed-by":
+            checks += [check for check in resolution["check"].split() if check not in checks]
+        runs.append((row, checks))
+    proofs = [(row, resolutions[row["id"]]["check"], "equivalent") for row in answered
+              if resolutions[row["id"]]["resolution"] == "proved-equivalent"]
+    table = {row["id"]: row for row in select_rows(argparse.Namespace(ids=[], units=None))}
+    controls = [(table[identifier], check, expected) for identifier, (check, expected) in prove.CONTROLS.items()
+                if identifier in table and (not args.units or table[identifier]["unit"] in args.units.split(","))
+                and (not args.ids or identifier in args.ids)]
+    runs.sort(key=lambda run: not any(builds[check.split(":")[0]][0] == "ytd_tb_top" for check in run[1]))
     version = rtl_version()
-    jobs = max(1, min(args.jobs, 4))
-    build = args.build.resolve()
-    with ThreadPoolExecutor(jobs) as pool:
-        futures = [pool.submit(run_one, row, args.timeout, toplevels, version, build) for row in rows]
-        outcomes = []
-        for future in futures:
+    proof_build = args.build.resolve() / "proofs"
+
+    with ThreadPoolExecutor(args.jobs) as pool:
+        proof_futures = [(role, row, check, expected,
+                          pool.submit(prove.check_one, row, check, args.checker, proof_build / role, args.timeout))
+                         for role, entries in (("proof", proofs), ("control", controls))
+                         for row, check, expected in entries]
+        run_futures = [(row, pool.submit(run_one, row, checks, args.timeout, builds, args.build.resolve()))
+                       for row, checks in runs]
+
+        answers = {}
+        control_failures = []
+        for role, row, check, expected, future in proof_futures:
+            verdict, reason, seconds = future.result()
+            print(f"{row['id']} {role} ({check}): {verdict}, {reason} [{seconds} s]", flush=True)
+            if role == "proof":
+                answers[row["id"]] = (verdict, reason, seconds)
+            elif verdict != expected:
+                control_failures.append(row["id"])
+
+        lines = []
+        for row, future in run_futures:
             outcome = future.result()
-            outcomes.append(outcome)
-            print(f"{outcome['id']}: {outcome['result']} ({outcome['reason']}) [{outcome['test']}, "
+            resolution = resolutions.get(row["id"])
+            own = own_result(row, outcome["verdicts"])
+            answer = answers.get(row["id"])
+            if resolution and resolution["resolution"] == "killed-by":
+                answer = own_result({"test": resolution["check"]}, outcome["verdicts"])
+            verdict, settled = verdict_of(row, own, resolution, answer)
+            note = f" ({outcome['note']})" if outcome["note"] else ""
+            answer_text = ""
+            if resolution:
+                answer_text = f"; {resolution['resolution']} {resolution['check']}"
+                answer_text += f": {answer[0]}, {answer[1]}" if answer else ""
+            print(f"{row['id']}: {verdict} [{row['test']}: {own[0]}, {own[1]}{note}{answer_text}, "
                   f"{outcome['seconds']} s]", flush=True)
+            lines.append(dict(id=row["id"], unit=row["unit"], kind=row["kind"], test=row["test"], result=own[0],
+                              reason=own[1] + note, answer=f"{resolution['resolution']} {resolution['check']}"
+                              if resolution else "", answer_result=answer[0] if answer else "",
+                              answer_reason=answer[1] if answer else "", verdict=verdict, rtl=version,
+                              seconds=outcome["seconds"], settled=settled))
 
-    if args.baseline:
-        failing = [outcome for outcome in outcomes if outcome["result"] not in ("passed", "survived")]
-        for outcome in failing:
-            print(f"{outcome['id']} does not pass on the unmutated design")
-        return 1 if failing else 0
+    write_results(args.results, lines)
 
-    # Later runs replace the rows of the same mutants and keep the others
-    previous = {}
-    if args.results.exists():
-        with args.results.open(newline="") as handle:
-            previous = {row["id"]: row for row in csv.DictReader(handle)}
-    for outcome in outcomes:
-        previous[str(outcome["id"])] = outcome
-    args.results.parent.mkdir(parents=True, exist_ok=True)
-    with args.results.open("w", newline="") as handle:
-        writer = csv.DictWriter(handle, fieldnames=RESULT_COLUMNS)
-        writer.writeheader()
-        for identifier in sorted(previous, key=int):
-            writer.writerow(previous[identifier])
-
-    killed = [outcome["id"] for outcome in outcomes if outcome["result"] == "killed"]
-    survivors = [outcome["id"] for outcome in outcomes if outcome["result"] == "survived"]
-    gone = [outcome["id"] for outcome in outcomes if outcome["result"] == "line gone"]
-    invalid = [outcome["id"] for outcome in outcomes if outcome["result"] == "invalid"]
-    print(f"{len(outcomes)} run, {len(killed)} killed, {len(survivors)} survived, {len(gone)} line gone, "
-          f"{len(invalid)} invalid")
+    # Summary of the whole table
+    counts = {name: sum(line["verdict"] == name for line in lines)
+              for name in ("killed", "killed by its answer", "proved equivalent", "waived")}
+    unsettled = [line for line in lines if not line["settled"]]
+    print(f"{len(lines)} rows: {counts['killed']} killed by their own test, "
+          f"{counts['killed by its answer']} by the test that answers them, "
+          f"{counts['proved equivalent']} proved equivalent, {counts['waived']} waived, {len(unsettled)} open")
+    failed = False
+    if unsettled:
+        print("open: " + ", ".join(f"{line['id']} ({line['verdict']})" for line in unsettled))
+        failed = True
+    gone = [line["id"] for line in lines if line["verdict"] == "line gone"]
     if gone:
         print(f"line gone in the RTL: {' '.join(gone)}; such a row leaves the table")
-    if len(killed) != len(outcomes):
-        print("not killed: " + " ".join(o["id"] for o in outcomes if o["result"] != "killed"))
-    return 1 if len(killed) != len(outcomes) else 0
+    if counts["waived"] > MAX_WAIVERS:
+        print(f"{counts['waived']} waivers, at most {MAX_WAIVERS} are allowed")
+        failed = True
+    if control_failures:
+        print("controls that a check did not tell apart: " + " ".join(control_failures))
+        failed = True
+    return 1 if failed else 0
+
 
 if __name__ == "__main__":
     sys.exit(main())
