@@ -14,8 +14,10 @@ SLANG ?= slang
 
 include tools/tools.mk
 include syn/synth.mk
+include tools/pnr.mk
+include pnr/units.mk
 
-.PHONY: all lint elab test test-verilator test-sim model mutants mutants-prove venv clean
+.PHONY: all lint elab test test-verilator test-sim coverage model formal mutants mutants-prove venv clean
 
 all: lint elab test
 
@@ -42,27 +44,46 @@ elab:
 	$(ELAB_CMD) > $(BUILD)/elab/elab.log 2>&1 || { cat $(BUILD)/elab/elab.log; exit 1; }
 	cat $(BUILD)/elab/elab.log
 
-# TEST: model self-checks, then every cocotb bench on Verilator and on the team's
-# simulator, benches side by side. A bench that crashes leaves no results and
-# fails in the summary.
+# TEST: model self-checks, then every cocotb bench on Verilator with coverage on,
+# and the reset tests (SIM_TESTS) of SIM_BENCHES on the team's simulator from an
+# unknown start state, side by side. The Verilator run keeps its coverage data
+# for make coverage. A bench that crashes leaves no results and fails in the
+# summary.
 BENCHES := $(shell awk '!/^\#/ && NF { print $$1 }' dv/benches.txt)
+SIM_BENCHES := top faults cbqm writer
+SIM_TESTS := reset|first_cycle
 TEST_JOBS ?= 4
+BENCH_JOBS ?= 2
+BUILD_JOBS ?= 2
 
 test: venv
 	$(PYTHON) -m pytest -q dv/model
 	rm -rf $(BUILD)/test
 	-$(MAKE) --no-print-directory --keep-going -j$(TEST_JOBS) test-verilator test-sim
-	$(PYTHON) dv/summary.py $(BUILD)/test
+	$(PYTHON) dv/summary.py $(BUILD)/test --sim "$(SIM_BENCHES)"
 
 test-verilator: $(BENCHES:%=verilator-%)
 
-test-sim: $(BENCHES:%=sim-%)
+test-sim: $(SIM_BENCHES:%=sim-%)
 
 verilator-%: venv
-	-$(PYTHON) dv/run.py --build $(BUILD)/test/verilator --bench $* --jobs 2
+	-$(PYTHON) dv/run.py --build $(BUILD)/test/verilator --bench $* --jobs $(BENCH_JOBS) --build-jobs $(BUILD_JOBS) \
+	  --coverage --share
 
 sim-%: venv
 	$(call sim_bench,$(shell awk '$$1 == "$*"' dv/benches.txt))
+
+# COVERAGE: merges the data of the Verilator test run and checks lines, branches
+# and cover points. Run alone, it runs the Verilator benches first.
+COVERAGE := $(BUILD)/coverage
+
+coverage: venv
+	@test -d $(BUILD)/test/verilator || { \
+	  echo "coverage: no Verilator test run in $(BUILD)/test, running the benches"; \
+	  $(MAKE) --no-print-directory --keep-going -j$(TEST_JOBS) test-verilator; }
+	rm -rf $(COVERAGE) && mkdir -p $(COVERAGE)
+	$(PYTHON) dv/cover/check.py --build $(BUILD)/test/verilator --merged $(COVERAGE)/merged.dat \
+	  --report $(COVERAGE)/report.txt --annotate $(COVERAGE)/annotated
 
 # MODEL: protocol models of the accelerator link and the scheduler pipeline, outside CI
 MODELS := link scheduler
@@ -77,6 +98,11 @@ model:
 	  grep -q "No error found" $(BUILD)/model/$$name.log || { echo "model $$name failed"; exit 1; }; \
 	done
 
+# FORMAL: the proofs of dv/formal at the reduced sizes of the package, two solvers at a time,
+# one line per property
+formal:
+	python3 dv/formal/run.py --build $(BUILD)/formal --jobs 2
+
 # MUTANTS: every row of dv/mutants/table.csv applied to a copy of the RTL and run
 # against its own test, every answer of dv/mutants/survivors.csv run or proved,
 # and the proofs' controls. Fails unless each row is killed, proved equivalent
@@ -89,6 +115,76 @@ mutants: venv
 # Proofs of the survivors marked proved-equivalent and their controls alone
 mutants-prove: venv
 	$(PYTHON) dv/mutants/prove.py --checker "$(MUTANT_EQUIV)" --build $(BUILD)/mutants-prove
+
+# LAYOUT: each unit of pnr/units.mk is synthesized alone, laid out under the
+# OpenROAD flow scripts from pnr/config.mk and timed at both corners, one unit
+# at a time. The flow's own synthesis is skipped because its inputs are made
+# here and marked old.
+PNR_BUILD = $(BUILD)/pnr
+PNR_CORES ?= 2
+PNR_RESULTS = $(PNR_BUILD)/$*/results/asap7/$*/base
+PNR_FLOW = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(ROOT)/pnr/config.mk \
+  PNR_UNIT=$* PNR_NETLIST=$(PNR_BUILD)/$*/synth/$(PNR_TOP_$*).v WORK_HOME=$(PNR_BUILD)/$* \
+  OPENROAD_EXE=$(LAYOUT_EXE) NUM_CORES=$(PNR_CORES)
+
+.PHONY: pnr pnr-report pnr-equiv netlist-test netlist-reset-x
+
+pnr:
+	@status=0; for unit in $(PNR_UNITS); do \
+	  $(MAKE) --no-print-directory pnr-$$unit || status=1; \
+	  $(MAKE) --no-print-directory pnr-equiv-$$unit || status=1; \
+	done; \
+	$(MAKE) --no-print-directory pnr-report || status=1; \
+	exit $$status
+
+pnr-report:
+	python3 pnr/report.py $(PNR_BUILD) $(PNR_UNITS)
+
+pnr-synth-%:
+	@test -d "$(FLOW_HOME)/platforms/asap7" || { echo "pnr: FLOW_HOME must name the OpenROAD flow scripts"; exit 1; }
+	rm -rf $(PNR_BUILD)/$*/synth && mkdir -p $(PNR_BUILD)/$*/synth
+	UNIT_TOP=$(PNR_TOP_$*) UNIT_PARAMETERS="$(PNR_PARAMETERS_$*)" UNIT_RESET="$(PNR_RESET_$*)" \
+	UNIT_SDC=$(ROOT)/pnr/ytd.sdc UNIT_OUT=$(PNR_BUILD)/$*/synth \
+	  $(UNIT_SYNTH_CMD) > $(PNR_BUILD)/$*/synth/synth.log 2>&1 || { tail -20 $(PNR_BUILD)/$*/synth/synth.log; exit 1; }
+	cat $(PNR_BUILD)/$*/synth/results.rpt
+
+pnr-%: pnr-synth-%
+	rm -rf $(PNR_BUILD)/$*/results $(PNR_BUILD)/$*/logs $(PNR_BUILD)/$*/reports $(PNR_BUILD)/$*/objects
+	mkdir -p $(PNR_RESULTS)
+	cp $(PNR_BUILD)/$*/synth/$(PNR_TOP_$*).v $(PNR_RESULTS)/1_2_yosys.v
+	cp pnr/ytd.sdc $(PNR_RESULTS)/1_2_yosys.sdc
+	$(PNR_FLOW) -o $(PNR_RESULTS)/1_2_yosys.v -o $(PNR_RESULTS)/1_2_yosys.sdc finish \
+	  > $(PNR_BUILD)/$*/flow.log 2>&1 || { tail -30 $(PNR_BUILD)/$*/flow.log; exit 1; }
+	$(PNR_FLOW) run RUN_SCRIPT=$(ROOT)/pnr/signoff.tcl RUN_LOG_NAME_STEM=signoff \
+	  > $(PNR_BUILD)/$*/signoff.rpt 2>&1 || { tail -30 $(PNR_BUILD)/$*/signoff.rpt; exit 1; }
+	python3 pnr/report.py $(PNR_BUILD) $*
+
+# NETLIST CHECKS
+# Routed netlist of each laid-out unit against its RTL
+pnr-equiv: $(PNR_UNITS:%=pnr-equiv-%)
+
+pnr-equiv-%:
+	$(ROUTED_EQUIV) $(PNR_TOP_$*) $(ROOT)/$(DESIGN_F) $(PNR_RESULTS)/6_final.v $(PNR_BUILD)/$*/synth/stages \
+	  $(PNR_BUILD)/$*/equiv "$(PNR_RESET_$*)" $(PNR_PARAMETERS_$*)
+
+# The full synthesized netlist of make synth in the simulator: one top-level
+# test, and a start from unknown state
+NETLIST = $(SYNTH_DIR)/$(TOP).v
+NETLIST_TEST ?= test_registers_after_reset
+NETLIST_SOURCES = $(ROOT)/rtl/pkg/ytd_pkg.sv $(NETLIST) $(NETLIST_CELL_MODELS) $(ROOT)/dv/gate/ytd_macro_models.sv
+
+netlist-test: venv
+	@test -f $(NETLIST) || { echo "netlist-test: $(NETLIST) is missing, run make synth"; exit 1; }
+	rm -rf $(BUILD)/netlist/test && mkdir -p $(BUILD)/netlist/test
+	$(call netlist_cocotb,$(BUILD)/netlist/test,$(NETLIST_SOURCES) $(ROOT)/dv/tb/ytd_tb_top.sv)
+	$(PYTHON) dv/gate/results.py $(BUILD)/netlist/test
+
+netlist-reset-x:
+	@test -f $(NETLIST) || { echo "netlist-reset-x: $(NETLIST) is missing, run make synth"; exit 1; }
+	rm -rf $(BUILD)/netlist/reset_x && mkdir -p $(BUILD)/netlist/reset_x
+	$(call netlist_sim,ytd_reset_x_tb,$(BUILD)/netlist/reset_x,$(NETLIST_SOURCES) $(ROOT)/dv/gate/ytd_reset_x_tb.sv)
+	tail -5 $(BUILD)/netlist/reset_x/sim.log
+	@test "$$(cat $(BUILD)/netlist/reset_x/exit.code)" = 0
 
 clean:
 	rm -rf $(BUILD)

@@ -248,14 +248,23 @@ Queue manager
 -------------
 
 Ready lists are linked lists in tag space, with a next-tag RAM of 1,024 by 10
-bits (1R1W) and a head, tail and entry count per stream. A head file of 32
-entries in flops holds what the scheduler needs: tag, head cell, cells,
-model, class, frame context, deadline, late time and admission time. After a
-dequeue the stream's head is invalid for the few cycles the next entry takes
-to read. An enqueue that meets the dequeue of the last entry, or a refill
-still pending on the old tail, loads the new tag straight into the head
-file, and the next-tag write is forwarded to a refill read of the same
-address.
+bits (1R1W) and a head, tail and entry count per stream. A head file in flops
+holds the first two entries of each stream with what the scheduler needs:
+tag, head cell, cells, model, class, frame context, deadline, late time and
+admission time. A dequeue promotes the entry behind the head, so the head is
+valid again in the next cycle. Every append to a list that is not empty
+writes the old tail's link, and an append goes straight into the head file
+only when every entry of its list is already there.
+
+A stream with room in its head file and entries beyond it asks for a refill.
+The refill reads the link of the last cached entry, then that entry's head
+cell and descriptor, and lands two cycles later. Refills are served one per
+cycle, round robin after the last stream served, so a request can wait for
+up to 31 others. The stream being dequeued goes ahead of the round robin
+whenever it is waiting for a refill. Its link is therefore read no later
+than the cycle that dequeues its last cached entry, while the tag is still
+in the list. A later read could follow a link that was rewritten after the
+tag was released, granted to another stream and appended to there.
 
 Class accounting counts cells per class. Cells are reserved at admission,
 released one by one as the buffer frees them, and released in one step for
@@ -267,47 +276,94 @@ way, with a reservation and a limit per class in ``CLASS_TAGS``, and the
 tracker applies that rule. One class whose tiles cannot be served therefore
 cannot take every tag and stop the ports of the others.
 
+The request is compared against a room per part. The reserve and limit rooms
+are taken from the used count, which holds every admission and release up to
+the previous cycle. The shared room is registered one admission behind, with
+the other classes' counts two cycles old and the last two admissions added
+back, and sees a whole release one cycle after the used count. Cell frees
+reach the counts a few cycles late. Both delays can only refuse more.
+
 Scheduler
 ---------
 
 The scheduler makes one decision per cycle, each for one accelerator. The
 accelerator is chosen round robin among those that are enabled, not
 flushing, hold a job credit and a free job slot, have room in their dispatch
-queue, and have no decision already in the pipeline. The pipeline for that
-accelerator
+queue, and have no decision already in the pipeline. A decision takes ten
+cycles from the turn to the commit, so eight accelerators keep at most eight
+decisions in flight and reach 0.8 decisions per cycle between them. The
+stages, counted from the turn in cycle ``t``, are:
 
-#. reads its credits, affinity mask and row of service estimates,
-#. marks each of the 32 heads eligible (valid, model in the mask, cells
-   within the advertised cell credits) and compares the late time with
-   ``now``,
-#. subtracts ``now`` and the service estimate from the deadline, saturated
-   to a signed key,
-#. reduces per class through four pipelined 32-way min-trees, one comparator
-   level per stage, ties to the lower stream,
-#. commits.
+.. list-table::
+   :header-rows: 1
 
-At commit, deficit-weighted round robin picks the class among those whose
-tree produced a winner, so the deficit state is a one-cycle loop in the
-commit stage and always current. The commit checks the winner again against
-what earlier commits changed (the head still holds that tag, credits and
-slot still there, no flush). A decision that fails costs that accelerator
-one turn. A winner that does not fit the current cell credits makes the
-accelerator take nothing in that turn, so a large tile is not passed over
-for ever. The late time held in the head file (deadline minus the model's
-smallest estimate) keeps the late flag to one compare.
+   * - Cycle
+     - Stage
+   * - ``t``
+     - turn, round robin over the ready accelerators
+   * - ``t + 1``
+     - configuration read (affinity, advertised cells, the estimate of each
+       head's model) and head snapshot (``deadline - now`` in two halves,
+       late and drop flags)
+   * - ``t + 2``
+     - leaf: eligibility per class, the estimate subtracted in three parts
+       and the parts joined into the slack key and its saturation flag
+   * - ``t + 3`` to ``t + 7``
+     - four 32-way min-trees, one comparator level per stage, each giving a
+       winner and a runner-up
+   * - ``t + 8``
+     - winner fetch: tile fields of both candidates of each class, their
+       check against the head file and the commit on the bus, the charge
+       terms of each candidate, and the accelerator's cell credits
+   * - ``t + 9``
+     - class pick, deficit update and commit
+   * - ``t + 10``
+     - commit on the bus
+
+The class is picked at the commit stage, so the deficits form a one-cycle
+loop there and every decision sees the charges of the decisions before it.
+Each deficit carries its sign flags (positive now, positive once the quantum
+is added) as state, so the round robin reads flops only and the sums run
+beside it. We keep that loop to one carry chain:
+
+- The winner fetch adds up everything a dispatch adds besides the deficit
+  itself (quantum less the cells, twice the quantum less the cells, the
+  ceiling less the cells), for both candidates, from the cells carried
+  through the trees. The weights pass two registers, so these terms and the
+  deficit update see the same weight.
+- Every sum in the update then has two terms and is a carry-select sum of
+  half width. A sign taken from the sum less one replaces the zero detect.
+- The sums of the two candidates are kept apart, so the late choice between
+  winner and runner-up selects results and does not reach the adders.
+- The cell credits are read one cycle early, so their compare runs beside
+  the candidate checks. Only a credit return or a flush can change them in
+  that cycle, and neither lets a tile exceed its credits.
+
+The slack arithmetic follows the same rule. ``deadline - now`` is formed in
+halves with the upper half for both borrows, and the estimate is subtracted
+in three parts with the middle and top parts for both borrows, which the
+borrows then pick. The trees compare bytes and carry a saturation flag
+beside the key, so no stage holds more than a 16-bit chain. Synthesis builds each sum for the clock it sees, and
+that clock is relaxed when another unit misses it, so we keep the stages
+short by construction rather than by the adders it chooses. The commit checks the candidates once more against the commit on
+the bus and the drop flags, and the accelerator against its credits. A
+decision that fails costs that accelerator one turn, and a winner that does
+not fit the current cell credits makes the accelerator take nothing in that
+turn, so a large tile is not passed over for ever. The late time held in the
+head file (deadline minus the model's smallest estimate) keeps the late flag
+to one compare.
 
 Each class keeps a signed deficit. A class with nothing queued has a positive
 deficit cleared but keeps a negative one, so it cannot shed a debt by going
 idle. A positive deficit saturates just above the quantum, so a class that was
-held back cannot starve the others when it returns. Late heads of a stream
-that drops late tiles, and heads whose frame has closed, are dropped without
+held back cannot starve the others when it returns. A turn that finds no
+eligible class with a positive deficit adds the quanta whether or not it
+commits, because small quanta would otherwise recover only on the turns of
+the few accelerators that can take the class. Late heads of a stream that
+drops late tiles, and heads whose frame has closed, are dropped without
 needing an accelerator, when the queue manager signals room for a drop. The
-dispatch rules are given in the interface specification, section Scheduling.
-
-The current release selects by admission order. Among the heads eligible for
-the accelerator in turn it takes the one admitted first, using the admission
-time in the head file. Deficit-weighted round robin, least slack, the late
-policy, head drops at frame close and timeouts are not built yet.
+rules and the cycle in which each input is read are given in the interface
+specification, section Scheduling.
 
 Dispatcher
 ----------
@@ -337,9 +393,35 @@ gives the tag back when the tile is refused. A grant writes the descriptor
 into each reader's own RAM copy.
 
 Each accelerator has a table of 16 job slots, taken at commit and freed when
-the tile's result has been received or the tile ends missing. Timeouts
-(not built yet) will sweep one slot per cycle, so an expired slot is seen
-within 128 cycles.
+the tile's result has been received or the tile ends missing.
+
+The timer keeps a wait flag, start time and generation per job slot. The
+dispatcher's report of a tile's last beat starts a wait, and the writer's
+report of a result header stops it. Both are matched to a slot by tag, and
+the matches are registered before the generations are compared and the
+table is written, so no tag compare reaches a timeout request in the same
+cycle. A slot also keeps the generation of the last header seen for its tag,
+and a start for that generation starts no wait. This covers an accelerator
+that presents its result before it takes the tile's last beat.
+
+A sweep reads one slot of every accelerator per cycle, so each slot is read
+once in 16 cycles, and compares its elapsed port time with ``TIMEOUT`` in
+16-bit halves over four register stages. An expired slot is flagged until
+its request is raised. Each accelerator picks its lowest flagged slot into a
+register and raises it in the next cycle into a queue of two requests for
+the tag state port, from registered flags only. A header
+or release in the cycle of the request is not seen there, and the request
+then loses its compare-and-set.
+
+The tag state port serves one request per cycle. Commits always go first.
+Every other request is chosen one cycle ahead into a registered turn, so
+that no ready to another unit depends on the round robin. Timeouts come
+first, round robin over the accelerators, then flush reports, then the
+grants and the other requests, which take turns. A requester is not chosen
+for the cycle after it was served. Result checks wait in a queue of two
+whose ready is a register, because the writer's result port takes a header
+in the cycle its check is accepted. The time to act on a timeout is
+derived in the interface specification, section Timeouts.
 
 An accelerator is flushed when its ``acc_error`` rises, when ``acc_reset``
 rises outside a flush, and on a register flush. Every flush includes a reset
@@ -364,12 +446,39 @@ stops at 16 beats, at a 4 KB boundary and at the end of the row. The
 destination of pixel (x, y) is the surface base plus ``(frame mod 4)`` buffer
 pitches, plus ``y`` strides, plus ``x`` pixels.
 
+The row engine works in two stages:
+
+- In the cycle in which it takes a beat, it decides which output beats the
+  beat closes and which it leaves open, and forms bursts from their
+  addresses. Everything it reads there is a flop. The core lanes of the
+  beat, the row end and the next row's address are registered when the
+  position moves, one beat ahead.
+- In the next cycle, the data stage rotates the input bytes through a
+  one-hot select per lane and forms the strobes and bytes of the emitted
+  beat and of the open one.
+
+The burst buffer counts a beat in the cycle of the decision, but writes its
+RAM two cycles later, once the data stage has delivered the bytes and they
+have been registered again in front of the macro. A burst is read no sooner
+than three cycles after the decision on its last beat, one cycle after that
+write.
+
 One issue stage arbitrates complete bursts of the eight ports and the
 sequencer's record writes, sends AW and then W, and pushes each burst into a
 64-entry outstanding FIFO. B responses come back in order on the single ID.
 While ``CTRL.DRAIN`` is set no new burst starts. When the B of a tile's last
 burst returns, the tile ends written, unless a burst had an error response,
 the result flagged an error, its length was wrong, or it was abandoned.
+
+The round robin of the issue stage is registered. Its one-hot pick is
+granted in the next cycle if that source still requests, and the next pick
+is made from both possible bases, selected by the grant. When no source can
+go, the pick is placed on a burst that only waits for the outstanding limit,
+so that a B that frees a place is followed by an AW one cycle later, as
+without the register. A burst, token or record therefore reaches the
+outstanding FIFO one cycle later than the request alone would allow. We
+register the writer's event pulses once before counting them, so its
+counters move two cycles after the event.
 
 Frame sequencer
 ---------------
@@ -386,7 +495,8 @@ a stream is enabled opens its own frame.
 
 Each context has a 1,024-bit bitmap in a 1R1W RAM of 4,096 by 32 bits,
 updated by read-modify-write with forwarding and cleared at open through
-per-word valid flags. A written tile sets its bit and counts only on a 0 to
+per-word valid flags. The 4,096 flags are flops cleared by the unit's
+reset, which adds no cycle after the reset at any port. A written tile sets its bit and counts only on a 0 to
 1 change. A frame closes when its written count reaches the expected count,
 or when its deadline plus the stream's grace has passed, found by a sweep
 that visits each context once every 128 cycles. A closing frame refuses new

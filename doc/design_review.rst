@@ -4,7 +4,8 @@ Yvetot-TDF design review
 The plan was checked against the requirements before design work by
 working concrete cases through it, and a fault was kept only when a failing
 case showed it (R1 to R14). A second pass over the plan added six cases (S1
-to S6). Every fault led to a change in the plan or the specification, except
+to S6). Cases found later in synthesis and in the timeout design are T1 to
+T4. Every fault led to a change in the plan or the specification, except
 where the table gives the reason for none. Later changes to the architecture
 get the same check.
 
@@ -280,3 +281,128 @@ Yvetot-TDF test plan.
        (interface specification, Flush and accelerator reset).
      - ``test_faults.py::test_status_at_flush_end``, and the credit check
        at every status read
+   * - S7
+     - Accelerator turns that find no eligible class with a positive
+       deficit add the quanta whether or not they commit, and many end
+       without a commit (cell credits short, candidates taken, no eligible
+       head). The scheduler testbench sees only the commits, so it cannot
+       tell how often the quanta were added, and in a random run 636 of
+       1,551 commits fell outside the legal set it could compute.
+     - unverified
+     - The interface specification gives the turn order and the cycle in
+       which a decision reads each input, so every turn and every quantum
+       addition follows from the scheduler's inputs, and the commit bus
+       shows the outcome.
+     - ``test_sched.py::test_random_stress``,
+       ``test_sched_mutants.py::test_counter_events`` and the other
+       scheduler unit tests, which check every commit against the turn
+       that made it
+   * - T6
+     - The timer compared a start tag with the slot table, then the header's
+       generation with the chosen one, and the result gated the pick of an
+       expired slot, which fed back into the sweep flags. Synthesis put this
+       at -177.1 ps at the slow corner, 21 levels.
+     - timing
+     - Tag matches are registered, and the generations are compared and the
+       wait table written in the next cycle. A timeout request is raised from
+       registered flags only. A header or release in the cycle of the
+       request is caught by the compare-and-set at the tag state port.
+     - ``make synth`` (tracker paths),
+       ``test_faults.py::test_r7_timeout_meets_result``,
+       ``test_faults.py::test_timeout_waits``,
+       ``test_faults.py::test_random_timeouts``
+   * - T7
+     - The layout estimate of synthesis ran from the round robin pointer of
+       the tag state port through ``check_ready`` and the writer's header
+       take to ``res_tready[4]``, -37.5 ps.
+     - timing
+     - Result checks wait in a queue of two in the tracker, whose ready is a
+       register. The tag state port chooses every request but commits one
+       cycle ahead into a registered turn, so no ready to another unit
+       depends on its round robin. A check is answered two cycles later at
+       the earliest, and no requester is served in two consecutive cycles.
+     - ``make synth`` (estimate report),
+       ``test_faults.py::test_r7_timeout_meets_result``,
+       ``test_faults.py::test_r6_flush_mid_result``
+   * - T8
+     - Sixteen tiles of accelerator 0 time out together while flush reports
+       and the other accelerators' timeouts keep the tag state port busy. The
+       accelerator raised one timeout at a time, and each waited up to 19
+       cycles, so the eighth passed the 160 cycles of the interface
+       specification and the sixteenth took about 330.
+     - bound missed
+     - Timeouts go ahead of every request but commits, round robin over the
+       accelerators, and each accelerator queues two requests. The worst
+       case is 155 cycles without commits, as derived in the interface
+       specification, section Timeouts.
+     - ``test_timeouts.py::test_timeouts_under_load``, assertion
+       ``a_timeout_acted``
+   * - T9
+     - An accelerator presents the result of a tile while the fabric still
+       sends the tile's last beats. The header found no wait and was
+       dropped, and the last beat then started one. After ``TIMEOUT`` the
+       tag was timed out while its result was being written, lost its
+       compare-and-set and counted in ``CAS_LOST``, as did the last beat's
+       report.
+     - wrong count
+     - Each job slot keeps the generation of the last header seen for its
+       tag, and a start for that generation starts no wait. A last-beat
+       report for a tag whose result is already being written changes
+       nothing and is not counted.
+     - ``test_timeouts.py::test_early_result_header``, assertions
+       ``a_header_stops_wait`` and ``a_answered_no_wait``
+   * - QM1
+     - Stream 3 holds three tiles and waits for a refill behind the round
+       robin, which can take about 31 cycles. Its head is dropped at frame
+       close and the entry behind it is dispatched in that time. The dropped
+       tag is granted to a tile of stream 9 and a second tile is appended
+       behind it, so the link that stream 3's refill then reads points into
+       stream 9's list, and a stream 9 tile is dispatched twice.
+     - data corruption
+     - A stream dequeued while it waits for a refill goes ahead of the
+       round robin, so its link is read no later than the dequeue of its
+       last cached entry, before the tag can be released.
+     - ``test_cbqm.py::test_refill_tag_reuse`` and the queue manager
+       checker's assertions on listed tags. There is no top-level test,
+       because the dequeue order that holds a refill back is chosen by the
+       scheduler and cannot be set from the ports.
+   * - QM2
+     - The limit room of each class was summed in one cycle from the used
+       count, the frees and the whole release that the tile tracker's
+       admission stage drives late in the cycle (``limit_behind``, 23
+       levels, -34.1 ps at 600 MHz).
+     - timing
+     - The reserve and limit rooms are taken from the used count, which
+       already holds the previous cycle's admission and release. The release
+       is left out of the registered shared room and reaches it through the
+       used count one cycle later, which can only refuse more. Rooms, counts
+       and the take use prefix adders, because synthesis builds ripple-carry
+       adders there.
+     - ``make synth`` (the queue manager's worst path went from -34.1 ps
+       to +13.6 ps, now into ``used``),
+       ``test_cbqm.py::test_release_then_request``,
+       ``test_cbqm.py::test_reservation_edges``
+   * - FS1
+     - The 4,096 bitmap word flags had no reset. An open clears a context's
+       flags before an outcome or a record reads them, so no port showed a
+       fault, but control state was left to initial values.
+     - rule
+     - The flags are flops cleared by the unit's reset. Nothing changes at
+       the ports after a reset.
+     - checker assertion on the reset cycle, every ``test_seq.py`` test from
+       a random start state on Verilator
+   * - FS2
+     - An open enabled the wide context registers through the window
+       check's stream mux, frame subtraction and slot mask
+       (``ctx_expected``, 29 levels, -54.3 ps at 600 MHz).
+     - timing
+     - The open mask is worked out for all 32 streams in parallel, with
+       prefix subtractors, and picked at each context by the request's
+       stream. A written tile is counted a cycle after its bit test, with a
+       forward for the next tile of the same context, and a context is not
+       taken for its record while a count is pending. The window answer and
+       the context update keep their cycles.
+     - ``make synth`` (three runs, worst frame sequencer path -54.9 ps,
+       -22.5 ps and -107.5 ps, the last into ``ctx_deadline`` behind the
+       request frame's fan-out to the 64 subtractors, so not met),
+       ``test_seq.py``

@@ -1,13 +1,54 @@
 Yvetot-TDF test plan
 ====================
 
-Every test is a self-checking cocotb 2.1 bench. ``make test`` runs each bench
-on Verilator and on the simulator, on fixed seeds, with the bound checkers
-on. Traffic is directed and random, with backpressure on every port, errors,
-and resets under traffic. Expected values come from the reference model or
+Every test is a self-checking cocotb 2.1 bench. ``make test`` runs every bench
+on Verilator with line, branch and cover point collection on, and the reset
+tests listed under Simulators below also on the team's simulator, all on
+fixed seeds and with the bound checkers on. Traffic is directed and random,
+with backpressure on every port, errors, and resets under traffic. Expected values come from the reference model or
 from a bench's own model, both written from the interface specification and
 never from the RTL. A new test that fails stays in the suite and is listed
 under Known issues below.
+
+Simulators
+----------
+
+Every bench runs once on Verilator, with the line, branch and cover point
+collection on, from a random start state (``--x-assign unique``,
+``--x-initial unique`` and ``+verilator+rand+reset+2``). That run measures the
+targets of the requirements and the coverage, and the mutants run on it too.
+
+The team's simulator runs only the reset tests again (``SIM_TESTS`` in the
+Makefile), in four states and from an unknown start. A register or RAM read
+that a reset should have set, or an unknown value that reaches a port in the
+first cycles after a reset, shows there as X, where Verilator hides it behind
+a random value. The other tests run on Verilator alone. A second run of them
+would drive the same RTL with the same traffic, and the time goes to the
+coverage build instead.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bench
+     - Verilator
+     - Simulator
+   * - ``top``
+     - every test
+     - ``test_registers_after_reset``, ``test_reset_under_traffic``
+   * - ``faults``
+     - every test
+     - ``test_fabric_reset_first_cycle``, ``test_acc_reset_first_cycle``,
+       ``test_acc_error_first_cycle``
+   * - ``cbqm``
+     - every test
+     - ``test_reset_mid_traffic``
+   * - ``writer``
+     - every test
+     - ``test_reset_mid_traffic``
+   * - ``corners``, ``sched``, ``seq``, ``sched_mutants``, ``writer_mutants``,
+       ``top_mutants``, ``cover_admission``, ``cover_flush``
+     - every test
+     - none
 
 Reference model
 ---------------
@@ -82,6 +123,11 @@ writer alone (``test_writer.py``), and the frame sequencer alone
    * - ``test_cbqm.py::test_reset_mid_traffic``
      - a reset in the middle of traffic, then a request in the first cycle
        after it
+   * - ``test_cbqm.py::test_refill_tag_reuse``
+     - stream 3's last cached entry is dropped while its refill waits behind
+       a run of refill requests from higher streams, its tag is given to a
+       stream 9 tile and linked to a second one within 24 cycles, and
+       stream 3 still presents only its own tiles and every tile ends once
    * - ``test_writer.py::test_surfaces_random_geometry``
      - every pixel size with random geometry and halos, every byte of every
        surface against the model
@@ -130,6 +176,17 @@ writer alone (``test_writer.py``), and the frame sequencer alone
    * - ``test_seq.py::test_reopen_during_sweep``
      - a context reopened while the deadline sweep reads it closes on its
        new deadline
+
+The queue manager's checker backs the ready list tests in every bench that
+holds the unit. It keeps a flag per tag from its append to its dequeue, and
+asserts that a refill reads only the link of a listed tag, and that a stream
+whose last cached entry is dequeued with entries left has its refill in
+flight or requested in that cycle.
+
+The frame sequencer's checker asserts that a reset cycle clears every bitmap
+word flag. On Verilator every register starts from a random value, so the
+flags hold random values until the first reset cycle of every
+``test_seq.py`` test.
 
 Top-level tests
 ---------------
@@ -341,56 +398,202 @@ compare every counter with the model.
        flush with zero credits or the advertised credits, and the last one
        the advertised credits
 
-Cover points
-------------
-
-We intend to collect these in the testbench from the ports and counters, and
-from cover properties in the bound checkers where a point is internal. Each
-point must be hit at least once in ``make test``.
+Timeouts (``test_timeouts.py``) read the tag state port's commits and
+timeout writes inside the fabric to measure the time to act.
 
 .. list-table::
    :header-rows: 1
 
-   * - Group
+   * - Test
+     - Shows
+   * - ``test_timeouts_under_load``
+     - 16 silent tiles on each of accelerators 0 to 3 wait under a long
+       ``TIMEOUT``, and a write of 400 puts every wait past it in the same
+       cycle, while accelerators 4 to 7 commit and send results and 7 is
+       flushed. Each timeout is written within 160 cycles of the new value
+       applying, not counting commit cycles (T8)
+   * - ``test_early_result_header``
+     - result headers taken while 2 to 4 beats of the tile are still
+       unsent, with the tail held 4 to 15 cycles and ``TIMEOUT`` at 40. Each
+       tile is written, and ``TIMEOUT`` and ``CAS_LOST`` do not move (T9)
+
+Cover points
+------------
+
+The cover points are covergroups in ``dv/cover/``, built into every Verilator
+bench of ``make test``. ``ytd_cover_top`` is bound to the top level and reads
+its ports, the unit interfaces and the event counts of each unit, and two unit
+ports inside the tracker and the queue manager (the tag pool's ``available``
+and the class counts ``used``). ``ytd_cover_scheduler`` is bound to the
+scheduler's own ports, so the scheduler bench hits its points as well as the
+top-level benches. Verilator ignores ``binsof``, so every cross is plain and
+every bin of it must be hit. ``make coverage`` reads the bins from the merged
+data file and fails on any bin that no test hits.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Covergroup
      - Points
-   * - admission
-     - admitted per class, every drop counter from ``DROP_DISABLED`` to
-       ``DROP_MALFORMED``, ``tlast`` early and late, a header beat with
-       ``tlast``, a port waiting on the empty tag pool, a tile failing the
-       cell and the tag rule together
-   * - frame window
-     - frame older than the window, past it, open, closing, closed, a tile
-       opening one to three new frames, frame number wrap with four frames
-       in flight, restart with and without a skip, first tile after enable
-   * - bursts
-     - split at a 4 KB boundary, split at 16 beats, first byte at an odd
-       offset, last beat partial, a one-beat burst, an edge tile with no
-       halo
-   * - flush
-     - caused by ``acc_error``, by ``acc_reset`` and by a register write,
-       during the send (header presented, mid-payload), after the last beat,
-       during a result, with queued jobs, a credit return in the first and
-       last cycle of the flush
-   * - results
-     - each ``STALE_RESULT`` cause, ``LATE_RESULT``, ``RESULT_LENGTH`` early
-       and late, ``RESULT_ERROR``, ``WRITE_ERROR``, ``CREDIT_ERROR``,
-       ``CAS_LOST``
-   * - records
-     - close complete and by deadline, a record waiting on a full ring,
-       room made by ``RING_READ``, ring slot index wrap, a context reused
-       after its release
-   * - concurrency
-     - an enqueue meeting a dequeue of one stream, two ports asking in one
-       cycle, an ``IRQ_STATUS`` set meeting its clear, a credit return
-       meeting a dispatch
+   * - ``cg_admission``
+     - each of the eleven drop reasons from ``DROP_DISABLED`` to
+       ``DROP_MALFORMED`` and an admission of each class, crossed with each
+       ingress port
+   * - ``cg_dispatch``
+     - each class dispatched to each accelerator
+   * - ``cg_late``
+     - a late tile run and a late tile dropped
+   * - ``cg_flush``
+     - a flush caused by ``acc_error``, by ``acc_reset`` and by a register
+       write, crossed with the accelerator port idle, a tile half sent and a
+       result half received when the flush starts
+   * - ``cg_flush_credit``
+     - a credit return in the first and in the last cycle of a flush
+   * - ``cg_results``
+     - an event of each counter from ``TIMEOUT`` to ``CAS_LOST`` (``LATE_RESULT``
+       is a result for a closed frame)
+   * - ``cg_window``
+     - window answers open, old, ahead and closed, a frame number wrap with
+       four frames of a stream in flight, and a ring slot index wrap
+   * - ``cg_tag_pool``
+     - the tag pool empty while a class with a reservation holds cells and a
+       port waits for admission
+   * - ``cg_burst``
+     - the first byte of a burst even and odd, crossed with the burst ending
+       at a 4 KB boundary (a row at an odd byte offset crossing 4 KB),
+       bursts of one, two to fifteen and sixteen beats, and a partial last
+       beat
+   * - ``cg_outstanding``
+     - none, 1 to 47, 48 to 63 and 64 writes outstanding
+   * - ``cg_concurrency``
+     - a credit return meeting a dispatch to the same accelerator, and two
+       ports waiting for admission in one cycle
+
+These points of the earlier list are not collected yet:
+
+- ``tlast`` early and late told apart (both count in ``DROP_MALFORMED``), and
+  a header beat with ``tlast``.
+- A tile failing the cell and the tag rule together.
+- A frame closing, a tile opening one to three new frames, a restart with and
+  without a skip, and the first tile after enable.
+- A flush with queued jobs.
+- Records closed complete and by deadline told apart, room made by
+  ``RING_READ``, and a context reused after its release.
+- Each ``STALE_RESULT`` cause told apart.
+- An ``IRQ_STATUS`` set meeting its clear, and an enqueue meeting a dequeue of
+  one stream.
+
+The per-port admission points need the header, class and window drops on
+every port, where the top-level tests send each of them on one or two ports.
+``test_cover_admission.py`` runs ``test_header_checks_and_malformed``,
+``test_class_limits_and_room`` and ``test_s1_window_restart`` again with
+every tile moved one, two and three ports up, with the same checks against
+the model. ``test_cover_flush.py::test_cover_register_flush_mid_result`` is
+the register cause of ``test_r6_flush_mid_result``: ``ACC_CTRL.FLUSH`` is
+written while accelerator 0 stalls in a result, no burst of the tile follows
+the flush start, the tile ends missing, and the next tile on the port is
+written.
+
+Line and branch coverage
+------------------------
+
+Verilator's line and branch points of the design files of ``rtl/ytd.f`` are
+summed over instances and over every test of every bench. The bound checkers,
+the testbench and the cover modules are left out. A line counts as hit when
+every block that holds it ran, so a line shared by a taken and an untaken
+block is a miss. Continuous assignments carry no point in Verilator. The
+branches are both arms of every ``if`` and every ``?:``, and every case item.
+The target is 90 % of lines and 90 % of branches for the whole design and for
+each unit. A unit is a top-level unit with its submodules and package
+(``ytd_result_writer_row_engine`` is counted in ``result_writer``), and the
+RAM wrappers and the top level count as units of their own.
+
+An exclusion names a file, the text of exactly one of its lines and a reason,
+in ``dv/cover/exclusions.txt``. It is only for a line that no input can
+reach, such as the reset of an unreachable state. A reachable line that no
+test reaches gets a test instead. ``make coverage`` fails on an exclusion
+whose text no longer matches exactly one line.
+
+The figures below were measured by ``make coverage`` on Verilator runs of
+every test, made bench by bench and test by test while the cover modules
+changed, and not yet on the data of one ``make test`` run. The RTL and the
+tests were the same in every run.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Lines
+     - Branches
+   * - ``cell_buffer``
+     - 79 of 79 (100.0 %)
+     - 58 of 58 (100.0 %)
+   * - ``dispatcher``
+     - 93 of 93 (100.0 %)
+     - 30 of 30 (100.0 %)
+   * - ``egress_engine``
+     - 48 of 48 (100.0 %)
+     - 68 of 68 (100.0 %)
+   * - ``frame_sequencer``
+     - 103 of 103 (100.0 %)
+     - 89 of 89 (100.0 %)
+   * - ``ingress_port``
+     - 103 of 103 (100.0 %)
+     - 94 of 94 (100.0 %)
+   * - ``queue_manager``
+     - 112 of 112 (100.0 %)
+     - 80 of 80 (100.0 %)
+   * - RAM wrappers
+     - 2 of 2 (100.0 %)
+     - 8 of 8 (100.0 %)
+   * - ``regs``
+     - 210 of 213 (98.6 %)
+     - 125 of 129 (96.9 %)
+   * - ``result_writer``
+     - 334 of 342 (97.7 %)
+     - 231 of 236 (97.9 %)
+   * - ``scheduler``
+     - 147 of 147 (100.0 %)
+     - 74 of 74 (100.0 %)
+   * - ``tile_tracker``
+     - 362 of 364 (99.5 %)
+     - 205 of 211 (97.2 %)
+   * - top level
+     - none
+     - 8 of 8 (100.0 %)
+   * - whole design
+     - 1593 of 1606 (99.2 %)
+     - 1070 of 1085 (98.6 %)
 
 Scheduler unit tests
 --------------------
 
 The scheduler runs alone (``test_sched.py``). The bench plays the queue
-manager, the dispatcher and the tracker, and checks every commit against the
-model's legal set, taken over the head-file and configuration states of the
-16 cycles before the commit.
+manager, the dispatcher and the tracker. Its model runs the scheduler of the
+interface specification turn by turn from the scheduler's inputs and the
+commit bus alone:
+
+- it gives the accelerator turns in round-robin order from the turn
+  conditions it sees, and holds an accelerator out while its own decision is
+  in flight,
+- it reads each decision's view, candidate checks, cell credits and
+  ``CLASS_WEIGHT`` in the cycles that the interface specification gives
+  under Decision timing,
+- it updates the deficits at the end of every cycle, with the quantum
+  additions of turns that commit nothing, the bound, the charge and the
+  clear of idle classes.
+
+Every commit is asserted. A dispatch must be exactly the tile, accelerator
+and late flag that its turn gives, a turn that must dispatch may not leave
+the bus empty unless a drop takes it, and a dispatch without a turn fails.
+The specification gives no round-robin class position after reset, so the
+model keeps one deficit state for each start position that the commits have
+not ruled out (after the first dispatch one is left).
+
+The specification gives no read cycles for a drop. A drop passes when its head was to
+be dropped in the commit cycle or in one of the 16 cycles before, with
+``head_drop_room`` high in the commit cycle and the late flag of two cycles
+before.
 
 .. list-table::
    :header-rows: 1
@@ -434,7 +637,9 @@ model's legal set, taken over the head-file and configuration states of the
        class when an earlier commit took the winner, and the dispatch rate
        is printed
    * - ``test_random_stress``
-     - random traffic, credits, flushes, closes and configuration
+     - random traffic, credits, flushes, closes, and changes of
+       ``ACC_CTRL.ENABLE``, ``ACC_AFFINITY`` and ``CLASS_WEIGHT``, with
+       every commit checked. It prints the turns and what each turn did
 
 Planned
 -------
@@ -449,21 +654,160 @@ Planned
      - ``test_top.py::test_late_policy``
      - late tiles run and count with ``LATE_DROP`` clear, and are dropped
        with it set. The scheduler's unit tests check both today
-   * - tag state port under load
-     - ``test_faults.py::test_timeouts_under_commits``
-     - timeouts and flush reports act within their bounds while commits and
-       grants use the tag state port in most cycles
 
-Line and branch coverage (``make coverage``, 90 % and the cover points
-above) and formal proofs (``make formal``) do not exist yet.
+Formal proofs
+-------------
+
+``make formal`` runs every proof of ``dv/formal`` with SymbiYosys, two at a
+time, and prints one line per property with its result. It fails on a failed
+property, an undecided proof, a time-out, or a proof that produced no result.
+Each proof reads one unit, a wrapper that plays its neighbours under the
+assumptions below, and a proof checker of ``rtl/assert``. The checkers are
+also bound in every simulation through ``rtl/ytd_assert.f``, on Verilator and
+on the team's simulator.
+
+Most properties follow one item (a row, a tag or a stream). In a proof the
+item is a register with no reset that the solver picks freely, so the
+proof holds for every item. A simulation draws the item at each reset, so
+it samples one item per run instead of covering all of them.
+
+The proofs run at reduced sizes, which the package selects when
+``YTD_FORMAL_SIZES`` is defined. The shipped build never defines it.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Size
+     - Shipped
+     - Formal
+     - Left out by the reduction
+   * - ``NUM_ACCS``
+     - 8
+     - 2
+     - counters of accelerators 2 to 7, which are copies of the same logic
+   * - ``NUM_STREAMS``
+     - 32
+     - 4
+     - the refill round robin over more than four lists
+   * - ``NUM_TAGS``
+     - 1,024
+     - 4
+     - pointer and count values above 4, so RAM FIFOs wrap after 4 tags
+   * - ``ROWS_PER_QUARTER``
+     - 4,096
+     - 4
+     - the same for the free lists (``NUM_CELLS`` becomes 16)
+   * - ``NUM_CONTEXTS``
+     - 128
+     - 16
+     - nothing proved, kept at four contexts per stream
+   * - ``MAX_JOBS``
+     - 16
+     - 4
+     - job slot numbers above 3
+   * - ``AXI_OUTSTANDING``
+     - 64
+     - 4
+     - a table of more than 8 entries, the token queue keeps its 32
+
+The generation stays 6 bits wide, so no bounded proof reaches a generation
+wrap.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Proof
+     - Unit
+     - Properties
+     - Result
+   * - ``free_list``
+     - ``ytd_cell_buffer_free_list``
+     - a row is in exactly one place (fresh, RAM, read in flight, head or
+       held by the buffer), is never handed out while held, and the free
+       count plus the rows held equals the list size
+     - proved (pdr)
+   * - ``pool``
+     - ``ytd_tile_tracker_pool``
+     - a tag is never taken while it has an owner, and a taken tag carries
+       the generation of its last end
+     - bounded, 14 cycles (bmc3)
+   * - ``state``
+     - ``ytd_tile_tracker_state``
+     - a check, end or timeout of another generation never writes the tag,
+       never ends it and is never accepted, and a write keeps the
+       generation except at a grant or an end (one more)
+     - proved (pdr)
+   * - ``ready_list``
+     - ``ytd_queue_manager_ready_lists``
+     - the count of a list equals its entries, ``queued`` follows the count,
+       and a dequeue takes the oldest entry, so an enqueue and a dequeue in
+       one cycle lose and repeat nothing
+     - bounded, 15 cycles (bmc3)
+   * - ``outstanding``
+     - ``ytd_result_writer_outstanding``
+     - a tile outcome to the sequencer leaves only after the B of every
+       burst pushed before it, and never without a token behind it
+     - bounded, 12 cycles (bmc3)
+   * - ``credit``
+     - ``ytd_dispatcher``
+     - the job and cell credits of each accelerator never exceed its
+       advertised values
+     - proved (k-induction, 3 cycles)
+
+Assumptions, each made in the proof's wrapper:
+
+- Every proof starts with one cycle of reset and never resets again.
+- ``free_list``: the buffer pops only a valid head and pushes only rows it
+  holds. The step also needs every other row in one place, which the
+  wrapper asserts over all rows.
+- ``pool``: a tag is taken only when one is available, a failed admission
+  gives its tag back within three cycles of the take, and the state unit
+  frees only tags that are out, with the generation one above the one
+  taken, never the tag given back in that cycle.
+- ``state``: every request port is free, including requests of stale
+  generations, repeats and requests in any order. Grants arrive only while
+  the grant queue has room (``grant_backlog`` below 4).
+- ``ready_list``: a tag is granted only while free, enqueued once after its
+  grant, and a dequeue names a stream whose head is valid. A dequeued tag
+  can be granted again in the next cycle, which is the reuse that the known
+  issue on refill links warns of. No failure was found within the 15
+  cycles.
+- ``outstanding``: the issue stage pushes only with room in the table and
+  for its kind of entry. B responses, the tracker and the sequencer are
+  free. The proof counts outcomes in 5 bits, the simulation in 32.
+- ``credit``: the advertised values are constant, and a commit that takes
+  credits names an accelerator that shows a job credit and at least the
+  tile's cells. Credit returns, flushes and accelerator traffic are free,
+  including returns above the advertised values. The step uses the
+  counter and clamp-room relations of the dispatcher as lemmas, asserted
+  in the wrapper.
+
+In simulation the credit properties are held off for an accelerator from a
+change of its advertised values until its next flush, because the counters
+take the new values only at a flush.
+
+``make formal`` took 52 s with every proof above, on a machine shared with
+other jobs. Two earlier runs without ``outstanding`` took 171 s and 217 s
+under a heavier load. Most of the time goes to the bounded proofs. Each added cycle of depth roughly doubles their
+time.
+
+Not yet proved:
+
+- the cells of the tile chains and the reclaim walks. The free list proof
+  treats every row outside the list as held by the buffer.
+- progress of the scheduler, that an eligible head with a ready
+  accelerator is committed within a stated bound.
+- record order, that the records of a stream leave in frame order, each
+  after every B response of its frame. Only the writer's half is proved
+  (``outstanding``), and the frame sequencer is not.
 
 Mutants
 -------
 
 One-line faults planted in copies of the RTL judge the testbenches. They are
 deliberate test bugs, described with their table, proofs and results in
-``dv/mutants/README.rst``. ``make test`` ends with ``make mutants-ci``, which
-runs every mutant of the units in its list against the test that kills it
+``dv/mutants/README.rst``. ``make mutants-ci``, a target of its own outside
+``make test``, runs every mutant of the units in its list against the test that kills it
 and fails unless each is killed. Survivors of a row's own test were given
 directed tests in their own benches:
 
@@ -474,7 +818,7 @@ directed tests in their own benches:
      - Shows
    * - ``test_sched_mutants.py::test_counter_events``
      - dispatch, late and drop counts of mixed traffic, with closed frames on
-       streams of both late policies
+       streams of both late policies, and every commit checked by the model
    * - ``test_writer_mutants.py::test_w_held_off``
      - W held off for hundreds of cycles at a time while AW and B run, with
        the memory taking AW far ahead of W, and every byte still in place
@@ -492,8 +836,8 @@ Known issues
   accelerators that the least-slack replay does not have. The cause is not
   settled.
 
-- ``test_sched.py::test_random_stress`` fails and is marked as an expected
-  failure. 636 of 1,551 commits fall outside the model's legal set, because
-  the model cannot follow the many turns that add quanta without
-  committing. Whether the scheduler is wrong at any of those commits is not
-  settled.
+- The scheduler bench checks a drop against the head states of the 16
+  cycles before it, because the interface specification gives no read cycle
+  for a drop. A drop that reads its head a few cycles off is not caught.
+- The specification gives no round-robin class position after reset. The
+  scheduler bench accepts any start position.

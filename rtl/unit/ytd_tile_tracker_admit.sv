@@ -60,6 +60,7 @@ module ytd_tile_tracker_admit
 
   localparam int unsigned GRANT_BACKLOG_LIMIT = 4;
   localparam int unsigned SHARED_W = TAG_COUNT_W + 3;
+  localparam int unsigned LATE_SPLIT = 16;
 
   // STAGE REGISTERS
   logic r_valid;
@@ -79,6 +80,7 @@ module ytd_tile_tracker_admit
   port_t h_port;
   desc_t h_desc;
   estimate_t h_min_estimate;
+  logic [TIME_W-LATE_SPLIT-1:0] h_estimate_high_next;  // high part of the estimate plus one
   tag_id_t h_tag;
   logic h_tag_taken;
   logic h_cells_taken;
@@ -254,6 +256,7 @@ module ytd_tile_tracker_admit
       h_port <= g_port;
       h_desc <= g_desc;
       h_min_estimate <= g_min_estimate;
+      h_estimate_high_next <= (TIME_W - LATE_SPLIT)'(g_min_estimate[ESTIMATE_W-1:LATE_SPLIT]) + 1'b1;
       h_tag <= g_tag;
       h_tag_taken <= g_tag_taken;
       h_cells_taken <= g_cells_taken;
@@ -287,6 +290,19 @@ module ytd_tile_tracker_admit
     end
   end
 
+  // LATE TIME
+  // The deadline less the estimate is split at bit 16 with both high results formed, because a
+  // 32-bit carry chain from the sequencer's answer does not fit the cycle.
+  logic [LATE_SPLIT:0] late_low;  // with the borrow on top
+  logic [TIME_W-LATE_SPLIT-1:0] late_high;
+  logic [TIME_W-LATE_SPLIT-1:0] late_high_borrow;
+
+  assign late_low = {1'b0, window_resp_deadline[LATE_SPLIT-1:0]}
+      - {1'b0, h_min_estimate[LATE_SPLIT-1:0]};
+  assign late_high = window_resp_deadline[TIME_W-1:LATE_SPLIT]
+      - (TIME_W - LATE_SPLIT)'(h_min_estimate[ESTIMATE_W-1:LATE_SPLIT]);
+  assign late_high_borrow = window_resp_deadline[TIME_W-1:LATE_SPLIT] - h_estimate_high_next;
+
   always_ff @(posedge clk) begin
     if (h_valid) begin
       o_ok <= (h_status == ADMIT_OK);
@@ -298,7 +314,7 @@ module ytd_tile_tracker_admit
       o_status <= h_status;
       o_context <= window_resp_context;
       o_deadline <= window_resp_deadline;
-      o_late_time <= window_resp_deadline - TIME_W'(h_min_estimate);
+      o_late_time <= {late_low[LATE_SPLIT] ? late_high_borrow : late_high, late_low[LATE_SPLIT-1:0]};
     end
   end
 
@@ -327,12 +343,15 @@ module ytd_tile_tracker_admit
 
   // CLASS TAG COUNTS
   // The shared count is summed afresh every cycle, one cycle late, and the step of that cycle is added
-  // back, so a reservation changed while tags are held is followed without drift.
+  // back, so a reservation changed while tags are held is followed without drift. Each class's share
+  // above its reservation is registered before the sum, which then adds the step of its own cycle,
+  // because the compare with the reservation and the four-way add do not fit one cycle.
   logic [NUM_CLASSES-1:0] take_class;
   logic [NUM_CLASSES-1:0] give_class;
   logic [NUM_CLASSES-1:0] end_class;
   logic signed [3:0] shared_step;
   logic [NUM_CLASSES-1:0][TAG_COUNT_W-1:0] shared_over;
+  logic [NUM_CLASSES-1:0][TAG_COUNT_W-1:0] shared_over_last;
 
   for (genvar class_index = 0; class_index < NUM_CLASSES; class_index++) begin : g_over
     assign shared_over[class_index] =
@@ -395,6 +414,7 @@ module ytd_tile_tracker_admit
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       used <= '0;
+      shared_over_last <= '0;
       shared_sum <= '0;
       shared_step_last <= '0;
       reserve_plus_one <= '0;
@@ -406,7 +426,9 @@ module ytd_tile_tracker_admit
         reserve_plus_one[class_index] <= class_cfg[class_index].tag_reserve + 1'b1;
       end
       shared_step_last <= shared_step;
-      shared_sum <= shared_over[0] + shared_over[1] + shared_over[2] + shared_over[3];
+      shared_over_last <= shared_over;
+      shared_sum <= shared_over_last[0] + shared_over_last[1] + shared_over_last[2]
+          + shared_over_last[3] + TAG_COUNT_W'(shared_step_last);
       shared_total <= SHARED_W'(NUM_TAGS) - $signed(
           SHARED_W'(class_cfg[0].tag_reserve) + SHARED_W'(class_cfg[1].tag_reserve)
           + SHARED_W'(class_cfg[2].tag_reserve) + SHARED_W'(class_cfg[3].tag_reserve)

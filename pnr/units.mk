@@ -1,0 +1,28 @@
+# UNITS LAID OUT ALONE
+# Each unit: its top module, parameters of that module, and the share of the
+# core that its cells and macros fill.
+PNR_UNITS = bank egress scheduler
+
+# One cell buffer bank, 4,096 rows of 128 bits in RAM macros
+PNR_TOP_bank = ytd_ram_1rw
+PNR_PARAMETERS_bank = DEPTH=4096 WIDTH=128
+PNR_UTILIZATION_bank = 30
+
+# One of the dispatcher's eight egress engines
+PNR_TOP_egress = ytd_egress_engine
+PNR_PARAMETERS_egress =
+PNR_UTILIZATION_egress = 50
+
+# The scheduler's ports carry whole configuration and head interfaces, 36,712
+# bits of which most are never read. Their pins, one track apart, set the die.
+PNR_TOP_scheduler = ytd_scheduler
+PNR_PARAMETERS_scheduler =
+PNR_DIE_scheduler = 0 0 470 470
+PNR_CORE_scheduler = 2 2 468 468
+PNR_PIN_ARGS_scheduler = -min_distance 1 -min_distance_in_tracks
+PNR_DENSITY_scheduler = 0.60
+
+# Reset input of each unit, none for the bank
+PNR_RESET_bank =
+PNR_RESET_egress = rst_n
+PNR_RESET_scheduler = rst_n

@@ -73,22 +73,41 @@ C register header is `sw/include/ytd_regs.h`.
 The test command is
 
 ```
-make lint elab test
+make lint elab test coverage
 ```
 
 `make lint` runs Verilator `-Wall` and slang on the design with and without
 the bound checkers, and checks the C header. `make elab` reads the whole
 design in synthesis and refuses latches, loops and undriven or multiply
 driven nets. `make test` runs the reference model's own checks, then every
-cocotb bench of `dv/benches.txt` on Verilator and on the team's simulator,
-with assertions on and a random start state on Verilator, and prints
-`N passed, N failed`. It ends with `make mutants-ci`, which runs the planted
-faults of `dv/mutants/` (deliberate test bugs, each in a copy of the RTL)
-against the tests that kill them. Outside CI, `make synth` synthesizes the
+cocotb bench of `dv/benches.txt` once on Verilator, with assertions on, a
+random start state and coverage collection on, and the reset tests again on
+the team's simulator from an unknown start state. It prints
+`N passed, N failed`. Which benches run where, and why, is in the test plan.
+`make coverage` merges the coverage data that the Verilator run kept, and
+fails if lines or branches of the design, or of any unit, fall under 90%,
+if a cover point of the test plan is not hit, or if a data file is missing
+or cannot be read. Run alone, it runs the Verilator benches first. The
+exclusions, each with its reason, are in `dv/cover/exclusions.txt`.
+`make mutants-ci` runs the planted faults of `dv/mutants/` (deliberate test
+bugs, each in a copy of the RTL) against the tests that kill them, and is no
+longer part of `make test`. Outside CI, `make synth` synthesizes the
 full design for ASAP7, `make model` runs the protocol models and
 `make mutants-prove` runs the equivalence proofs of the mutants that no
-test can kill. Which tool runs each
-step, with versions, is in `tools/README.rst`. The Python packages are in
+test can kill. `make formal` runs the SymbiYosys proofs of `dv/formal` at
+the reduced sizes of the package and prints one line per property. Their
+properties, sizes and assumptions are in the test plan, and their checkers
+are also bound in every simulation.
+
+`make pnr` lays out units alone under the OpenROAD flow scripts for ASAP7
+(`FLOW_HOME` must name them), times each at the slow and fast corner, proves
+each routed netlist equal to its RTL and prints one table. The units are one
+cell buffer bank with its 16 RAM macros (4,096 x 128 bits), one egress engine
+and the whole scheduler. The rest of the design and the wiring between units
+are not laid out. `make netlist-test` and `make netlist-reset-x` run the
+netlist of `make synth` in the simulator. What was run and what was not is in
+`doc/signoff.rst`. Which tool runs each step, with versions, is in
+`tools/README.rst`. The Python packages are in
 `dv/requirements.txt` and are installed into `build/venv` by `make venv`.
 
 ## Measured results
@@ -103,8 +122,16 @@ step, with versions, is in `tools/README.rst`. The Python packages are in
 | Scheduler, eight accelerators deciding back to back | one decision per cycle, at most one per accelerator in the pipeline | 0.798 dispatches per cycle | `make test` (`test_decisions_in_flight`) |
 | Completion records with a tile outcome in every cycle | records are not held back | 11 to 22 cycles from due to the writer | `make test` (`test_records_under_outcome_stream`) |
 | Synthesis, ASAP7 slow corner, 1,667 ps | no negative slack | -177.1 ps worst slack, 742,002 cells and 482 macros (known issue) | `make synth` |
+| Layout of one cell buffer bank (4,096 x 128, 16 RAM macros) and one egress engine, WC and BC | every net routed, no router DRC violation, no negative setup or hold slack | both pass. Least slack 144.5 ps setup and 88.4 ps hold (bank), 674.8 ps and 21.3 ps (egress) | `make pnr` |
+| Layout of the scheduler, WC and BC | as above | routed, no DRC violation, setup -120.8 ps at WC, hold -324.6 ps at WC and -197.6 ps at BC (known issue) | `make pnr-scheduler` |
+| Routed netlists against their RTL | equivalent | equivalent for all three units | `make pnr-equiv` |
+| Synthesized netlist, top-level test | passes | `test_registers_after_reset` passes | `make netlist-test` |
+| Synthesized netlist started from X | every control output known after reset | known in all 64 cycles after a 16-cycle reset | `make netlist-reset-x` |
+| Formal proofs, reduced sizes | every property proved or held to its stated depth | free lists, tag state and credit counters proved, tag pool held for 14 cycles, ready lists for 15 and the writer's outcome order for 12, in 52 s (up to 217 s on a busy machine) (record order in the sequencer and scheduler progress not proved, known issue) | `make formal` |
 | Protocol models | no error | no error (12.2 million and 1.5 million states) | `make model` |
-| Mutants, first draw of 30 (3 rows left, their lines gone or doubled) | every mutant killed or proved equivalent, at most two waived | 27 rows: 21 killed by tests, 5 proved equivalent, 1 waived; the CI share killed all 21 | `make test` (`mutants-ci`), `make mutants-prove` |
+| Mutants, first draw of 30 (3 rows left, their lines gone or doubled) | every mutant killed or proved equivalent, at most two waived | 27 rows: 21 killed by tests, 5 proved equivalent, 1 waived; the CI share killed all 21 | `make mutants-ci`, `make mutants-prove` |
+| Line and branch coverage of the design, every bench on Verilator | at least 90% of lines and of branches, for the design and for each unit | 99.2% of lines and 98.6% of branches, lowest unit `regs` with 96.9% of branches (per unit in the test plan) | `make coverage` |
+| Cover points of the test plan | every bin hit | 182 of 182 bins in 11 covergroups | `make coverage` |
 
 The throughput, deadline, sharing and scheduler figures are printed by their
 tests in the `make test` run on Verilator.
@@ -116,36 +143,31 @@ tests in the `make test` run on Verilator.
   layout (`make synth`). The worst paths are in the tile tracker's timeout
   sweep (tag compare into the sweep stages), the result writer's row
   engines and burst queues, the scheduler's slack subtraction and deficit
-  update, the frame sequencer's context update (-54 ps) and the queue
-  manager's class check (-34 ps). Figures move by 20 ps or more between
-  runs.
-- `test_sched.py::test_random_stress` fails and is marked as an expected
-  failure. 636 of 1,551 commits fall outside the model's legal set, because
-  the model cannot follow the many turns that add quanta without
-  committing. Whether the scheduler is wrong at any of them is not settled.
-- The fabric acts on one timeout per accelerator within about 42 cycles plus
-  the cycles taken by commits, which never wait at the tag state port. When
-  many tiles of one accelerator time out together and every other urgent
-  request is busy, each later one adds up to 19 cycles, so the eighth can
-  pass the 160 cycles of the interface specification. No test loads the
-  tag state port that far.
-- A result header presented before the tile's last beat is accepted starts
-  a wait after it, which can raise a timeout that then loses its
-  compare-and-set and counts in `CAS_LOST`.
+  update, and the frame sequencer's context update (-107.5 ps into
+  `ctx_deadline` after its rework, from -54 ps before). The queue manager's
+  class check now has +13.6 ps, short of the 50 ps kept for layout. Figures
+  move by 20 ps or more between runs.
+- `dv/run.py` exits 0 when a test fails in Python while the simulator
+  itself ends cleanly, so only the results files (`dv/summary.py`) show
+  such a failure.
 - A decision in flight takes the runner-up of its class when an earlier
   commit took the winner. A third decision on the same class in the
   pipeline loses its turn.
-- The entry behind a stream's head is refilled in round-robin order and can
-  wait up to about 31 cycles. If every cached entry of the list is dequeued
-  in that time, the refill reads the link of the last dequeued tag, which is
-  safe unless that tag is reused within the wait. No assertion checks this.
-- The frame sequencer's 4,096 bitmap valid flags have no reset. A frame
-  open clears its flags before anything reads them, and the tests start
-  from random values.
 - Completion records are still built one at a time, 11 cycles each.
-- The scheduler bench's model also flags class choices outside its legal
-  set when about 200 tiles are queued at once (`test_counter_events` only
-  logs them), for the same reason as `test_random_stress`.
+- `make formal` has no proof yet of scheduler progress (an eligible head
+  with a ready accelerator committed within a bound) or of record order in
+  the frame sequencer (records in frame order, each after every B of its
+  frame). Only the writer's half, outcomes after their B responses, is
+  held for 12 cycles. The cell proof
+  covers the free lists alone, with the tile chains and reclaim walks
+  outside it.
+- The tag pool and ready list proofs are bounded at 14 and 15 cycles, and
+  the writer's outcome order at 12. PDR did not close the first two within
+  four minutes and was not tried on the third, and k-induction needs
+  invariants of the buffers and list links that are not written yet.
+- In simulation each proof checker follows one row, tag or stream drawn at
+  reset, and the free list's repeat check probes one RAM address per
+  cycle, so a simulation samples these properties.
 - `test_deadlines` passes by a small margin (99.22% on Verilator, 99.15% on
   the simulator). Its misses are tight tiles presented on the slow
   accelerators up to 149 cycles late, while the model's least-slack replay
@@ -167,8 +189,47 @@ tests in the `make test` run on Verilator.
   in `FLUSH_RESULT`. The testbench expects one count, as the fabric gives.
 - The credit check at `ACC_STATUS` reads saw decided tiles not yet presented
   in only 2 of the 119 reads of `test_reset_cuts_results`.
+- The scheduler misses 600 MHz after layout on its own: -120.8 ps setup at
+  WC on the slack subtraction from `cfg.now` into `snap_remain`
+  (`make pnr-scheduler`). The RTL must be fixed.
+- The scheduler laid out alone misses hold by 324.6 ps at WC and 197.6 ps at
+  BC on paths from its input ports. Its 36,712 port bits set a 470 um die
+  whose clock tree arrives 436 ps late, while port delays are given against
+  the ideal clock. Hold repair stopped at its buffer limit.
+- Only one cell buffer bank, one egress engine and the scheduler are laid
+  out. The other units and the wiring between units have no layout, and the
+  router's DRC is the only layout rule check (no LVS).
+
+- The coverage figures come from Verilator runs of every test with
+  coverage on, made bench by bench and test by test while the cover modules
+  changed, all on the current RTL and tests. Most top-level tests ran with
+  earlier versions of the cover modules, whose flush phase missed a result
+  cut by `acc_reset`. `make test` followed by `make coverage` has not yet
+  run end to end, so its wall time is not measured as one run.
+- Reachable logic that no test reaches, under the 10% that the target
+  leaves: in the register block, writes to read-only or unused offsets of
+  the accelerator, stream and level blocks, and a later accelerator with the
+  smaller service estimate; in the result writer's row engine, a flush or a
+  stale result that meets a packet at its header beat or at its end token;
+  in the tracker, two tag releases of one class in one cycle, and a commit
+  that loses its compare-and-set on the tag state port's B side.
+- Some cover points of the earlier plan are not collected yet (listed in
+  the test plan under Cover points).
+- The cover module reads the tag pool's `available` and the queue manager's
+  class counts through the instance names `u_tile_tracker.u_pool` and
+  `u_queue_manager.u_accounting`. A rename there breaks the coverage build.
+- `cg_tag_pool` takes a reservation as held when a class with a nonzero
+  reserve has cells in use, which is weaker than the corner case of a class
+  that has filled its reservation.
+- `make test` no longer runs `make mutants-ci`. CI must run it as a target
+  of its own.
+- The scheduler bench checks a drop against the head states of the 16
+  cycles before it, because the interface specification gives no read cycle
+  for a drop. A drop that reads its head a few cycles off is not caught.
+- The interface specification gives no round-robin class position after
+  reset, so the scheduler bench accepts any start position.
 
 ## Not built yet
 
-- Line and branch coverage and formal proofs.
-- Layout, equivalence checks of the netlist and a gate-level test.
+- Layout of the units other than one cell buffer bank, one egress engine
+  and the scheduler, and of the full design.
