@@ -101,11 +101,10 @@ def first_assertion(log):
     return ""
 
 
-def judge(bench_folder, toplevel, test):
-    executable = bench_folder / "sim_build" / toplevel
-    if not executable.exists():
-        executable = bench_folder / "sim_build" / "Vtop"
-    if not executable.exists():
+def judge(run_folder, bench, toplevel, test):
+    """Result of one test in a run folder whose benches share their builds."""
+    bench_folder = run_folder / bench
+    if not any((run_folder / "sim_builds").glob(f"{toplevel}-*/{toplevel}")):
         return "invalid", "build error"
 
     part = bench_folder / f"results_{test}.xml"
@@ -167,42 +166,28 @@ def run_one(row, checks, timeout, builds, build):
 
     verdicts = {}
     for (toplevel, _extra), benches in groups.items():
-        first = next(iter(benches))
-        built = folder / "run" / first / "sim_build"
         for bench, tests in benches.items():
             command = [sys.executable, str(ROOT / "dv" / "run.py"), "--bench", bench, "--design", str(design),
-                       "--build", str(folder / "run")]
-            if bench != first:
-                if not (built / toplevel).exists():
-                    verdicts.update({f"{bench}:{test}": ("invalid", "build error") for test in tests})
-                    continue
-                (folder / "run" / bench).mkdir(parents=True, exist_ok=True)
-                (folder / "run" / bench / "sim_build").symlink_to(built)
-                command.append("--reuse")
+                       "--build", str(folder / "run"), "--share"]
             for test in tests:
                 command += ["--test", test]
             remaining = timeout - (time.monotonic() - start)
             if remaining > 0 and run_command(command, folder / f"run_{bench}.log", remaining):
-                verdicts.update({f"{bench}:{test}": judge(folder / "run" / bench, toplevel, test) for test in tests})
+                verdicts.update({f"{bench}:{test}": judge(folder / "run", bench, toplevel, test) for test in tests})
             else:
                 verdicts.update({f"{bench}:{test}": ("invalid", f"wall-clock time-out after {timeout} s")
                                  for test in tests})
 
-        # The build must have read the mutated copy and not the file in rtl/
-        if row.get("new") is not None:
-            sources = " ".join(path.read_text() for path in built.glob("*__ver.d"))
-            if str((folder / row["file"]).resolve()) not in sources:
-                for bench, tests in benches.items():
-                    for test in tests:
-                        if verdicts[f"{bench}:{test}"][0] != "invalid":
-                            verdicts[f"{bench}:{test}"] = ("invalid", "the build did not read the mutated copy")
+    # The builds must have read the mutated copy and not the file in rtl/
+    if row.get("new") is not None:
+        sources = " ".join(path.read_text() for path in (folder / "run" / "sim_builds").glob("*/*__ver.d"))
+        if str((folder / row["file"]).resolve()) not in sources:
+            for check, verdict in verdicts.items():
+                if verdict[0] != "invalid":
+                    verdicts[check] = ("invalid", "the build did not read the mutated copy")
 
-        # The simulator builds are large, so only the logs stay
-        for bench in benches:
-            link = folder / "run" / bench / "sim_build"
-            if link.is_symlink():
-                link.unlink()
-        shutil.rmtree(built, ignore_errors=True)
+    # The simulator builds are large, so only the logs stay
+    shutil.rmtree(folder / "run" / "sim_builds", ignore_errors=True)
     shutil.rmtree(folder / "rtl", ignore_errors=True)
     return dict(id=identifier, verdicts=verdicts, note=note, seconds=round(time.monotonic() - start))
 
@@ -322,7 +307,8 @@ def main():
     if args.baseline:
         return baseline(rows, resolutions, args, builds)
 
-    # Proofs need the equivalence checker of the flow, and prove.py imports this file
+    # The proofs' controls run in prove.py alone, because a failing induction takes far longer than a proof.
+    # prove.py imports this file.
     import prove
     answered = [row for row in rows if row["id"] in resolutions]
     if not args.checker and any(resolutions[row["id"]]["resolution"] == "proved-equivalent" for row in answered):
@@ -338,33 +324,24 @@ def main():
         if resolution and resolution["resolution"] == "killed-by":
             checks += [check for check in resolution["check"].split() if check not in checks]
         runs.append((row, checks))
-    proofs = [(row, resolutions[row["id"]]["check"], "equivalent") for row in answered
+    proofs = [(row, resolutions[row["id"]]["check"]) for row in answered
               if resolutions[row["id"]]["resolution"] == "proved-equivalent"]
-    table = {row["id"]: row for row in select_rows(argparse.Namespace(ids=[], units=None))}
-    controls = [(table[identifier], check, expected) for identifier, (check, expected) in prove.CONTROLS.items()
-                if identifier in table and (not args.units or table[identifier]["unit"] in args.units.split(","))
-                and (not args.ids or identifier in args.ids)]
     runs.sort(key=lambda run: not any(builds[check.split(":")[0]][0] == "ytd_tb_top" for check in run[1]))
     version = rtl_version()
     proof_build = args.build.resolve() / "proofs"
 
     with ThreadPoolExecutor(args.jobs) as pool:
-        proof_futures = [(role, row, check, expected,
-                          pool.submit(prove.check_one, row, check, args.checker, proof_build / role, args.timeout))
-                         for role, entries in (("proof", proofs), ("control", controls))
-                         for row, check, expected in entries]
+        proof_futures = [(row, check, pool.submit(prove.check_one, row, check, args.checker, proof_build,
+                                                  args.timeout))
+                         for row, check in proofs]
         run_futures = [(row, pool.submit(run_one, row, checks, args.timeout, builds, args.build.resolve()))
                        for row, checks in runs]
 
         answers = {}
-        control_failures = []
-        for role, row, check, expected, future in proof_futures:
+        for row, check, future in proof_futures:
             verdict, reason, seconds = future.result()
-            print(f"{row['id']} {role} ({check}): {verdict}, {reason} [{seconds} s]", flush=True)
-            if role == "proof":
-                answers[row["id"]] = (verdict, reason, seconds)
-            elif verdict != expected:
-                control_failures.append(row["id"])
+            print(f"{row['id']} proof ({check}): {verdict}, {reason} [{seconds} s]", flush=True)
+            answers[row["id"]] = (verdict, reason, seconds)
 
         lines = []
         for row, future in run_futures:
@@ -406,9 +383,6 @@ def main():
         print(f"line gone in the RTL: {' '.join(gone)}; such a row leaves the table")
     if counts["waived"] > MAX_WAIVERS:
         print(f"{counts['waived']} waivers, at most {MAX_WAIVERS} are allowed")
-        failed = True
-    if control_failures:
-        print("controls that a check did not tell apart: " + " ".join(control_failures))
         failed = True
     return 1 if failed else 0
 
