@@ -806,10 +806,11 @@ Mutants
 
 One-line faults planted in copies of the RTL judge the testbenches. They are
 deliberate test bugs, described with their table, proofs and results in
-``dv/mutants/README.rst``. ``make mutants-ci``, a target of its own outside
-``make test``, runs every mutant of the units in its list against the test that kills it
-and fails unless each is killed. Survivors of a row's own test were given
-directed tests in their own benches:
+``dv/mutants/README.rst``. ``make mutants``, a target of its own outside
+``make test``, runs every row against its own test and every survivor against
+the test or proof that answers it in ``survivors.csv``. It fails unless each
+row is killed, proved equivalent or waived, with at most two waivers.
+Survivors of a row's own test were given directed tests in their own benches:
 
 .. list-table::
    :header-rows: 1

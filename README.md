@@ -89,12 +89,14 @@ fails if lines or branches of the design, or of any unit, fall under 90%,
 if a cover point of the test plan is not hit, or if a data file is missing
 or cannot be read. Run alone, it runs the Verilator benches first. The
 exclusions, each with its reason, are in `dv/cover/exclusions.txt`.
-`make mutants-ci` runs the planted faults of `dv/mutants/` (deliberate test
-bugs, each in a copy of the RTL) against the tests that kill them, and is no
-longer part of `make test`. Outside CI, `make synth` synthesizes the
-full design for ASAP7, `make model` runs the protocol models and
-`make mutants-prove` runs the equivalence proofs of the mutants that no
-test can kill. `make formal` runs the SymbiYosys proofs of `dv/formal` at
+`make mutants` runs the planted faults of `dv/mutants/` (deliberate test
+bugs, each in a copy of the RTL), each against its own test, and runs every
+answer of `dv/mutants/survivors.csv`, the killing test or the proof of
+equivalence. It fails unless every row is killed, proved equivalent or one
+of at most two waivers. It is not part of `make test`. Outside CI,
+`make synth` synthesizes the full design for ASAP7, `make model` runs the
+protocol models and `make mutants-prove` runs the mutants' proofs alone,
+with their controls. `make formal` runs the SymbiYosys proofs of `dv/formal` at
 the reduced sizes of the package and prints one line per property. Their
 properties, sizes and assumptions are in the test plan, and their checkers
 are also bound in every simulation.
@@ -129,7 +131,7 @@ netlist of `make synth` in the simulator. What was run and what was not is in
 | Synthesized netlist started from X | every control output known after reset | known in all 64 cycles after a 16-cycle reset | `make netlist-reset-x` |
 | Formal proofs, reduced sizes | every property proved or held to its stated depth | free lists, tag state and credit counters proved, tag pool held for 14 cycles, ready lists for 15 and the writer's outcome order for 12, in 52 s (up to 217 s on a busy machine) (record order in the sequencer and scheduler progress not proved, known issue) | `make formal` |
 | Protocol models | no error | no error (12.2 million and 1.5 million states) | `make model` |
-| Mutants, first draw of 30 (3 rows left, their lines gone or doubled) | every mutant killed or proved equivalent, at most two waived | 27 rows: 21 killed by tests, 5 proved equivalent, 1 waived; the CI share killed all 21 | `make mutants-ci`, `make mutants-prove` |
+| Mutants, 30 rows after the second draw (rows 16, 17, 18 and 27 left, their lines gone) | every mutant killed or proved equivalent, at most two waived | on the merged RTL, only part of the table was run: 5 killed (2 by their answers), 3 proved equivalent, 1 waived, row 23 open and 16 rows not run again (known issue) | `make mutants` |
 | Line and branch coverage of the design, every bench on Verilator | at least 90% of lines and of branches, for the design and for each unit | 99.2% of lines and 98.6% of branches, lowest unit `regs` with 96.9% of branches (per unit in the test plan) | `make coverage` |
 | Cover points of the test plan | every bin hit | 182 of 182 bins in 11 covergroups | `make coverage` |
 
@@ -221,7 +223,7 @@ tests in the `make test` run on Verilator.
 - `cg_tag_pool` takes a reservation as held when a class with a nonzero
   reserve has cells in use, which is weaker than the corner case of a class
   that has filled its reservation.
-- `make test` no longer runs `make mutants-ci`. CI must run it as a target
+- `make mutants` is not part of `make test`, so CI must run it as a target
   of its own.
 - The scheduler bench checks a drop against the head states of the 16
   cycles before it, because the interface specification gives no read cycle
