@@ -131,7 +131,7 @@ netlist of `make synth` in the simulator. What was run and what was not is in
 | Synthesized netlist started from X | every control output known after reset | known in all 64 cycles after a 16-cycle reset | `make netlist-reset-x` |
 | Formal proofs, reduced sizes | every property proved or held to its stated depth | free lists, tag state and credit counters proved, tag pool held for 14 cycles, ready lists for 15 and the writer's outcome order for 12, in 52 s (up to 217 s on a busy machine) (record order in the sequencer and scheduler progress not proved, known issue) | `make formal` |
 | Protocol models | no error | no error (12.2 million and 1.5 million states) | `make model` |
-| Mutants, 30 rows after the second draw (rows 16, 17, 18 and 27 left, their lines gone) | every mutant killed or proved equivalent, at most two waived | on the merged RTL: 17 killed (9 by their answers), 3 proved equivalent, 2 waived, row 23 open, 7 rows not run again (known issue) | `make mutants` |
+| Mutants, 30 rows after the second draw (rows 16, 17, 18 and 27 left, their lines gone) | every mutant killed or proved equivalent, at most two waived | on the merged RTL: 19 killed (9 by their answers), 3 proved equivalent, 2 waived, row 23 open, 5 rows not run again (known issue) | `make mutants` |
 | Line and branch coverage of the design, every bench on Verilator | at least 90% of lines and of branches, for the design and for each unit | 99.2% of lines and 98.6% of branches, lowest unit `regs` with 96.9% of branches (per unit in the test plan) | `make coverage` |
 | Cover points of the test plan | every bin hit | 182 of 182 bins in 11 covergroups | `make coverage` |
 
@@ -232,8 +232,8 @@ tests in the `make test` run on Verilator.
 - Mutant row 23 is open. Its induction proof on the merged frame sequencer
   was stopped after 913 s with a quarter of its cells tried, and its own
   test was not run again.
-- Mutant rows 9, 14, 19, 24, 25, 28 and 30 were not run again on the
-  merged RTL. They were killed before the merge.
+- Mutant rows 9, 14, 24, 25 and 30 were not run again on the merged RTL.
+  They were killed before the merge.
 - Mutant rows 31 and 36 are waived, not proved. Row 36 could be proved by
   induction like row 15, but that proof was not run.
 - The mutant proofs' controls (rows 25 and 12) were not run on the merged
