@@ -17,7 +17,7 @@ include syn/synth.mk
 include tools/pnr.mk
 include pnr/units.mk
 
-.PHONY: all lint elab test test-verilator test-sim coverage model formal mutants mutants-ci mutants-prove venv clean
+.PHONY: all lint elab test test-verilator test-sim coverage model formal mutants mutants-prove venv clean
 
 all: lint elab test
 
@@ -103,21 +103,16 @@ model:
 formal:
 	python3 dv/formal/run.py --build $(BUILD)/formal --jobs 2
 
-# MUTANTS: each row of dv/mutants/table.csv applied to a copy of the RTL and run
-# against its test
+# MUTANTS: every row of dv/mutants/table.csv applied to a copy of the RTL and run
+# against its own test, every answer of dv/mutants/survivors.csv run or proved,
+# and the proofs' controls. Fails unless each row is killed, proved equivalent
+# or waived, with at most two waivers.
+MUTANT_JOBS ?= 4
+
 mutants: venv
-	$(PYTHON) dv/mutants/run.py --jobs 3
+	$(PYTHON) dv/mutants/run.py --checker "$(MUTANT_EQUIV)" --jobs $(MUTANT_JOBS)
 
-# CI share: every mutant of the units whose survivors are all answered in
-# dv/mutants/survivors.csv, each against the test that kills it
-MUTANT_CI_UNITS := cell_buffer,egress_engine,frame_sequencer,queue_manager,regs,result_writer,scheduler,tile_tracker
-
-mutants-ci: venv
-	$(PYTHON) dv/mutants/run.py --resolved --units $(MUTANT_CI_UNITS) --jobs $(TEST_JOBS) \
-	  --build $(BUILD)/mutants-ci --results $(BUILD)/mutants-ci/results.csv
-
-# Proofs of the survivors marked proved-equivalent, and control mutants that
-# must come out different, outside CI for their run time
+# Proofs of the survivors marked proved-equivalent and their controls alone
 mutants-prove: venv
 	$(PYTHON) dv/mutants/prove.py --checker "$(MUTANT_EQUIV)" --build $(BUILD)/mutants-prove
 
