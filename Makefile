@@ -17,7 +17,7 @@ include syn/synth.mk
 include tools/pnr.mk
 include pnr/units.mk
 
-.PHONY: all lint elab test test-verilator test-sim coverage model formal mutants mutants-prove venv clean
+.PHONY: all lint elab test test-verilator test-sim coverage model formal mutants mutants-ci mutants-prove venv clean
 
 all: lint elab test
 
@@ -111,6 +111,15 @@ MUTANT_JOBS ?= 4
 
 mutants: venv
 	$(PYTHON) dv/mutants/run.py --checker "$(MUTANT_EQUIV)" --jobs $(MUTANT_JOBS)
+
+# CI share: every row that a test kills, against its own test and its answer.
+# Rows answered by a proof or a waiver run in make mutants only, because the
+# proofs take up to half an hour each.
+MUTANT_CI_IDS = $(shell awk -F, 'FNR == 1 { next } FILENAME ~ /survivors/ { if ($$2 == "proved-equivalent" || $$2 == "waived") skip[$$1] = 1; next } !($$1 in skip) { print $$1 }' dv/mutants/survivors.csv dv/mutants/table.csv)
+
+mutants-ci: venv
+	$(PYTHON) dv/mutants/run.py --checker "$(MUTANT_EQUIV)" --jobs $(MUTANT_JOBS) \
+	  --build $(BUILD)/mutants-ci --results $(BUILD)/mutants-ci/results.csv $(MUTANT_CI_IDS)
 
 # Proofs of the survivors marked proved-equivalent and their controls alone
 mutants-prove: venv
