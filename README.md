@@ -73,7 +73,7 @@ C register header is `sw/include/ytd_regs.h`.
 The test command is
 
 ```
-make lint elab test coverage
+make lint elab test coverage formal mutants-ci
 ```
 
 `make lint` runs Verilator `-Wall` and slang on the design with and without
@@ -89,17 +89,21 @@ fails if lines or branches of the design, or of any unit, fall under 90%,
 if a cover point of the test plan is not hit, or if a data file is missing
 or cannot be read. Run alone, it runs the Verilator benches first. The
 exclusions, each with its reason, are in `dv/cover/exclusions.txt`.
+`make formal` runs the SymbiYosys proofs of `dv/formal` at the reduced
+sizes of the package and prints one line per property. Their properties,
+sizes and assumptions are in the test plan, and their checkers are also
+bound in every simulation.
+
 `make mutants` runs the planted faults of `dv/mutants/` (deliberate test
 bugs, each in a copy of the RTL), each against its own test, and runs every
 answer of `dv/mutants/survivors.csv`, the killing test or the proof of
 equivalence. It fails unless every row is killed, proved equivalent or one
-of at most two waivers. It is not part of `make test`. Outside CI,
-`make synth` synthesizes the full design for ASAP7, `make model` runs the
-protocol models and `make mutants-prove` runs the mutants' proofs alone,
-with their controls. `make formal` runs the SymbiYosys proofs of `dv/formal` at
-the reduced sizes of the package and prints one line per property. Their
-properties, sizes and assumptions are in the test plan, and their checkers
-are also bound in every simulation.
+of at most two waivers. `make mutants-ci` runs the rows that a test kills,
+and leaves the rows answered by a proof or a waiver to `make mutants`,
+because a proof takes up to half an hour. Outside CI, `make mutants`,
+`make synth` (the full design for ASAP7), `make model` (the protocol
+models) and `make mutants-prove` (the mutants' proofs alone, with their
+controls) are run by hand.
 
 `make pnr` lays out units alone under the OpenROAD flow scripts for ASAP7
 (`FLOW_HOME` must name them), times each at the slow and fast corner, proves
@@ -124,11 +128,11 @@ netlist of `make synth` in the simulator. What was run and what was not is in
 | Scheduler, eight accelerators deciding back to back | one decision per cycle, at most one per accelerator in the pipeline | 0.798 dispatches per cycle | `make test` (`test_decisions_in_flight`) |
 | Completion records with a tile outcome in every cycle | records are not held back | 11 to 22 cycles from due to the writer | `make test` (`test_records_under_outcome_stream`) |
 | Synthesis, ASAP7 slow corner, 1,667 ps | no negative slack | -177.1 ps worst slack, 742,002 cells and 482 macros (known issue) | `make synth` |
-| Layout of one cell buffer bank (4,096 x 128, 16 RAM macros) and one egress engine, WC and BC | every net routed, no router DRC violation, no negative setup or hold slack | both pass. Least slack 144.5 ps setup and 88.4 ps hold (bank), 674.8 ps and 21.3 ps (egress) | `make pnr` |
-| Layout of the scheduler, WC and BC | as above | routed, no DRC violation, setup -120.8 ps at WC, hold -324.6 ps at WC and -197.6 ps at BC (known issue) | `make pnr-scheduler` |
-| Routed netlists against their RTL | equivalent | equivalent for all three units | `make pnr-equiv` |
-| Synthesized netlist, top-level test | passes | `test_registers_after_reset` passes | `make netlist-test` |
-| Synthesized netlist started from X | every control output known after reset | known in all 64 cycles after a 16-cycle reset | `make netlist-reset-x` |
+| Layout of one cell buffer bank (4,096 x 128, 16 RAM macros) and one egress engine, WC and BC, RTL before this release's timing changes | every net routed, no router DRC violation, no negative setup or hold slack | both pass. Least slack 144.5 ps setup and 88.4 ps hold (bank), 674.8 ps and 21.3 ps (egress) | `make pnr` |
+| Layout of the scheduler, WC and BC, RTL before this release's timing changes | as above | routed, no DRC violation, setup -120.8 ps at WC, hold -324.6 ps at WC and -197.6 ps at BC (known issue) | `make pnr-scheduler` |
+| Routed netlists against their RTL | equivalent | equivalent for all three units (same RTL as the layouts) | `make pnr-equiv` |
+| Synthesized netlist, top-level test | passes | `test_registers_after_reset` passes on the netlist of the RTL before this release's timing changes, not rerun | `make netlist-test` |
+| Synthesized netlist started from X | every control output known after reset | known in all 64 cycles after a 16-cycle reset, same netlist as above | `make netlist-reset-x` |
 | Formal proofs, reduced sizes | every property proved or held to its stated depth | free lists, tag state and credit counters proved, tag pool held for 14 cycles, ready lists for 15 and the writer's outcome order for 12, in 52 s (up to 217 s on a busy machine) (record order in the sequencer and scheduler progress not proved, known issue) | `make formal` |
 | Protocol models | no error | no error (12.2 million and 1.5 million states) | `make model` |
 | Mutants, 30 rows after the second draw (rows 16, 17, 18 and 27 left, their lines gone) | every mutant killed or proved equivalent, at most two waived | on the merged RTL: 19 killed (9 by their answers), 3 proved equivalent, 2 waived, row 23 open, 5 rows not run again (known issue) | `make mutants` |
