@@ -168,18 +168,19 @@ module ytd_scheduler_checker
   localparam int FLOOR = -(1 << TILE_CELLS_W);  // below any deficit less one tile
 
   logic [NUM_CLASSES-1:0][DEFICIT_W-1:0] ceiling_before;
-  logic [NUM_CLASSES-1:0][WEIGHT_W-1:0] quantum_before;
   logic [NUM_CLASSES-1:0] above_ceiling;
   logic [NUM_CLASSES-1:0] below_floor;
   logic [NUM_CLASSES-1:0] sign_true;
   logic [NUM_CLASSES-1:0] grown_true;
   logic started;
+  int charged_from;  // deficit of the committed class before its charge
 
   always_ff @(posedge clk) begin
     ceiling_before <= ceiling;
-    quantum_before <= quantum;
     started <= rst_n;
   end
+
+  assign charged_from = int'($signed(deficit[commit_class])) + int'(commit_cells);
 
   always_comb begin
     for (int class_index = 0; class_index < NUM_CLASSES; class_index++) begin
@@ -205,14 +206,21 @@ module ytd_scheduler_checker
 
     a_grown_flag :
     assert property (@(posedge clk) disable iff (!rst_n)
-        started && quantum[class_index] == quantum_before[class_index]
-        |-> grown_positive[class_index] == grown_true[class_index])
+        started |-> grown_positive[class_index] == grown_true[class_index])
     else $error("class %0d flag after the quantum does not match its deficit", class_index);
 
     a_deficit_floor :
     assert property (@(posedge clk) disable iff (!rst_n) !below_floor[class_index])
     else $error("class %0d deficit below one tile", class_index);
   end
+
+  // CHARGE ON A POSITIVE DEFICIT
+  // The deficit is charged in the cycle before the commit is on the bus, so adding the cells back
+  // gives the value after the quantum step.
+  a_charge_positive :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      started && commit_valid && !commit_drop |-> charged_from > 0)
+  else $error("class %0d charged from a deficit of %0d", commit_class, charged_from);
 
   // ONE DECISION PER ACCELERATOR
   logic [NUM_ACCS-1:0][3:0] in_pipeline;

@@ -299,41 +299,41 @@ module ytd_scheduler
   // CLASS QUANTA
   // The weights pass two registers. The charge terms of a decision are summed from the first in
   // the winner fetch and meet the deficits with the second, so both see the same weight.
+  // The flags after the quantum are read by the next update, which adds the weight now in the first
+  // register. They are formed from that next quantum, not from the one being added, because a
+  // weight write would otherwise leave a flag stale for one decision.
   typedef logic signed [DEFICIT_W+1:0] wide_t;
 
   logic [NUM_CLASSES-1:0][WEIGHT_W-1:0] quantum_ahead;
-  wide_t [NUM_CLASSES-1:0] twice_ahead;  // 2 * quantum
   wide_t [NUM_CLASSES-1:0] ceiling_ahead;  // quantum + SURPLUS
-  wide_t [NUM_CLASSES-1:0] ceiling_grown_ahead;  // 2 * quantum + SURPLUS
   logic [NUM_CLASSES-1:0][WEIGHT_W-1:0] quantum;
   wide_t [NUM_CLASSES-1:0] quantum_less;  // quantum - 1
-  wide_t [NUM_CLASSES-1:0] twice_less;  // 2 * quantum - 1
+  wide_t [NUM_CLASSES-1:0] next_less;  // next quantum - 1
+  wide_t [NUM_CLASSES-1:0] pair_less;  // quantum + next quantum - 1
   deficit_t [NUM_CLASSES-1:0] ceiling;
-  logic [NUM_CLASSES-1:0] quantum_positive;
+  logic [NUM_CLASSES-1:0] next_positive;  // next quantum above zero
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       quantum_ahead <= '0;
-      twice_ahead <= '0;
       ceiling_ahead <= '0;
-      ceiling_grown_ahead <= '0;
       quantum <= '0;
       quantum_less <= '1;
-      twice_less <= '1;
+      next_less <= '1;
+      pair_less <= '1;
       ceiling <= '0;
-      quantum_positive <= '0;
+      next_positive <= '0;
     end else begin
       for (int class_index = 0; class_index < NUM_CLASSES; class_index++) begin
         quantum_ahead[class_index] <= cfg.class_cfg[class_index].weight;
-        twice_ahead[class_index] <= wide_t'({cfg.class_cfg[class_index].weight, 1'b0});
         ceiling_ahead[class_index] <= wide_t'(cfg.class_cfg[class_index].weight) + wide_t'(SURPLUS);
-        ceiling_grown_ahead[class_index] <= wide_t'({cfg.class_cfg[class_index].weight, 1'b0})
-            + wide_t'(SURPLUS);
         quantum[class_index] <= quantum_ahead[class_index];
         quantum_less[class_index] <= wide_t'(quantum_ahead[class_index]) - wide_t'(1);
-        twice_less[class_index] <= twice_ahead[class_index] - wide_t'(1);
+        next_less[class_index] <= wide_t'(cfg.class_cfg[class_index].weight) - wide_t'(1);
+        pair_less[class_index] <= wide_t'(quantum_ahead[class_index])
+            + wide_t'(cfg.class_cfg[class_index].weight) - wide_t'(1);
         ceiling[class_index] <= deficit_t'(ceiling_ahead[class_index]);
-        quantum_positive[class_index] <= quantum_ahead[class_index] != '0;
+        next_positive[class_index] <= cfg.class_cfg[class_index].weight != '0;
       end
     end
   end
@@ -410,10 +410,11 @@ module ytd_scheduler
     wide_t cells;
     wide_t quantum_net;  // quantum - cells
     wide_t quantum_net_less;  // quantum - cells - 1
-    wide_t twice_net_less;  // 2 * quantum - cells - 1
+    wide_t next_net_less;  // next quantum - cells - 1
+    wide_t pair_net_less;  // quantum + next quantum - cells - 1
     wide_t ceiling_net;  // ceiling - cells
     logic ceiling_net_positive;  // ceiling - cells > 0
-    logic ceiling_grown_net_positive;  // ceiling + quantum - cells > 0
+    logic ceiling_grown_net_positive;  // ceiling + next quantum - cells > 0
   } charge_t;
 
   localparam int unsigned SPLIT_W = (DEFICIT_W + 2) / 2;
@@ -433,9 +434,18 @@ module ytd_scheduler
     negative = add_split(left, right, 1'b0)[DEFICIT_W+1];
   endfunction
 
+  // The next quantum is the weight on the configuration bus in this cycle, so the terms with it
+  // add three operands. Their sum and carry rows are formed first to keep one carry chain.
+  function automatic wide_t add_three(input wide_t first, input wide_t second, input wide_t third);
+    wide_t sum_row;
+    wide_t carry_row;
+    sum_row = first ^ second ^ third;
+    carry_row = ((first & second) | (first & third) | (second & third)) << 1;
+    add_three = add_split(sum_row, carry_row, 1'b0);
+  endfunction
+
   function automatic charge_t charge(input tile_cells_t tile_cells, input wide_t quantity,
-                                     input wide_t twice, input wide_t limit,
-                                     input wide_t limit_grown);
+                                     input wide_t next_quantity, input wide_t limit);
     wide_t cells;
     wide_t inverse;  // -cells - 1
     cells = wide_t'({1'b0, tile_cells});
@@ -444,10 +454,11 @@ module ytd_scheduler
         cells: cells,
         quantum_net: add_split(quantity, inverse, 1'b1),
         quantum_net_less: add_split(quantity, inverse, 1'b0),
-        twice_net_less: add_split(twice, inverse, 1'b0),
+        next_net_less: add_split(next_quantity, inverse, 1'b0),
+        pair_net_less: add_three(quantity, next_quantity, inverse),
         ceiling_net: add_split(limit, inverse, 1'b1),
         ceiling_net_positive: !negative(limit, inverse),
-        ceiling_grown_net_positive: !negative(limit_grown, inverse)
+        ceiling_grown_net_positive: !add_three(limit, next_quantity, inverse)[DEFICIT_W+1]
     };
   endfunction
 
@@ -457,10 +468,10 @@ module ytd_scheduler
     for (int class_index = 0; class_index < NUM_CLASSES; class_index++) begin
       class_charge[class_index][0] <= charge(
           winner_cells[class_index], wide_t'(quantum_ahead[class_index]),
-          twice_ahead[class_index], ceiling_ahead[class_index], ceiling_grown_ahead[class_index]);
+          wide_t'(cfg.class_cfg[class_index].weight), ceiling_ahead[class_index]);
       class_charge[class_index][1] <= charge(
           runner_cells[class_index], wide_t'(quantum_ahead[class_index]),
-          twice_ahead[class_index], ceiling_ahead[class_index], ceiling_grown_ahead[class_index]);
+          wide_t'(cfg.class_cfg[class_index].weight), ceiling_ahead[class_index]);
     end
   end
 
@@ -532,7 +543,8 @@ module ytd_scheduler
   (* keep *) wide_t [NUM_CLASSES-1:0][1:0] charged_less_sum;  // deficit - cells - 1
   (* keep *) wide_t [NUM_CLASSES-1:0][1:0] added_charged_sum;  // deficit + quantum - cells
   (* keep *) wide_t [NUM_CLASSES-1:0][1:0] added_charged_less_sum;
-  (* keep *) wide_t [NUM_CLASSES-1:0][1:0] twice_charged_less_sum;  // deficit + 2 * quantum - cells - 1
+  (* keep *) wide_t [NUM_CLASSES-1:0][1:0] next_charged_less_sum;  // deficit + next quantum - cells - 1
+  (* keep *) wide_t [NUM_CLASSES-1:0][1:0] pair_charged_less_sum;
 
   for (genvar class_index = 0; class_index < NUM_CLASSES; class_index++) begin : g_sums
     for (genvar pick = 0; pick < 2; pick++) begin : g_pick
@@ -547,8 +559,10 @@ module ytd_scheduler
           add_split(current, class_charge[class_index][pick].quantum_net, 1'b0);
       assign added_charged_less_sum[class_index][pick] =
           add_split(current, class_charge[class_index][pick].quantum_net_less, 1'b0);
-      assign twice_charged_less_sum[class_index][pick] =
-          add_split(current, class_charge[class_index][pick].twice_net_less, 1'b0);
+      assign next_charged_less_sum[class_index][pick] =
+          add_split(current, class_charge[class_index][pick].next_net_less, 1'b0);
+      assign pair_charged_less_sum[class_index][pick] =
+          add_split(current, class_charge[class_index][pick].pair_net_less, 1'b0);
     end
   end
 
@@ -561,6 +575,7 @@ module ytd_scheduler
       logic above_ceiling;
       logic current_positive;
       logic added_positive;  // current + quantum > 0
+      logic next_added_positive;  // current + next quantum > 0
       balance_t bound;
 
       current = wide_t'(deficit[class_index]);
@@ -569,20 +584,21 @@ module ytd_scheduler
       above_ceiling = add_split(limit, ~current, 1'b1) < 0;
       current_positive = current > 0;
       added_positive = !negative(current, quantum_less[class_index]);
+      next_added_positive = !negative(current, next_less[class_index]);
       bound = '{value: limit[DEFICIT_W-1:0], positive: 1'b1, grown_positive: 1'b1};
 
       cleared[class_index] = positive[class_index]
-          ? '{value: '0, positive: 1'b0, grown_positive: quantum_positive[class_index]}
-          : '{value: deficit[class_index], positive: 1'b0, grown_positive: added_positive};
+          ? '{value: '0, positive: 1'b0, grown_positive: next_positive[class_index]}
+          : '{value: deficit[class_index], positive: 1'b0, grown_positive: next_added_positive};
       keep[class_index] = above_ceiling ? bound : '{
           value: deficit[class_index],
           positive: current_positive,
-          grown_positive: added_positive
+          grown_positive: next_added_positive
       };
       grown[class_index] = above_surplus ? bound : '{
           value: deficit_t'(add_split(current, wide_t'(quantum[class_index]), 1'b0)),
           positive: added_positive,
-          grown_positive: !negative(current, twice_less[class_index])
+          grown_positive: !negative(current, pair_less[class_index])
       };
       for (int pick = 0; pick < 2; pick++) begin
         balance_t ceiling_charged;
@@ -594,12 +610,12 @@ module ytd_scheduler
         keep_charged[class_index][pick] = above_ceiling ? ceiling_charged : '{
             value: deficit_t'(charged_sum[class_index][pick]),
             positive: !charged_less_sum[class_index][pick][DEFICIT_W+1],
-            grown_positive: !added_charged_less_sum[class_index][pick][DEFICIT_W+1]
+            grown_positive: !next_charged_less_sum[class_index][pick][DEFICIT_W+1]
         };
         grown_charged[class_index][pick] = above_surplus ? ceiling_charged : '{
             value: deficit_t'(added_charged_sum[class_index][pick]),
             positive: !added_charged_less_sum[class_index][pick][DEFICIT_W+1],
-            grown_positive: !twice_charged_less_sum[class_index][pick][DEFICIT_W+1]
+            grown_positive: !pair_charged_less_sum[class_index][pick][DEFICIT_W+1]
         };
       end
     end
