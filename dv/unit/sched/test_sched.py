@@ -863,6 +863,53 @@ async def test_s6_saturation(dut):
            f"classes 0 and 1 starved after the release: {classes[100:]}")
 
 
+@cocotb.test()
+async def test_u4_weight_write_negative_deficit(dut):
+    """CLASS_WEIGHT of a class with a negative deficit written in each of 16 cycles after its charge, every commit checked."""
+    high, low = 64, 8
+    bench = await make_bench(dut, Config(weight=(4, high, 1, 1)))
+    for accelerator in bench.accs:
+        quiet(bench, accelerator.index)
+        accelerator.returns_enabled = True
+        accelerator.return_rate = 1.0
+    await bench.run(SETTLE_CYCLES)
+
+    # Class 0 falls to zero at every dispatch, so most decisions add the quanta
+    def backlog():
+        for stream in class_streams(0):
+            while len(bench.queues[stream]) < 2:
+                bench.enqueue(stream=stream, cells=4, tile_class=0)
+        for stream in class_streams(1):
+            while len(bench.queues[stream]) < 2:
+                bench.enqueue(stream=stream, cells=100, tile_class=1)
+
+    def class_one_negative():
+        backlog()
+        return all(state.values[1] < 0 for state in bench.model.states)
+
+    async def run_with_backlog(cycles):
+        for _ in range(cycles):
+            backlog()
+            await bench.step()
+
+    writes = 0
+    start = bench.cycle
+    for offset in range(16):
+        for _ in range(6):
+            await bench.run_until(class_one_negative, 2000, "a negative class 1 deficit")
+            await run_with_backlog(offset)
+            bench.set_config(weight=(4, low, 1, 1))
+            await run_with_backlog(24)
+            bench.set_config(weight=(4, high, 1, 1))
+            await run_with_backlog(24)
+            writes += 2
+    classes = [commit.tile_class for commit, _ in bench.dispatched(since=start)]
+    dut._log.info(f"{writes} weight writes, {classes.count(0)} class 0 and {classes.count(1)} class 1 dispatches "
+                  f"checked, {bench.model.additions} quantum additions")
+    expect(classes.count(1) >= 96 and classes.count(0) >= 96,
+           f"too few dispatches around the writes: {classes.count(0)} of class 0, {classes.count(1)} of class 1")
+
+
 # PIPELINE
 @cocotb.test()
 async def test_r12_one_decision_per_acc(dut):
