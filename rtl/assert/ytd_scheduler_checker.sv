@@ -220,7 +220,10 @@ module ytd_scheduler_checker
   a_charge_positive :
   assert property (@(posedge clk) disable iff (!rst_n)
       started && commit_valid && !commit_drop |-> charged_from > 0)
-  else $error("class %0d charged from a deficit of %0d", commit_class, charged_from);
+  else
+    $error(
+        "class %0d charged from a deficit of %0d", $sampled(commit_class), $sampled(charged_from)
+    );
 
   // ONE DECISION PER ACCELERATOR
   logic [NUM_ACCS-1:0][3:0] in_pipeline;
