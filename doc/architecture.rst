@@ -311,10 +311,10 @@ is added) as state, so the round robin reads flops only and the sums run
 beside it. We keep that loop to one carry chain:
 
 - The winner fetch adds up everything a dispatch adds besides the deficit
-  itself (quantum less the cells, twice the quantum less the cells, the
-  ceiling less the cells), for both candidates, from the cells carried
-  through the trees. The weights pass two registers, so these terms and the
-  deficit update see the same weight.
+  itself (the quantum less the cells, the ceiling less the cells, and the
+  terms of the flags listed below), for both candidates, from the cells
+  carried through the trees. The weights pass two registers, so these terms
+  and the deficit update see the same weight.
 - Every sum in the update then has two terms and is a carry-select sum of
   half width. A sign taken from the sum less one replaces the zero detect.
 - The sums of the two candidates are kept apart, so the late choice between
@@ -322,6 +322,46 @@ beside it. We keep that loop to one carry chain:
 - The cell credits are read one cycle early, so their compare runs beside
   the candidate checks. Only a credit return or a flush can change them in
   that cycle, and neither lets a tile exceed its credits.
+
+The flag "positive once the quantum is added" is read by the next decision,
+which adds the quantum of the next cycle. By Decision timing that quantum is
+the weight one cycle younger than the one the update adds, and it sits in
+the first of the two weight registers. Every flag is therefore formed from
+the quantum in the first register (the next quantum), never from the one
+being added:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Update
+     - New deficit
+     - Flag after the quantum
+   * - none
+     - ``d``
+     - ``d + next > 0``
+   * - quanta added
+     - ``d + q``
+     - ``d + q + next > 0``
+   * - charged
+     - ``d - cells``
+     - ``d + next - cells > 0``
+   * - quanta added and charged
+     - ``d + q - cells``
+     - ``d + q + next - cells > 0``
+   * - lowered to the ceiling, then charged
+     - ``q + 128 - cells``
+     - ``q + 128 + next - cells > 0``
+   * - idle, positive cleared
+     - 0
+     - ``next > 0``
+
+``q + next - 1`` and ``next - 1`` are registered beside the weights. The
+charge terms with ``next`` take the weight from the configuration in the
+winner fetch cycle and add three operands through one carry-save row, so
+the deficit update still holds a single carry chain per sum. A flag formed
+from the quantum being added would go stale for one decision after every
+``CLASS_WEIGHT`` write, and that decision could serve a class whose deficit
+after the quantum step is not positive.
 
 The slack arithmetic follows the same rule. ``deadline - now`` is formed in
 halves with the upper half for both borrows, and the estimate is subtracted

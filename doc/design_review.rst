@@ -15,6 +15,9 @@ no earlier test could catch. The specification already held the rule for each
 of them, so they changed the testbench and not the plan. T5 is a fault that
 the new credit check found in the fabric.
 
+Cases marked U come from a later review of the documents alone, made after
+the scheduler's slack and deficit arithmetic was pipelined.
+
 The last column names the tests that exist for a case, at the unit or the
 top level. Where a test shows only part of a case, the row says which part
 has no test yet. A test that fails is listed under Known issues in the
@@ -351,3 +354,21 @@ Yvetot-TDF test plan.
        nothing and is not counted.
      - ``test_timeouts.py::test_early_result_header``, assertions
        ``a_header_stops_wait`` and ``a_answered_no_wait``
+   * - U4
+     - Class 1 has a deficit of -100 and its ``CLASS_WEIGHT`` goes from 64
+       to 8, read first in cycle ``t + 8`` of decision A. A ends in
+       ``t + 9`` with a quantum of 64, adds the quanta (class 1 to -36) and
+       serves class 0. Its flag "positive once the quantum is added" came
+       from twice the quantum being added, -100 + 128. Decision B ends in
+       ``t + 10``, adds the quantum of 8 (class 1 to -28) and serves class 1
+       on the stale flag. The new test failed on the design before the fix
+       at its first write, with class 1 served from -16 after the quantum
+       step.
+     - wrong result
+     - Every flag after the quantum is formed from the quantum that the next
+       update adds (the weight in the first register), as set out in the
+       Yvetot-TDF architecture, section Scheduler. One decision per cycle and the
+       stages are kept. No rule changed.
+     - ``test_sched.py::test_u4_weight_write_negative_deficit``, assertions
+       ``a_charge_positive`` and ``a_grown_flag`` (now also in the cycles
+       after a weight write)

@@ -614,6 +614,10 @@ before.
    * - ``test_s6_saturation``
      - a class blocked by affinity gets at most 128 cells past its quantum
        (S6)
+   * - ``test_u4_weight_write_negative_deficit``
+     - ``CLASS_WEIGHT`` of a class in debt written in each of the 16 cycles
+       after its charge, six times per cycle, with eight accelerators
+       deciding back to back (U4)
    * - ``test_r12_one_decision_per_acc``
      - one decision per accelerator in the pipeline (R12)
    * - ``test_decisions_in_flight``
