@@ -319,6 +319,8 @@ beside it. We keep that loop to one carry chain:
   half width. A sign taken from the sum less one replaces the zero detect.
 - The sums of the two candidates are kept apart, so the late choice between
   winner and runner-up selects results and does not reach the adders.
+- The sums that give only a sign read a copy of the deficit registers, so
+  the deficit flops drive only the sums of the next value.
 - The cell credits are read one cycle early, so their compare runs beside
   the candidate checks. Only a credit return or a flush can change them in
   that cycle, and neither lets a tile exceed its credits.

@@ -35,6 +35,7 @@ bind ytd_scheduler ytd_scheduler_checker #(
     .dispatch        (dispatch),
     .drop_go         (drop_go),
     .deficit         (deficit),
+    .deficit_copy    (deficit_copy),
     .ceiling         (ceiling),
     .quantum         (quantum),
     .positive        (positive),

@@ -45,6 +45,7 @@ module ytd_scheduler_checker
     input logic                                  dispatch,
     input logic                                  drop_go,
     input logic [NUM_CLASSES-1:0][DEFICIT_W-1:0] deficit,
+    input logic [NUM_CLASSES-1:0][DEFICIT_W-1:0] deficit_copy,
     input logic [NUM_CLASSES-1:0][DEFICIT_W-1:0] ceiling,
     input logic [NUM_CLASSES-1:0][ WEIGHT_W-1:0] quantum,
     input logic [NUM_CLASSES-1:0]                positive,
@@ -224,6 +225,10 @@ module ytd_scheduler_checker
     $error(
         "class %0d charged from a deficit of %0d", $sampled(commit_class), $sampled(charged_from)
     );
+
+  a_deficit_copy :
+  assert property (@(posedge clk) disable iff (!rst_n) started |-> deficit_copy == deficit)
+  else $error("deficit copy differs from the deficits");
 
   // ONE DECISION PER ACCELERATOR
   logic [NUM_ACCS-1:0][3:0] in_pipeline;

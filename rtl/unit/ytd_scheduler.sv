@@ -511,6 +511,7 @@ module ytd_scheduler
   logic check_valid;
   acc_t check_acc;
   deficit_t [NUM_CLASSES-1:0] deficit;
+  (* keep *) deficit_t [NUM_CLASSES-1:0] deficit_copy;  // for the sign sums only
   logic [NUM_CLASSES-1:0] positive;
   logic [NUM_CLASSES-1:0] grown_positive;
   class_t last_class;
@@ -538,7 +539,8 @@ module ytd_scheduler
   // Candidate sums
   // Each sum is kept whole, so that synthesis does not fold the choice between the winner and the
   // runner-up into the operands of one adder, which would put the late candidate checks ahead of
-  // the carry chain.
+  // the carry chain. The sums that give only a sign read a copy of the deficits, which keeps the
+  // load on the deficit flops to the sums of the next value.
   (* keep *) wide_t [NUM_CLASSES-1:0][1:0] charged_sum;  // deficit - cells
   (* keep *) wide_t [NUM_CLASSES-1:0][1:0] charged_less_sum;  // deficit - cells - 1
   (* keep *) wide_t [NUM_CLASSES-1:0][1:0] added_charged_sum;  // deficit + quantum - cells
@@ -549,20 +551,22 @@ module ytd_scheduler
   for (genvar class_index = 0; class_index < NUM_CLASSES; class_index++) begin : g_sums
     for (genvar pick = 0; pick < 2; pick++) begin : g_pick
       wide_t current;
+      wide_t current_copy;
       wide_t cells_inverse;  // -cells - 1
 
       assign current = wide_t'(deficit[class_index]);
+      assign current_copy = wide_t'(deficit_copy[class_index]);
       assign cells_inverse = ~class_charge[class_index][pick].cells;
       assign charged_sum[class_index][pick] = add_split(current, cells_inverse, 1'b1);
-      assign charged_less_sum[class_index][pick] = add_split(current, cells_inverse, 1'b0);
+      assign charged_less_sum[class_index][pick] = add_split(current_copy, cells_inverse, 1'b0);
       assign added_charged_sum[class_index][pick] =
           add_split(current, class_charge[class_index][pick].quantum_net, 1'b0);
       assign added_charged_less_sum[class_index][pick] =
-          add_split(current, class_charge[class_index][pick].quantum_net_less, 1'b0);
+          add_split(current_copy, class_charge[class_index][pick].quantum_net_less, 1'b0);
       assign next_charged_less_sum[class_index][pick] =
-          add_split(current, class_charge[class_index][pick].next_net_less, 1'b0);
+          add_split(current_copy, class_charge[class_index][pick].next_net_less, 1'b0);
       assign pair_charged_less_sum[class_index][pick] =
-          add_split(current, class_charge[class_index][pick].pair_net_less, 1'b0);
+          add_split(current_copy, class_charge[class_index][pick].pair_net_less, 1'b0);
     end
   end
 
@@ -570,6 +574,7 @@ module ytd_scheduler
   always_comb begin
     for (int class_index = 0; class_index < NUM_CLASSES; class_index++) begin
       wide_t current;
+      wide_t current_copy;
       wide_t limit;
       logic above_surplus;
       logic above_ceiling;
@@ -579,12 +584,13 @@ module ytd_scheduler
       balance_t bound;
 
       current = wide_t'(deficit[class_index]);
+      current_copy = wide_t'(deficit_copy[class_index]);
       limit = wide_t'(ceiling[class_index]);
       above_surplus = current > wide_t'(SURPLUS);
       above_ceiling = add_split(limit, ~current, 1'b1) < 0;
-      current_positive = current > 0;
-      added_positive = !negative(current, quantum_less[class_index]);
-      next_added_positive = !negative(current, next_less[class_index]);
+      current_positive = current_copy > 0;
+      added_positive = !negative(current_copy, quantum_less[class_index]);
+      next_added_positive = !negative(current_copy, next_less[class_index]);
       bound = '{value: limit[DEFICIT_W-1:0], positive: 1'b1, grown_positive: 1'b1};
 
       cleared[class_index] = positive[class_index]
@@ -598,7 +604,7 @@ module ytd_scheduler
       grown[class_index] = above_surplus ? bound : '{
           value: deficit_t'(add_split(current, wide_t'(quantum[class_index]), 1'b0)),
           positive: added_positive,
-          grown_positive: !negative(current, pair_less[class_index])
+          grown_positive: !negative(current_copy, pair_less[class_index])
       };
       for (int pick = 0; pick < 2; pick++) begin
         balance_t ceiling_charged;
@@ -785,6 +791,7 @@ module ytd_scheduler
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       deficit <= '0;
+      deficit_copy <= '0;
       positive <= '0;
       grown_positive <= '0;
       last_class <= class_t'(NUM_CLASSES - 1);
@@ -800,6 +807,7 @@ module ytd_scheduler
           next = grow[class_index] ? grown[class_index] : keep[class_index];
         end
         deficit[class_index] <= next.value;
+        deficit_copy[class_index] <= next.value;
         positive[class_index] <= next.positive;
         grown_positive[class_index] <= next.grown_positive;
       end
