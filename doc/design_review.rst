@@ -367,8 +367,10 @@ Yvetot-TDF test plan.
      - wrong result
      - Every flag after the quantum is formed from the quantum that the next
        update adds (the weight in the first register), as set out in the
-       Yvetot-TDF architecture, section Scheduler. One decision per cycle and the
-       stages are kept. No rule changed.
+       Yvetot-TDF architecture, section Scheduler. One decision per cycle
+       and the stages are kept, and the sign sums read a copy of the
+       deficit registers to keep the deficit loop within the clock
+       (scheduler worst slack +17.2 ps in ``make synth``). No rule changed.
      - ``test_sched.py::test_u4_weight_write_negative_deficit``, assertions
        ``a_charge_positive`` and ``a_grown_flag`` (now also in the cycles
        after a weight write)
