@@ -454,6 +454,26 @@ Yvetot-TDF test plan.
        accelerator, and the check takes the report's turn.
      - assertion ``a_check_before_report``,
        ``test_timeouts.py::test_check_ahead_of_flush_report``
+   * - U4
+     - Class 1 has a deficit of -100 and its ``CLASS_WEIGHT`` goes from 64
+       to 8, read first in cycle ``t + 8`` of decision A. A ends in
+       ``t + 9`` with a quantum of 64, adds the quanta (class 1 to -36) and
+       serves class 0. Its flag "positive once the quantum is added" came
+       from twice the quantum being added, -100 + 128. Decision B ends in
+       ``t + 10``, adds the quantum of 8 (class 1 to -28) and serves class 1
+       on the stale flag. The new test failed on the design before the fix
+       at its first write, with class 1 served from -16 after the quantum
+       step.
+     - wrong result
+     - Every flag after the quantum is formed from the quantum that the next
+       update adds (the weight in the first register), as set out in the
+       Yvetot-TDF architecture, section Scheduler. One decision per cycle
+       and the stages are kept, and the sign sums read a copy of the
+       deficit registers to keep the deficit loop within the clock
+       (scheduler worst slack +17.2 ps in ``make synth``). No rule changed.
+     - ``test_sched.py::test_u4_weight_write_negative_deficit``, assertions
+       ``a_charge_positive`` and ``a_grown_flag`` (now also in the cycles
+       after a weight write)
    * - U5
      - A tile's last-beat report waits behind a storm of timeouts while
        its own wait reaches ``TIMEOUT``. The timeout is taken on the
@@ -475,23 +495,3 @@ Yvetot-TDF test plan.
        when the tags match, so back-to-back requests for one tag see each
        other's writes.
      - assertion ``a_cas_reads_last_write``, run in every top-level test
-   * - U4
-     - Class 1 has a deficit of -100 and its ``CLASS_WEIGHT`` goes from 64
-       to 8, read first in cycle ``t + 8`` of decision A. A ends in
-       ``t + 9`` with a quantum of 64, adds the quanta (class 1 to -36) and
-       serves class 0. Its flag "positive once the quantum is added" came
-       from twice the quantum being added, -100 + 128. Decision B ends in
-       ``t + 10``, adds the quantum of 8 (class 1 to -28) and serves class 1
-       on the stale flag. The new test failed on the design before the fix
-       at its first write, with class 1 served from -16 after the quantum
-       step.
-     - wrong result
-     - Every flag after the quantum is formed from the quantum that the next
-       update adds (the weight in the first register), as set out in the
-       Yvetot-TDF architecture, section Scheduler. One decision per cycle
-       and the stages are kept, and the sign sums read a copy of the
-       deficit registers to keep the deficit loop within the clock
-       (scheduler worst slack +17.2 ps in ``make synth``). No rule changed.
-     - ``test_sched.py::test_u4_weight_write_negative_deficit``, assertions
-       ``a_charge_positive`` and ``a_grown_flag`` (now also in the cycles
-       after a weight write)
