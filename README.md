@@ -144,15 +144,16 @@ tests in the `make test` run on Verilator.
 
 ## Known issues
 
-- 600 MHz is not met after two attempts at the failing paths: worst slack
-  of -177.1 ps at the ASAP7 slow corner, with ideal clocks and before
-  layout (`make synth`). The worst paths are in the tile tracker's timeout
-  sweep (tag compare into the sweep stages), the result writer's row
-  engines and burst queues, the scheduler's slack subtraction and deficit
-  update, and the frame sequencer's context update (-107.5 ps into
-  `ctx_deadline` after its rework, from -54 ps before). The queue manager's
-  class check now has +13.6 ps, short of the 50 ps kept for layout. Figures
-  move by 20 ps or more between runs.
+- 600 MHz is not met in synthesis after two attempts at each failing unit
+  (`make synth`, ASAP7 slow corner, ideal clocks, before layout). The
+  worst paths are in the result writer's row engine (beat address into the
+  port queue's entry), the tile tracker's tag state turn through its
+  32-way round robin, the frame sequencer's window deadline into the
+  tracker's admission, the frame sequencer's reset fan-out to its 4,096
+  word flags, and the scheduler's and queue manager's deficit and count
+  updates. The slack per unit is in Synthesis below. Figures move by 20 to
+  100 ps between runs of unchanged RTL. Layout of the merged design waits
+  on this.
 - `dv/run.py` exits 0 when a test fails in Python while the simulator
   itself ends cleanly, so only the results files (`dv/summary.py`) show
   such a failure.
@@ -208,7 +209,6 @@ tests in the `make test` run on Verilator.
 - Only one cell buffer bank, one egress engine and the scheduler are laid
   out. The other units and the wiring between units have no layout, and the
   router's DRC is the only layout rule check (no LVS).
-
 - The coverage figures come from Verilator runs of every test with
   coverage on, made bench by bench and test by test while the cover modules
   changed, all on the current RTL and tests. Most top-level tests ran with
@@ -230,8 +230,9 @@ tests in the `make test` run on Verilator.
 - `cg_tag_pool` takes a reservation as held when a class with a nonzero
   reserve has cells in use, which is weaker than the corner case of a class
   that has filled its reservation.
-- `make mutants` is not part of `make test`, so CI must run it as a target
-  of its own.
+- CI runs `make mutants-ci`, the 24 rows that a test kills, and not
+  `make mutants`. The four proofs of `make mutants` take 30 s to over
+  45 minutes each, and one of them (row 23) is open.
 - `make mutants` takes about 45 minutes at four jobs on a shared machine,
   not the few minutes a CI target should take. Each top-level row builds the
   whole design in 4 to 6 minutes, and the scheduler's induction proof (row
@@ -248,8 +249,24 @@ tests in the `make test` run on Verilator.
 - The scheduler bench checks a drop against the head states of the 16
   cycles before it, because the interface specification gives no read cycle
   for a drop. A drop that reads its head a few cycles off is not caught.
-- The interface specification gives no round-robin class position after
-  reset, so the scheduler bench accepts any start position.
+- The interface specification now starts the class round robin after
+  class 3, but the scheduler bench still accepts any start position after
+  reset.
+- The simulator runs only the reset tests of the top, faults, cell buffer
+  and writer benches in `make test`, to keep CI near half an hour. Every
+  other test runs on Verilator only.
+- The result writer's added output cycle (tile ends, frame done and record
+  ready one cycle later, its counters two cycles after their events) had no
+  fresh review from the documents.
+- A result that is stale anyway and still in progress when its
+  accelerator's flush starts is counted in both `FLUSH_RESULT` and
+  `STALE_RESULT`. This was found by reading the writer and has no test.
+- No directed test is shown to reach a timeout and a result check of one
+  tag in back-to-back cycles at the tag state port. Only the assertion
+  `a_cas_reads_last_write` covers that case in the random tests.
+- The scheduler's positive slack depends on a kept copy of its deficits,
+  because synthesis builds the deficit sums as ripple chains, and the
+  scheduler mutant rows were not all run against its changed flag logic.
 
 ## Not built yet
 
