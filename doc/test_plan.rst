@@ -853,9 +853,12 @@ Known issues
 - ``test_deadlines`` meets 99 % by a small margin, with misses on the slow
   accelerators that the least-slack replay does not have. The cause is not
   settled.
-
 - The scheduler bench checks a drop against the head states of the 16
   cycles before it, because the interface specification gives no read cycle
   for a drop. A drop that reads its head a few cycles off is not caught.
-- The specification gives no round-robin class position after reset. The
-  scheduler bench accepts any start position.
+- The specification starts the class round robin after class 3 at reset,
+  but the scheduler bench still accepts any start position.
+- The simulator runs only the reset tests of four benches in ``make test``
+  (Simulators above), so the other tests have no second simulator in CI.
+- ``make mutants``, with its proofs, runs by hand. CI runs the rows that a
+  test kills (``make mutants-ci``), and mutant row 23 is open.
