@@ -68,6 +68,26 @@ class TimeoutsUnderLoad(DirectedFaultTest):
         last = min(last, len(self.commits) - 1)
         return self.commits[last] - self.commits[min(first, last)]
 
+    async def fill_silent(self):
+        """Fills every job slot of the silent accelerators with short tiles, which leave them within a few
+        cycles, and returns the tile count, the jobs and the cycle of the last beat out."""
+        env = self.env
+        silent = list(range(self.silent_accs))
+        for index in silent:
+            env.accs[index].plan = lambda job: "silent"
+
+        silent_count = self.silent_accs * self.jobs
+        for number in range(silent_count):
+            await self.send_one(number, 16)
+        await env.wait_for(lambda: all(len(env.accs[index].jobs) == self.jobs for index in silent), step=4)
+        for index in silent:
+            env.accs[index].plan = None
+        silent_jobs = [job for index in silent for job in env.accs[index].jobs]
+        last_out = max(job.last_beat for job in silent_jobs)
+        env.log.info("%d silent tiles left their accelerators between cycles %d and %d", len(silent_jobs),
+                     min(job.last_beat for job in silent_jobs), last_out)
+        return silent_count, silent_jobs, last_out
+
     async def send_one(self, number, length):
         silent = self.silent_accs * self.jobs
         tile_x, tile_y = number % self.tiles_x, number // self.tiles_x
@@ -84,22 +104,9 @@ class TimeoutsUnderLoad(DirectedFaultTest):
         model = env.model
         await self.set_timeout(self.long_timeout)
         watcher = cocotb.start_soon(self.watch_port())
-        silent = list(range(self.silent_accs))
-        for index in silent:
-            env.accs[index].plan = lambda job: "silent"
         env.accs[self.flushed].hold = lambda job: True
-
-        # The silent tiles are short, so that they leave their accelerators within a few cycles
-        silent_count = self.silent_accs * self.jobs
-        for number in range(silent_count):
-            await self.send_one(number, 16)
-        await env.wait_for(lambda: all(len(env.accs[index].jobs) == self.jobs for index in silent), step=4)
-        for index in silent:
-            env.accs[index].plan = None
-        silent_jobs = [job for index in silent for job in env.accs[index].jobs]
-        last_out = max(job.last_beat for job in silent_jobs)
-        env.log.info("%d silent tiles left their accelerators between cycles %d and %d", len(silent_jobs),
-                     min(job.last_beat for job in silent_jobs), last_out)
+        silent = list(range(self.silent_accs))
+        silent_count, silent_jobs, last_out = await self.fill_silent()
 
         # Commits, results and a flush around the TIMEOUT write
         write_at = last_out + self.timeout_cycles + 20
@@ -288,17 +295,7 @@ class TimeoutBeforeLastBeatReport(TimeoutsUnderLoad):
         watcher = cocotb.start_soon(self.watch_port())
         sent_watcher = cocotb.start_soon(self.watch_sent())
         silent = list(range(self.silent_accs))
-        for index in silent:
-            env.accs[index].plan = lambda job: "silent"
-
-        silent_count = self.silent_accs * self.jobs
-        for number in range(silent_count):
-            await self.send_one(number, 16)
-        await env.wait_for(lambda: all(len(env.accs[index].jobs) == self.jobs for index in silent), step=4)
-        for index in silent:
-            env.accs[index].plan = None
-        silent_jobs = [job for index in silent for job in env.accs[index].jobs]
-        last_out = max(job.last_beat for job in silent_jobs)
+        silent_count, silent_jobs, last_out = await self.fill_silent()
 
         # The late tile stops a few beats before its end
         agent = env.accs[self.late_acc]
@@ -386,17 +383,7 @@ class CheckAheadOfFlushReport(TimeoutsUnderLoad):
         await self.set_timeout(self.long_timeout)
         watcher = cocotb.start_soon(self.watch_port())
         silent = list(range(self.silent_accs))
-        for index in silent:
-            env.accs[index].plan = lambda job: "silent"
-
-        silent_count = self.silent_accs * self.jobs
-        for number in range(silent_count):
-            await self.send_one(number, 16)
-        await env.wait_for(lambda: all(len(env.accs[index].jobs) == self.jobs for index in silent), step=4)
-        for index in silent:
-            env.accs[index].plan = None
-        silent_jobs = [job for index in silent for job in env.accs[index].jobs]
-        last_out = max(job.last_beat for job in silent_jobs)
+        silent_count, silent_jobs, last_out = await self.fill_silent()
 
         # The late tile waits well under TIMEOUT when the storm starts
         agent = env.accs[self.late_acc]
