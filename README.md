@@ -127,7 +127,7 @@ netlist of `make synth` in the simulator. What was run and what was not is in
 | Sharing, 4:2:1 at 150% load | every class within 3 points per 8,192-cell window | worst window 0.58 points off | `make test` (`test_sharing_weights`) |
 | Scheduler, eight accelerators deciding back to back | one decision per cycle, at most one per accelerator in the pipeline | 0.798 dispatches per cycle | `make test` (`test_decisions_in_flight`) |
 | Completion records with a tile outcome in every cycle | records are not held back | 11 to 22 cycles from due to the writer | `make test` (`test_records_under_outcome_stream`) |
-| Synthesis, ASAP7 slow corner, 1,667 ps | no negative slack | -177.1 ps worst slack, 742,002 cells and 482 macros (known issue) | `make synth` |
+| Synthesis, ASAP7 slow corner, 1,667 ps | no negative slack | -257.2 ps worst slack, total negative slack -57,670 ps, 785,081 cells, 172,437 registers and 482 macros (known issue, per unit below) | `make synth` |
 | Layout of one cell buffer bank (4,096 x 128, 16 RAM macros) and one egress engine, WC and BC, RTL before this release's timing changes | every net routed, no router DRC violation, no negative setup or hold slack | both pass. Least slack 144.5 ps setup and 88.4 ps hold (bank), 674.8 ps and 21.3 ps (egress) | `make pnr` |
 | Layout of the scheduler, WC and BC, RTL before this release's timing changes | as above | routed, no DRC violation, setup -120.8 ps at WC, hold -324.6 ps at WC and -197.6 ps at BC (known issue) | `make pnr-scheduler` |
 | Routed netlists against their RTL | equivalent | equivalent for all three units (same RTL as the layouts) | `make pnr-equiv` |
@@ -141,6 +141,42 @@ netlist of `make synth` in the simulator. What was run and what was not is in
 
 The throughput, deadline, sharing and scheduler figures are printed by their
 tests in the `make test` run on Verilator.
+
+## Synthesis
+
+`make synth` prints the worst setup slack and the cell, register and macro
+count of each unit at the ASAP7 slow corner, with ideal clocks and before
+layout. The figures below are from one run on this release's RTL.
+
+| Unit | Cells | Registers | Macros | Worst slack (ps) | Worst path ends in |
+|---|---|---|---|---|---|
+| registers | 140,692 | 40,135 | 0 | -143.3 | the level block's read word, from `psel` |
+| ingress ports (four) | 47,539 | 9,372 | 0 | -18.3 | the tile origin, from the header |
+| cell buffer | 50,630 | 6,200 | 320 | +138.7 | a bank macro's write data |
+| queue manager | 36,180 | 9,098 | 36 | -94.2 | a class's used count, from the admission descriptor |
+| tile tracker | 53,195 | 12,727 | 6 | -52.3 | the admission late time, from the frame window's deadline |
+| scheduler | 101,224 | 21,071 | 0 | +38.3 | a min-tree node |
+| dispatcher engines (eight) | 72,798 | 20,776 | 0 | +205.2 | an engine's beat queue |
+| dispatcher | 3,808 | 940 | 16 | +214.5 | the cell room, from the commit |
+| result writer | 131,383 | 26,523 | 72 | -257.2 | a row engine's push, from its state |
+| frame sequencer | 123,522 | 26,077 | 32 | -144.5 | a context's expected count, from the admission descriptor |
+| top-level glue | 24,110 | 0 | 0 | +230.1 | `res_tready`, from `res_tvalid` |
+
+Three units hold half the cells:
+
+- The registers keep the whole configuration map in 40,135 flops, and the
+  APB read multiplexer over them makes up most of the rest. The level block
+  alone (32 streams by 4 levels of geometry and surface settings) is 20,224
+  flops, then the stream block (4,704), the accelerator block (3,368) and
+  the service estimates with their offered copies (3,072).
+- The result writer's eight row engines hold about 15,400 flops for byte
+  rotation, beat masks and addresses, and its fifteen queues take about
+  33,000 cells. The burst buffers and the admission's geometry take most of
+  the rest.
+- The frame sequencer keeps its 128 contexts in flops (deadline and close
+  time, 4,096 each, the 4,096 word flags, frame numbers, counts and record
+  indexes), and compares every context's deadline and close time with
+  `now` in each cycle. The record builder is about 16,000 cells.
 
 ## Known issues
 
