@@ -164,19 +164,21 @@ layout. The figures below are from one run on this release's RTL.
 
 Three units hold half the cells:
 
-- The registers keep the whole configuration map in 40,135 flops, and the
-  APB read multiplexer over them makes up most of the rest. The level block
-  alone (32 streams by 4 levels of geometry and surface settings) is 20,224
-  flops, then the stream block (4,704), the accelerator block (3,368) and
-  the service estimates with their offered copies (3,072).
-- The result writer's eight row engines hold about 15,400 flops for byte
-  rotation, beat masks and addresses, and its fifteen queues take about
-  33,000 cells. The burst buffers and the admission's geometry take most of
-  the rest.
+- The registers keep the whole configuration map in 40,135 flops. The level
+  block alone (32 streams by 4 levels of geometry and surface settings) is
+  20,224 flops, then the stream block (4,704), the accelerator block (3,368)
+  and the service estimates with their offered copies (3,072). The APB read
+  multiplexer and the tables derived from the registers (smallest service
+  estimates, tile totals per level) make up the other cells.
+- The result writer's fifteen queues take about 33,000 cells and its eight
+  row engines about 28,000, with about 15,400 flops for byte rotation, beat
+  masks and addresses. The writer's own header and port logic takes about
+  26,600, the admission's geometry 16,600, and the data stages and burst
+  buffers about 9,000 each.
 - The frame sequencer keeps its 128 contexts in flops (deadline and close
   time, 4,096 each, the 4,096 word flags, frame numbers, counts and record
-  indexes), and compares every context's deadline and close time with
-  `now` in each cycle. The record builder is about 16,000 cells.
+  indexes), about 105,000 cells with the logic that updates and selects
+  them. The record builder is about 16,000 cells.
 
 ## Known issues
 
