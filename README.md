@@ -183,15 +183,15 @@ Three units hold half the cells:
 ## Known issues
 
 - 600 MHz is not met in synthesis after two attempts at each failing unit
-  (`make synth`, ASAP7 slow corner, ideal clocks, before layout). The
-  worst paths are in the result writer's row engine (beat address into the
-  port queue's entry), the tile tracker's tag state turn through its
-  32-way round robin, the frame sequencer's window deadline into the
-  tracker's admission, the frame sequencer's reset fan-out to its 4,096
-  word flags, and the scheduler's and queue manager's deficit and count
-  updates. The slack per unit is in Synthesis below. Figures move by 20 to
-  100 ps between runs of unchanged RTL. Layout of the merged design waits
-  on this.
+  (`make synth`, ASAP7 slow corner, ideal clocks, before layout): -257.2 ps
+  worst slack in the last run. The failing paths end in the result
+  writer's row engines, the frame sequencer's context counts and the queue
+  manager's class counts (both fed by the tracker's admission descriptor),
+  the register block's read word, the tracker's admission late time (fed
+  by the frame window) and the ingress tile origin. Figures move by 20 to
+  more than 200 ps between runs of nearly the same RTL (the register block
+  went from +92.0 to -143.3 ps with no change of its own), so each unit's
+  figure is one sample. Layout of the merged design waits on this.
 - `dv/run.py` exits 0 when a test fails in Python while the simulator
   itself ends cleanly, so only the results files (`dv/summary.py`) show
   such a failure.
