@@ -527,10 +527,8 @@ reach, such as the reset of an unreachable state. A reachable line that no
 test reaches gets a test instead. ``make coverage`` fails on an exclusion
 whose text no longer matches exactly one line.
 
-The figures below were measured by ``make coverage`` on Verilator runs of
-every test, made bench by bench and test by test while the cover modules
-changed, and not yet on the data of one ``make test`` run. The RTL and the
-tests were the same in every run.
+The figures below were measured by ``make coverage`` on the data of one
+``make test`` run of this release, on a clean checkout.
 
 .. list-table::
    :header-rows: 1
@@ -548,35 +546,35 @@ tests were the same in every run.
      - 48 of 48 (100.0 %)
      - 68 of 68 (100.0 %)
    * - ``frame_sequencer``
-     - 103 of 103 (100.0 %)
-     - 89 of 89 (100.0 %)
+     - 127 of 127 (100.0 %)
+     - 99 of 99 (100.0 %)
    * - ``ingress_port``
      - 103 of 103 (100.0 %)
      - 94 of 94 (100.0 %)
    * - ``queue_manager``
-     - 112 of 112 (100.0 %)
-     - 80 of 80 (100.0 %)
+     - 134 of 134 (100.0 %)
+     - 78 of 78 (100.0 %)
    * - RAM wrappers
      - 2 of 2 (100.0 %)
      - 8 of 8 (100.0 %)
    * - ``regs``
-     - 210 of 213 (98.6 %)
-     - 125 of 129 (96.9 %)
+     - 211 of 214 (98.6 %)
+     - 127 of 131 (96.9 %)
    * - ``result_writer``
-     - 334 of 342 (97.7 %)
-     - 231 of 236 (97.9 %)
+     - 434 of 437 (99.3 %)
+     - 258 of 262 (98.5 %)
    * - ``scheduler``
-     - 147 of 147 (100.0 %)
-     - 74 of 74 (100.0 %)
+     - 214 of 214 (100.0 %)
+     - 76 of 76 (100.0 %)
    * - ``tile_tracker``
-     - 362 of 364 (99.5 %)
-     - 205 of 211 (97.2 %)
+     - 415 of 417 (99.5 %)
+     - 225 of 231 (97.4 %)
    * - top level
      - none
      - 8 of 8 (100.0 %)
    * - whole design
-     - 1593 of 1606 (99.2 %)
-     - 1070 of 1085 (98.6 %)
+     - 1860 of 1868 (99.6 %)
+     - 1129 of 1143 (98.8 %)
 
 Scheduler unit tests
 --------------------

@@ -123,20 +123,20 @@ netlist of `make synth` in the simulator. What was run and what was not is in
 | Ingress, four ports, back-to-back tiles | at least 95% of 64 bytes per cycle | 63.44 bytes per cycle over 20,000 cycles (99.1%) | `make test` (`test_r10_throughput`) |
 | Cell buffer writers after the fresh rows are used | 16 bytes per cycle per port | 16.0 | `make test` (`test_bandwidth`) |
 | Writer with 128-byte rows and 300-cycle memory latency | about 64 x 128 / 300 = 27.3 bytes per cycle | 27.39 | `make test` (`test_short_rows_latency_bound`) |
-| Deadlines, 85% load in bursts of loose and tight frames, feasible budgets | at least 99% on time | 99.22% (1,524 of 1,536). Admission order would reach 84.11% on the same arrivals | `make test` (`test_deadlines`) |
-| Sharing, 4:2:1 at 150% load | every class within 3 points per 8,192-cell window | worst window 0.58 points off | `make test` (`test_sharing_weights`) |
+| Deadlines, 85% load in bursts of loose and tight frames, feasible budgets | at least 99% on time | 99.09% (1,522 of 1,536, 14 misses on one tight stream). Admission order would reach 84.11% on the same arrivals | `make test` (`test_deadlines`) |
+| Sharing, 4:2:1 at 150% load | every class within 3 points per 8,192-cell window | worst window 0.59 points off | `make test` (`test_sharing_weights`) |
 | Scheduler, eight accelerators deciding back to back | one decision per cycle, at most one per accelerator in the pipeline | 0.798 dispatches per cycle | `make test` (`test_decisions_in_flight`) |
-| Completion records with a tile outcome in every cycle | records are not held back | 11 to 22 cycles from due to the writer | `make test` (`test_records_under_outcome_stream`) |
+| Completion records with a tile outcome in every cycle | records are not held back | 11 to 26 cycles from due to the writer | `make test` (`test_records_under_outcome_stream`) |
 | Synthesis, ASAP7 slow corner, 1,667 ps | no negative slack | -257.2 ps worst slack, total negative slack -57,670 ps, 785,081 cells, 172,437 registers and 482 macros (known issue, per unit below) | `make synth` |
 | Layout of one cell buffer bank (4,096 x 128, 16 RAM macros) and one egress engine, WC and BC, RTL before this release's timing changes | every net routed, no router DRC violation, no negative setup or hold slack | both pass. Least slack 144.5 ps setup and 88.4 ps hold (bank), 674.8 ps and 21.3 ps (egress) | `make pnr` |
 | Layout of the scheduler, WC and BC, RTL before this release's timing changes | as above | routed, no DRC violation, setup -120.8 ps at WC, hold -324.6 ps at WC and -197.6 ps at BC (known issue) | `make pnr-scheduler` |
 | Routed netlists against their RTL | equivalent | equivalent for all three units (same RTL as the layouts) | `make pnr-equiv` |
 | Synthesized netlist, top-level test | passes | `test_registers_after_reset` passes on the netlist of the RTL before this release's timing changes, not rerun | `make netlist-test` |
 | Synthesized netlist started from X | every control output known after reset | known in all 64 cycles after a 16-cycle reset, same netlist as above | `make netlist-reset-x` |
-| Formal proofs, reduced sizes | every property proved or held to its stated depth | free lists, tag state and credit counters proved, tag pool held for 14 cycles, ready lists for 15 and the writer's outcome order for 12, in 52 s (up to 217 s on a busy machine) (record order in the sequencer and scheduler progress not proved, known issue) | `make formal` |
+| Formal proofs, reduced sizes | every property proved or held to its stated depth | free lists, tag state and credit counters proved, tag pool held for 14 cycles, ready lists for 15 and the writer's outcome order for 12, in 27 s (record order in the sequencer and scheduler progress not proved, known issue) | `make formal` |
 | Protocol models | no error | no error (12.2 million and 1.5 million states) | `make model` |
 | Mutants, 30 rows after the second draw (rows 16, 17, 18 and 27 left, their lines gone) | every mutant killed or proved equivalent, at most two waived | on the merged RTL: 19 killed (9 by their answers), 3 proved equivalent, 2 waived, row 23 open, 5 rows not run again (known issue) | `make mutants` |
-| Line and branch coverage of the design, every bench on Verilator | at least 90% of lines and of branches, for the design and for each unit | 99.2% of lines and 98.6% of branches, lowest unit `regs` with 96.9% of branches (per unit in the test plan) | `make coverage` |
+| Line and branch coverage of the design, every bench on Verilator | at least 90% of lines and of branches, for the design and for each unit | 99.6% of lines (1,860 of 1,868) and 98.8% of branches (1,129 of 1,143), lowest unit `regs` with 96.9% of branches (per unit in the test plan) | `make coverage` |
 | Cover points of the test plan | every bin hit | 182 of 182 bins in 11 covergroups | `make coverage` |
 
 The throughput, deadline, sharing and scheduler figures are printed by their
@@ -216,9 +216,10 @@ Three units hold half the cells:
 - In simulation each proof checker follows one row, tag or stream drawn at
   reset, and the free list's repeat check probes one RAM address per
   cycle, so a simulation samples these properties.
-- `test_deadlines` passes by a small margin (99.22% on Verilator, 99.15% on
-  the simulator). Its misses are tight tiles presented on the slow
-  accelerators up to 149 cycles late, while the model's least-slack replay
+- `test_deadlines` passes by a small margin (99.09% on Verilator in the
+  last run, 99.22% before this release's timing changes, and 99.15% on the
+  simulator before them). Its misses are tight tiles of one stream presented
+  up to 149 cycles late, while the model's least-slack replay
   of the same arrivals meets every deadline. The replay has fixed service
   times and no decision pipeline, so whether the fabric decided wrongly
   there is not settled. With a class quantum of 1 cell the same workload
@@ -247,12 +248,6 @@ Three units hold half the cells:
 - Only one cell buffer bank, one egress engine and the scheduler are laid
   out. The other units and the wiring between units have no layout, and the
   router's DRC is the only layout rule check (no LVS).
-- The coverage figures come from Verilator runs of every test with
-  coverage on, made bench by bench and test by test while the cover modules
-  changed, all on the current RTL and tests. Most top-level tests ran with
-  earlier versions of the cover modules, whose flush phase missed a result
-  cut by `acc_reset`. `make test` followed by `make coverage` has not yet
-  run end to end, so its wall time is not measured as one run.
 - Reachable logic that no test reaches, under the 10% that the target
   leaves: in the register block, writes to read-only or unused offsets of
   the accelerator, stream and level blocks, and a later accelerator with the
