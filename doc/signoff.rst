@@ -9,7 +9,7 @@ given in ``tools/README.rst``.
 Layout
 ------
 
-At about 742,000 cells the full design is too large to lay out whole, so we
+At about 785,000 cells the full design is too large to lay out whole, so we
 lay it out unit by unit. Each unit is synthesized alone with the layout
 constraints, then placed and routed under the stock OpenROAD flow scripts for
 ASAP7 from one configuration (``pnr/config.mk``, with the units in
@@ -75,7 +75,11 @@ Units
      - ``ytd_scheduler``, whole
      - ``make pnr-scheduler``
 
-Results of ``make pnr`` on the RTL of this release, in ps at 1,667 ps:
+Results of ``make pnr`` in ps at 1,667 ps. These layouts, their equivalence
+checks and the netlist simulations below ran on the RTL before this
+release's timing changes to the tile tracker, result writer, scheduler,
+queue manager and frame sequencer, and were not run again on the merged
+RTL, which still misses the clock in ``make synth``:
 
 .. list-table::
    :header-rows: 1
