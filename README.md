@@ -135,7 +135,8 @@ netlist of `make synth` in the simulator. What was run and what was not is in
 | Synthesized netlist started from X | every control output known after reset | known in all 64 cycles after a 16-cycle reset, same netlist as above | `make netlist-reset-x` |
 | Formal proofs, reduced sizes | every property proved or held to its stated depth | free lists, tag state and credit counters proved, tag pool held for 14 cycles, ready lists for 15 and the writer's outcome order for 12, in 27 s (record order in the sequencer and scheduler progress not proved, known issue) | `make formal` |
 | Protocol models | no error | no error (12.2 million and 1.5 million states) | `make model` |
-| Mutants, 30 rows after the second draw (rows 16, 17, 18 and 27 left, their lines gone) | every mutant killed or proved equivalent, at most two waived | on the merged RTL: 19 killed (9 by their answers), 3 proved equivalent, 2 waived, row 23 open, 5 rows not run again (known issue) | `make mutants` |
+| Mutants, 30 rows after the second draw (rows 16, 17, 18 and 27 left, their lines gone) | every mutant killed or proved equivalent, at most two waived | 24 rows killed (15 by their own test, 9 by the test that answers them), 3 proved equivalent, 2 waived, row 23 open (known issue) | `make mutants-ci` (the 24 rows), `make mutants` (the proofs) |
+| CI, `make lint elab test coverage formal mutants-ci` on a clean checkout | about half an hour | 27 min 29 s, 122 tests passed | `.ci/run` |
 | Line and branch coverage of the design, every bench on Verilator | at least 90% of lines and of branches, for the design and for each unit | 99.6% of lines (1,860 of 1,868) and 98.8% of branches (1,129 of 1,143), lowest unit `regs` with 96.9% of branches (per unit in the test plan) | `make coverage` |
 | Cover points of the test plan | every bin hit | 182 of 182 bins in 11 covergroups | `make coverage` |
 
