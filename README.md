@@ -135,7 +135,7 @@ netlist of `make synth` in the simulator. What was run and what was not is in
 | Synthesized netlist started from X | every control output known after reset | known in all 64 cycles after a 16-cycle reset, same netlist as above | `make netlist-reset-x` |
 | Formal proofs, reduced sizes | every property proved or held to its stated depth | free lists, tag state and credit counters proved, tag pool held for 14 cycles, ready lists for 15 and the writer's outcome order for 12, in 27 s (record order in the sequencer and scheduler progress not proved, known issue) | `make formal` |
 | Protocol models | no error | no error (12.2 million and 1.5 million states) | `make model` |
-| Mutants, 30 rows after the second draw (rows 16, 17, 18 and 27 left, their lines gone) | every mutant killed or proved equivalent, at most two waived | 24 rows killed (15 by their own test, 9 by the test that answers them), 3 proved equivalent, 2 waived, row 23 open (known issue) | `make mutants-ci` (the 24 rows), `make mutants` (the proofs) |
+| Mutants, 30 rows after the second draw (rows 16, 17, 18 and 27 left, their lines gone) | every mutant killed or proved equivalent, at most two waived | 24 rows killed (15 by their own test, 9 by the test that answers them), 3 proved equivalent (rows 15, 20 and 29, on the RTL before the last tracker and scheduler fixes), 2 waived, row 23 open (known issue) | `make mutants-ci` (the 24 rows), `make mutants` (the proofs) |
 | CI, `make lint elab test coverage formal mutants-ci` on a clean checkout | about half an hour | 27 min 29 s, 122 tests passed | `.ci/run` |
 | Line and branch coverage of the design, every bench on Verilator | at least 90% of lines and of branches, for the design and for each unit | 99.6% of lines (1,860 of 1,868) and 98.8% of branches (1,129 of 1,143), lowest unit `regs` with 96.9% of branches (per unit in the test plan) | `make coverage` |
 | Cover points of the test plan | every bin hit | 182 of 182 bins in 11 covergroups | `make coverage` |
@@ -274,8 +274,6 @@ Three units hold half the cells:
 - Mutant row 23 is open. Its induction proof on the merged frame sequencer
   was stopped after 913 s with a quarter of its cells tried, and its own
   test was not run again.
-- Mutant rows 9, 14, 24, 25 and 30 were not run again on the merged RTL.
-  They were killed before the merge.
 - Mutant rows 31 and 36 are waived, not proved. Row 36 could be proved by
   induction like row 15, but that proof was not run.
 - The mutant proofs' controls (rows 25 and 12) were not run on the merged
@@ -299,8 +297,8 @@ Three units hold half the cells:
   tag in back-to-back cycles at the tag state port. Only the assertion
   `a_cas_reads_last_write` covers that case in the random tests.
 - The scheduler's positive slack depends on a kept copy of its deficits,
-  because synthesis builds the deficit sums as ripple chains, and the
-  scheduler mutant rows were not all run against its changed flag logic.
+  because synthesis builds the deficit sums as ripple chains. The proof of
+  scheduler mutant row 15 was not run again after its flag logic changed.
 
 ## Not built yet
 
