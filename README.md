@@ -302,5 +302,8 @@ Three units hold half the cells:
 
 ## Not built yet
 
-- Layout of the units other than one cell buffer bank, one egress engine
-  and the scheduler, and of the full design.
+- Layout of this release's RTL. The three units laid out (one cell buffer
+  bank, one egress engine and the scheduler) ran on the RTL before its
+  timing changes, and the other units and the full design have no layout.
+- Proofs of scheduler progress, of record order in the frame sequencer, and
+  of the cells held in tile chains and reclaim walks.
