@@ -22,7 +22,6 @@ read_lef [setting SYNTH_LEFS]
 # Every module keeps its cells under its own path, so that the summary can
 # count cells per unit. Logic is still optimized across module borders.
 set_keep_hierarchy -all -across
-set_flatten_separator .
 read_rtl -top $top -ignore_assertions [list_files [setting SYNTH_FILE_LIST] $root]
 set_reset_inputs [setting SYNTH_RESET]
 set_design_rules -same_polarity
