@@ -47,8 +47,9 @@ elab:
 # TEST: model self-checks, then every cocotb bench on Verilator with coverage on,
 # and the reset tests (SIM_TESTS) of SIM_BENCHES on the team's simulator from an
 # unknown start state, side by side. The Verilator run keeps its coverage data
-# for make coverage. A bench that crashes leaves no results and fails in the
-# summary.
+# for make coverage. Each bench run exits non-zero when a test fails or leaves
+# no readable results, and the summary fails on any failure that
+# dv/known_failures.txt does not list.
 BENCHES := $(shell awk '!/^\#/ && NF { print $$1 }' dv/benches.txt)
 SIM_BENCHES := top faults cbqm writer
 SIM_TESTS := reset|first_cycle
@@ -67,7 +68,7 @@ test-verilator: $(BENCHES:%=verilator-%)
 test-sim: $(SIM_BENCHES:%=sim-%)
 
 verilator-%: venv
-	-$(PYTHON) dv/run.py --build $(BUILD)/test/verilator --bench $* --jobs $(BENCH_JOBS) --build-jobs $(BUILD_JOBS) \
+	$(PYTHON) dv/run.py --build $(BUILD)/test/verilator --bench $* --jobs $(BENCH_JOBS) --build-jobs $(BUILD_JOBS) \
 	  --coverage --share
 
 sim-%: venv
@@ -80,7 +81,8 @@ COVERAGE := $(BUILD)/coverage
 coverage: venv
 	@test -d $(BUILD)/test/verilator || { \
 	  echo "coverage: no Verilator test run in $(BUILD)/test, running the benches"; \
-	  $(MAKE) --no-print-directory --keep-going -j$(TEST_JOBS) test-verilator; }
+	  $(MAKE) --no-print-directory --keep-going -j$(TEST_JOBS) test-verilator || \
+	  echo "coverage: some tests failed, their coverage data is still merged"; }
 	rm -rf $(COVERAGE) && mkdir -p $(COVERAGE)
 	$(PYTHON) dv/cover/check.py --build $(BUILD)/test/verilator --merged $(COVERAGE)/merged.dat \
 	  --report $(COVERAGE)/report.txt --annotate $(COVERAGE)/annotated
@@ -186,7 +188,7 @@ netlist-test: venv
 	@test -f $(NETLIST) || { echo "netlist-test: $(NETLIST) is missing, run make synth"; exit 1; }
 	rm -rf $(BUILD)/netlist/test && mkdir -p $(BUILD)/netlist/test
 	$(call netlist_cocotb,$(BUILD)/netlist/test,$(NETLIST_SOURCES) $(ROOT)/dv/tb/ytd_tb_top.sv)
-	$(PYTHON) dv/gate/results.py $(BUILD)/netlist/test
+	$(PYTHON) dv/results.py $(BUILD)/netlist/test
 
 netlist-reset-x:
 	@test -f $(NETLIST) || { echo "netlist-reset-x: $(NETLIST) is missing, run make synth"; exit 1; }

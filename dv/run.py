@@ -13,6 +13,8 @@ from pathlib import Path
 import cocotb_tools.runner
 from cocotb_tools.runner import get_runner
 
+from results import ResultsError, outcomes
+
 ROOT = Path(__file__).resolve().parent.parent
 DESIGN_LIST = ROOT / "rtl" / "ytd.f"
 ASSERT_LIST = ROOT / "rtl" / "ytd_assert.f"
@@ -72,13 +74,20 @@ def test_names(python_dir, module):
     return re.findall(pattern, text)
 
 
-def merge_results(parts, results):
+def merge_results(names, parts, results):
     suites = ElementTree.Element("testsuites")
     suite = ElementTree.SubElement(suites, "testsuite", name="all")
-    for part in parts:
-        if part.exists():
-            for case in ElementTree.parse(part).getroot().iter("testcase"):
-                suite.append(case)
+    for name, part in zip(names, parts):
+        try:
+            cases = list(ElementTree.parse(part).getroot().iter("testcase"))
+        except (OSError, ElementTree.ParseError):
+            cases = []
+        if name and not cases:
+            # A test that left no readable result stays in the merged file as an error
+            case = ElementTree.SubElement(suite, "testcase", name=name)
+            ElementTree.SubElement(case, "error", message="no result from the simulator")
+        for case in cases:
+            suite.append(case)
     ElementTree.ElementTree(suites).write(results)
 
 
@@ -194,12 +203,20 @@ def run_bench(bench, build, testcase, seed, waves, design_list=DESIGN_LIST, reus
         context = multiprocessing.get_context("fork")
         with context.Pool(max(1, min(jobs, len(names)))) as pool:
             codes = pool.starmap(run_one, zip(names, parts))
+        # The simulator ends cleanly after a test fails in Python, so each results file decides
         for name, part, test_code in zip(names, parts, codes):
             code = code or test_code
-            if not part.exists() or ElementTree.parse(part).getroot().find(".//testcase") is None:
-                print(f"{name}: no result")
+            try:
+                rows = outcomes(part)
+            except ResultsError as error:
+                print(f"{name}: {error}")
                 code = 1
-        merge_results(parts, results)
+                continue
+            for case, outcome in rows:
+                if outcome != "pass":
+                    print(f"{case}: {outcome}")
+                    code = 1
+        merge_results(names, parts, results)
     except SystemExit as error:
         code = error.code if isinstance(error.code, int) else 1
     except Exception:

@@ -2,8 +2,9 @@
 
 import argparse
 import sys
-import xml.etree.ElementTree as ElementTree
 from pathlib import Path
+
+from results import ResultsError, outcomes
 
 
 def benches():
@@ -14,9 +15,21 @@ def benches():
     return names
 
 
+def known_failures():
+    """Reason of every (bench, test) of known_failures.txt."""
+    known = {}
+    for line in Path(__file__).with_name("known_failures.txt").read_text().splitlines():
+        if line.strip() and not line.lstrip().startswith("#"):
+            bench, test, reason = line.split(maxsplit=2)
+            known[(bench, test)] = reason
+    return known
+
+
 def main(build: Path, sim_benches) -> int:
     passed = failed = 0
     problems = []
+    notes = []
+    known = known_failures()
     unknown = sorted(set(sim_benches) - set(benches()))
     if unknown:
         print(f"not in benches.txt: {' '.join(unknown)}")
@@ -25,31 +38,42 @@ def main(build: Path, sim_benches) -> int:
     for simulator, names in (("verilator", benches()), ("sim", sim_benches)):
         for bench in names:
             folder = build / simulator / bench
-            exit_file = folder / "exit.code"
-            if exit_file.exists() and exit_file.read_text().strip() != "0":
-                problems.append(f"{simulator}/{bench}: simulator exited {exit_file.read_text().strip()}")
-            results = folder / "results.xml"
-            if not results.exists():
-                problems.append(f"{simulator}/{bench}: no results file")
+            try:
+                rows = outcomes(folder / "results.xml")
+            except ResultsError as error:
+                problems.append(f"{simulator}/{bench}: {error}")
                 continue
-            cases = ElementTree.parse(results).getroot().iter("testcase")
-            count = 0
-            for case in cases:
-                count += 1
-                name = f"{simulator}/{bench}/{case.get('name')}"
-                if case.find("failure") is not None or case.find("error") is not None:
-                    failed += 1
-                    problems.append(f"{name}: FAIL")
-                elif case.find("skipped") is not None:
-                    failed += 1
-                    problems.append(f"{name}: skipped, counted as a failure")
-                else:
+            known_here = 0
+            excused = True
+            for name, outcome in rows:
+                if outcome == "pass":
                     passed += 1
-            if count == 0:
-                problems.append(f"{simulator}/{bench}: no test ran")
-    for problem in problems:
-        print(problem)
+                    if (bench, name) in known:
+                        notes.append(f"{simulator}/{bench}/{name}: passes, take it off known_failures.txt")
+                    continue
+                failed += 1
+                if (bench, name) in known and outcome == "FAIL":
+                    notes.append(f"{simulator}/{bench}/{name}: FAIL, known issue ({known[(bench, name)]})")
+                    known_here += 1
+                    continue
+                excused = False
+                if outcome == "skipped":
+                    problems.append(f"{simulator}/{bench}/{name}: skipped, counted as a failure")
+                else:
+                    problems.append(f"{simulator}/{bench}/{name}: FAIL")
+
+            # The Verilator runner exits 1 on any failed test, so a run that failed only by its
+            # known failures is excused there. The simulator exits 0 on a failed Python test.
+            exit_file = folder / "exit.code"
+            code = exit_file.read_text().strip() if exit_file.exists() else "missing"
+            excused = excused and known_here and code == "1" and simulator == "verilator"
+            if code != "0" and not excused:
+                problems.append(f"{simulator}/{bench}: run exit code {code}")
+    for line in notes + problems:
+        print(line)
     print(f"{passed} passed, {failed} failed")
+    if notes:
+        print(f"{len([note for note in notes if 'known issue' in note])} of the failures are known issues")
     return 1 if problems else 0
 
 
