@@ -7,8 +7,9 @@ ELAB_CMD = gatesyn lint --top $(TOP) --rules chip --no-latches --ours syn/ram_ma
 
 # SIMULATOR: Poppy runs the tests of a cocotb bench of dv/benches.txt that
 # match SIM_TESTS, or all of them if it is empty, through its VPI library. A
-# failed cocotb test still exits 0 there, so dv/summary.py reads every results
-# file and a missing one fails.
+# failed cocotb test still exits 0 there, so dv/results.py reads the results
+# file after the run and fails the target on a failed test or a missing or
+# unreadable file.
 POPPY_VPI = $(shell $(VENV)/bin/cocotb-config --lib-name-path vpi icarus)
 POPPY_GPI_USERS = $(shell $(VENV)/bin/cocotb-config --libpython);$(shell $(VENV)/bin/cocotb-config --pygpi-entry-point)
 POPPY_SEED ?= 1
@@ -26,6 +27,7 @@ define sim_bench
 	poppy sim --top $(word 2,$(1)) --timescale 1ns/1ps --seed $(POPPY_SEED) \
 	  -vpi $(POPPY_VPI) $(addprefix $(ROOT)/,$(shell grep -v '^\s*#' $(ROOT)/$(DESIGN_F)) $(shell grep -v '^\s*#' $(ROOT)/$(ASSERT_F)) $(wordlist 5,99,$(1))) \
 	  > sim.log 2>&1; echo $$? > exit.code
+	@$(PYTHON) $(ROOT)/dv/results.py $(BUILD)/test/sim/$(word 1,$(1))
 endef
 
 # EQUIVALENCE: gatesyn writes the original unit as the reference and
