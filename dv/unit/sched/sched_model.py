@@ -9,6 +9,7 @@ TIME_MASK = (1 << 32) - 1
 TIME_MIN = -(1 << 31)
 TIME_MAX = (1 << 31) - 1
 CEILING_MARGIN = 128
+RESET_LAST_CLASS = NUM_CLASSES - 1  # class of the last dispatch after reset, so class 0 comes first
 
 # DECISION CYCLES, FROM THE TURN
 VIEW_CYCLE = 1
@@ -200,16 +201,12 @@ def describe(tile):
 
 
 class LegalSet:
-    """The specification's scheduler, run turn by turn from the inputs and the commit bus.
-
-    Everything but the round-robin class position after reset follows from the inputs, so the
-    model keeps one deficit state per start position that is still consistent with the commits.
-    """
+    """The specification's scheduler, run turn by turn from the inputs and the commit bus."""
 
     def __init__(self):
         self.history = {}
         self.bus = {}
-        self.states = {Deficits((0,) * NUM_CLASSES, last) for last in range(NUM_CLASSES)}
+        self.states = {Deficits((0,) * NUM_CLASSES, RESET_LAST_CLASS)}
         self.next_acc = 0
         self.ready_at = [0] * NUM_ACCS
         self.decisions = {}

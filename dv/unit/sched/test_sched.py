@@ -698,6 +698,24 @@ async def test_dwrr_order(dut):
 
 
 @cocotb.test()
+async def test_dwrr_reset_start(dut):
+    """The first dispatch after reset serves class 0, then the classes follow in order."""
+    bench = await make_bench(dut, Config(enable=only_accs(), weight=(16,) * NUM_CLASSES))
+    quiet(bench, 0)
+    streams = [class_streams(tile_class)[0] for tile_class in range(NUM_CLASSES)]
+    for tile_class, stream in enumerate(streams):
+        bench.enqueue(stream=stream, cells=4, tile_class=tile_class)
+    await bench.run(SETTLE_CYCLES)
+    expect(all(bench.heads[stream] is not None for stream in streams), "a head is not loaded before the turn")
+
+    # Every class is eligible at the first decision, so only the start position picks the class
+    bench.set_config(enable=only_accs(0))
+    await bench.run_until(lambda: len(bench.commits) >= NUM_CLASSES, 400, "four dispatches")
+    classes = [commit.tile_class for commit, _ in bench.commits]
+    expect(classes == list(range(NUM_CLASSES)), f"class sequence {classes} after reset, expected [0, 1, 2, 3]")
+
+
+@cocotb.test()
 async def test_dwrr_rotation(dut):
     """With equal weights and tiles the classes rotate strictly, also with two accelerators deciding."""
     bench = await make_bench(dut, Config(enable=only_accs(0, 1), weight=(32, 32, 32, 1)))
