@@ -704,7 +704,7 @@ async def test_dwrr_reset_start(dut):
     quiet(bench, 0)
     streams = [class_streams(tile_class)[0] for tile_class in range(NUM_CLASSES)]
     for tile_class, stream in enumerate(streams):
-        bench.enqueue(stream=stream, cells=4, tile_class=tile_class)
+        bench.enqueue(stream=stream, cells=4, tile_class=tile_class, late_in=1 << 20)
     await bench.run(SETTLE_CYCLES)
     expect(all(bench.heads[stream] is not None for stream in streams), "a head is not loaded before the turn")
 
