@@ -10,6 +10,13 @@ from a bench's own model, both written from the interface specification and
 never from the RTL. A new test that fails stays in the suite and is listed
 under Known issues below.
 
+Each bench run exits non-zero when one of its tests fails, is skipped or
+leaves no readable result, on Verilator and on the simulator alike. The
+summary of ``make test`` prints the passed and failed counts and fails on
+every failure except the tests listed in ``dv/known_failures.txt``, each
+with its reason. A listed test that passes is reported, so that it can be
+taken off the list.
+
 Simulators
 ----------
 
@@ -597,9 +604,11 @@ commit bus alone:
 Every commit is asserted. A dispatch must be exactly the tile, accelerator
 and late flag that its turn gives, a turn that must dispatch may not leave
 the bus empty unless a drop takes it, and a dispatch without a turn fails.
-The specification gives no round-robin class position after reset, so the
-model keeps one deficit state for each start position that the commits have
-not ruled out (after the first dispatch one is left).
+The model starts the class round robin after class 3, the position that
+the interface specification gives for reset, so class 0 is served first. A
+copy of the model that started after class 1 failed ``test_dwrr_reset_start``
+and ``test_dwrr_order`` at their first dispatch, while ``test_random_stress``
+still passed on it.
 
 The specification gives no read cycles for a drop. A drop passes when its head was to
 be dropped in the commit cycle or in one of the 16 cycles before, with
@@ -613,6 +622,9 @@ before.
      - Shows
    * - ``test_single_tile``
      - one tile on one accelerator with every commit field checked
+   * - ``test_dwrr_reset_start``
+     - one head in each class before the first turn after reset, then
+       dispatches in class order 0, 1, 2, 3
    * - ``test_affinity``, ``test_advertised_cells``, ``test_enable``,
        ``test_flushing``, ``test_job_credit``, ``test_slot_free``,
        ``test_queue_room``
@@ -854,8 +866,6 @@ Known issues
 - The scheduler bench checks a drop against the head states of the 16
   cycles before it, because the interface specification gives no read cycle
   for a drop. A drop that reads its head a few cycles off is not caught.
-- The specification starts the class round robin after class 3 at reset,
-  but the scheduler bench still accepts any start position.
 - The simulator runs only the reset tests of four benches in ``make test``
   (Simulators above), so the other tests have no second simulator in CI.
 - ``make mutants``, with its proofs, runs by hand. CI runs the rows that a
