@@ -1130,6 +1130,293 @@ class TimeoutOnlyWhileWaiting(DirectedFaultTest):
                         f"not written")
 
 
+class FlushAtTileEnd(DirectedFaultTest):
+    """acc_error rises around the B of a tile's last burst, long after the result's tlast was taken.
+
+    The memory answers every burst after a fixed latency, so the cycle of the last B is known once the
+    tile's last burst is written, and each case raises the error a cycle earlier or later. A flush starts
+    within four cycles of its cause, so the flush starts fall on both sides of the cycle in which the
+    writer ends the tile.
+    """
+
+    settings = Settings(seed="flush-at-tile-end", watchdog=80_000, memory_latency=(30, 30), result_latency=(4, 20))
+    offsets = tuple(range(-8, 3))
+    budget = 60_000
+
+    def configuration(self):
+        classes, accs, _ = super().configuration()
+        return classes, accs, streams_of(s20=plain_stream(20, frame_width=64, frame_height=36, budget=self.budget,
+                                                          grace=self.grace))
+
+    async def watch_b(self):
+        dut = self.env.dut
+        self.b_cycles = []
+        while True:
+            await RisingEdge(dut.clk)
+            if dut.m_axi_bvalid.value == 1 and dut.m_axi_bready.value == 1:
+                self.b_cycles.append(self.env.cycle())
+
+    def rows_issued(self, tile):
+        return {row for burst in self.issued for uid, row in burst.tiles if uid == tile.uid}
+
+    async def scenario(self):
+        env = self.env
+        model = env.model
+        memory = env.memory
+        self.watch_bursts()
+        watcher = cocotb.start_soon(self.watch_b())
+        names = ["WRITTEN", "MISSING", "FLUSH", "FLUSH_RESULT", "STALE_RESULT", "CAS_LOST"]
+        rows = []
+        for number, offset in enumerate(self.offsets):
+            index = number % NUM_ACCS
+            agent = env.accs[index]
+            agent.hold = lambda job: True
+            tile = await self.send_tile(0, number % 4, number // 4, index)
+            await env.wait_for(lambda: any(job.tile is tile for job in agent.jobs), step=4)
+            before = await env.counter_values(names)
+            job, item = await self.result_of(index, tile)
+            verdict_tile, _ = model.result(index, job.tag, job.generation)
+            env.surface.expect_tile(verdict_tile)
+            agent.driver.send(item)
+            await item.done.wait()
+            tlast_taken = env.cycle()
+            self.returned(agent, job)
+
+            # Every burst of the tile written, so the last queued response is its last B
+            await env.wait_for(lambda: len(self.rows_issued(tile)) == len(tile.writes), step=1)
+            await env.wait_for(lambda: memory.responses.queue
+                               and len(memory.responses.queue) == len(env.surface.outstanding), step=1)
+            due = memory.responses.queue[-1][0]
+            cause = due + offset
+            if env.cycle() >= cause:
+                model.error(f"offset {offset}: the last burst was written after the planned cause at {cause}")
+            agent.frozen = True
+            while env.cycle() < cause:
+                await RisingEdge(env.dut.clk)
+            agent.error_input.value = 1
+            await env.wait_for(lambda: agent.flushing and agent.flush_cause is not None, step=1)
+            await ClockCycles(env.dut.clk, FLUSH_START_CYCLES + 4)
+            agent.thaw()
+            await env.wait_for(lambda: agent.reset_seen, step=1)
+            await ClockCycles(env.dut.clk, 10)
+            agent.error_input.value = 0
+            await env.wait_for(lambda: not agent.flushing, step=4)
+            await env.wait_for(lambda: memory.idle(), step=4)
+            await ClockCycles(env.dut.clk, 40)
+
+            # The result's tlast came before the flush, so the tile ends written
+            last_b = max(cycle for cycle in self.b_cycles if cycle <= due + 4)
+            delta = await self.counters_delta(before)
+            lost = delta.pop("CAS_LOST", 0)
+            rows.append((offset, agent.flush_cause - last_b, tlast_taken - last_b, lost))
+            if delta != {"WRITTEN": 1, "FLUSH": 1}:
+                model.error(f"offset {offset}: acc_error {agent.flush_cause - last_b} cycles from the last B, "
+                            f"counters moved by {delta}, expected the tile written and one flush")
+            agent.hold = None
+        watcher.cancel()
+        env.log.info("offset, acc_error and tlast against the last B, CAS_LOST: %s", rows)
+
+        for number in range(len(self.offsets), 12):
+            await self.send_tile(0, number % 4, number // 4, number % NUM_ACCS)
+
+
+class CounterReadsAroundEvent(DirectedFaultTest):
+    """STALE_RESULT is read back to back over APB while a stale result header is taken, each header at
+    another phase of the reads. Every read returns the count before or after the increment, no read
+    returns the old count after one has returned the new, and the count moves by one per header."""
+
+    settings = Settings(seed="counter-reads", watchdog=40_000)
+    events = 8
+
+    async def scenario(self):
+        env = self.env
+        model = env.model
+        agent = env.accs[0]
+        address = reg_counter(COUNTER_INDEX["STALE_RESULT"])
+        spanned = 0
+        latencies = []
+        for number in range(self.events):
+            start = await env.regs.read(address)
+            reads = []
+            presented = []
+            state = {"running": True}
+
+            async def reader():
+                while state["running"]:
+                    first = env.cycle()
+                    value = await env.regs.read(address)
+                    reads.append((first, env.cycle(), value))
+
+            task = cocotb.start_soon(reader())
+            await ClockCycles(env.dut.clk, 8 + number)
+
+            # A tag that no accelerator holds, so the result is stale
+            tag = 1000 + number
+            model.result(0, tag, 0)
+            packet = tag.to_bytes(16, "little") + bytes(32)
+            item = agent.driver.send(Packet(packet_beats(packet), on_present=presented.append))
+            await item.done.wait()
+            await ClockCycles(env.dut.clk, 60)
+            state["running"] = False
+            await task
+
+            header = presented[0]
+            values = [value for _, _, value in reads]
+            changed = [position for position, value in enumerate(values) if value != start]
+            if any(value not in (start, start + 1) for value in values) or values[-1] != start + 1 \
+                    or (changed and any(value == start for value in values[changed[0]:])):
+                model.error(f"header {number} at {header}: STALE_RESULT reads {values} from {start}")
+            if any(first <= header <= last for first, last, _ in reads):
+                spanned += 1
+            if changed:
+                latencies.append(reads[changed[0]][1] - header)
+        env.log.info("reads spanning the header cycle in %d of %d cases, first new value %s cycles after the "
+                     "header", spanned, self.events, latencies)
+        if not spanned:
+            model.error("no read spanned the cycle of a stale header, the case was not reached")
+
+
+class StaleResultAtFlush(DirectedFaultTest):
+    """A second result for a tile that was already written is still on the port when its accelerator's
+    flush starts, once after acc_error and once after a register flush. The result is stale anyway, and
+    it is counted once, in STALE_RESULT or in FLUSH_RESULT."""
+
+    settings = Settings(seed="stale-at-flush", watchdog=60_000, memory_latency=(4, 30), result_latency=(4, 20))
+
+    async def scenario(self):
+        env = self.env
+        model = env.model
+        names = ["STALE_RESULT", "FLUSH_RESULT", "FLUSH", "MISSING", "WRITTEN", "CAS_LOST"]
+        for tile_x, (cause, index) in enumerate((("error", 1), ("register", 2))):
+            agent = env.accs[index]
+            agent.hold = lambda job: True
+            tile = await self.send_tile(0, tile_x, 0, index)
+            await env.wait_for(lambda: any(job.tile is tile for job in agent.jobs), step=4)
+            job, item = await self.result_of(index, tile)
+            verdict_tile, _ = model.result(index, job.tag, job.generation)
+            env.surface.expect_tile(verdict_tile)
+            agent.driver.send(item)
+            await item.done.wait()
+            self.returned(agent, job)
+            await env.wait_for(lambda: env.memory.idle(), step=4)
+            await ClockCycles(env.dut.clk, 40)
+
+            # The same result again, held on the port after its first row
+            stream = model.streams[job.header.stream]
+            image = result_image(job.header, job.payload, job.core_width, job.core_height, stream.bytes_per_pixel)
+            repeat = Packet(packet_beats(result_packet(image, job.tag, job.generation)))
+            repeat.stall_beat = 1 + payload_beats(image.shape[1])
+            repeat.stall_cycles = 400
+            before = await env.counter_values(names)
+            agent.sending = None
+            agent.finish_before_reset = True
+            agent.driver.send(repeat)
+            await env.wait_for(lambda: agent.driver.stall_left > 0, step=1)
+            await ClockCycles(env.dut.clk, 30)
+
+            agent.frozen = True
+            if cause == "error":
+                agent.error_input.value = 1
+                await env.wait_for(lambda: agent.flushing and agent.flush_cause is not None, step=1)
+            else:
+                await env.regs.write(reg_acc(index, ACC_CTRL), 0b11)
+                agent.start_flush(env.cycle())
+            await ClockCycles(env.dut.clk, FLUSH_START_CYCLES + 4)
+            agent.thaw()
+            agent.driver.stall_left = 0
+            await repeat.done.wait()
+            await env.wait_for(lambda: agent.reset_seen, step=1)
+            await ClockCycles(env.dut.clk, 10)
+            agent.error_input.value = 0
+            agent.finish_before_reset = False
+            await env.wait_for(lambda: not agent.flushing, step=4)
+            await env.wait_for(lambda: env.memory.idle(), step=4)
+            await ClockCycles(env.dut.clk, 40)
+
+            delta = await self.counters_delta(before)
+            delta.pop("CAS_LOST", None)
+            counted = delta.get("STALE_RESULT", 0) + delta.get("FLUSH_RESULT", 0)
+            env.log.info("acc %d: stale result cut by a %s flush, counters moved by %s", index, cause, delta)
+            if counted != 1 or delta.get("FLUSH") != 1 or set(delta) - {"STALE_RESULT", "FLUSH_RESULT", "FLUSH"}:
+                model.error(f"acc {index}: a stale result in progress at a {cause} flush moved the counters by "
+                            f"{delta}, expected one flush and one count in STALE_RESULT or FLUSH_RESULT")
+            model.allow(f"stale result at a {cause} flush of acc {index}", [{"STALE_RESULT": 1}, {"FLUSH_RESULT": 1}])
+            agent.hold = None
+
+        for number in range(2, 8):
+            await self.send_tile(0, number % 4, number // 4, number % NUM_ACCS)
+
+
+class RecordsAtFullRing(DirectedFaultTest):
+    """Three one-tile frames of a stream with a two-slot ring complete in quick succession while the
+    memory answers each burst 150 cycles late and software holds RING_READ.
+
+    Records 0 and 1 take both slots before either B returns, so record 2 must wait for RING_READ and
+    not go into slot 0 while record 0 is unread. WRITTEN is read as soon as each interrupt rises and
+    must already count every tile of the frames whose records have their B.
+    """
+
+    settings = Settings(seed="records-full-ring", watchdog=60_000, memory_latency=(150, 150), result_latency=(4, 8))
+    stream = 21
+
+    def configuration(self):
+        classes, accs, _ = super().configuration()
+        config = plain_stream(self.stream, frame_width=16, frame_height=12, budget=20_000, grace=200, ring_log2=1)
+        return classes, accs, streams_of(s21=config)
+
+    async def watch_irq(self):
+        env = self.env
+        self.irq_reads = []
+        while True:
+            await RisingEdge(env.dut.irq)
+            records = sum(1 for stream, _ in env.model.records if stream == self.stream)
+            written = await env.regs.read(reg_counter(COUNTER_INDEX["WRITTEN"]))
+            self.irq_reads.append((env.cycle(), records, written))
+
+    def record_bursts(self):
+        return [(burst.slot, burst.aw_cycle) for burst in self.issued
+                if burst.kind == "record" and burst.stream == self.stream]
+
+    async def scenario(self):
+        env = self.env
+        model = env.model
+        self.watch_bursts()
+        env.software.consume[self.stream] = False
+        watcher = cocotb.start_soon(self.watch_irq())
+        before = await env.counter_values(["RING_STALL"])
+        for frame in range(3):
+            await env.send(frame % 4, tile_header(self.stream, frame, 0, 0, length=200, model=frame))
+
+        # Records 0 and 1 fill the ring, record 2 waits
+        await env.wait_for(lambda: model.frames[self.stream].ring_write >= 2, step=8)
+        await env.wait_for(lambda: all(tile.final is not None for tile in model.tiles), step=8)
+        await ClockCycles(env.dut.clk, 400)
+        held = self.record_bursts()
+        stall = (await self.counters_delta(before)).get("RING_STALL", 0)
+        if len(held) != 2 or model.frames[self.stream].ring_write != 2:
+            model.error(f"record bursts {held} with RING_READ at 0 and a two-slot ring, expected records 0 and 1 "
+                        f"only")
+        if not stall:
+            model.error("RING_STALL did not move while record 2 waited")
+
+        # One slot back, and record 2 goes into slot 0
+        freed = env.cycle()
+        env.software.consume[self.stream] = True
+        await env.software.free(self.stream, 1)
+        await env.wait_for(lambda: model.frames[self.stream].ring_write >= 3, step=8)
+        bursts = self.record_bursts()
+        env.log.info("record bursts (slot, AW cycle) %s, RING_READ written at %d, %d cycles of RING_STALL, "
+                     "interrupts (cycle, records seen, WRITTEN) %s", bursts, freed, stall, self.irq_reads)
+        if len(bursts) != 3 or bursts[2][0] != 0 or bursts[2][1] < freed:
+            model.error(f"record 2 burst {bursts[2:]} not in slot 0 after RING_READ moved at {freed}")
+        for cycle, records, written in self.irq_reads:
+            if written < records:
+                model.error(f"interrupt at {cycle}: WRITTEN {written} with {records} one-tile frames recorded")
+        if not self.irq_reads:
+            model.error("no interrupt seen")
+        watcher.cancel()
+
+
 # TESTS
 @cocotb.test()
 async def test_random_faults(dut):
@@ -1223,3 +1510,27 @@ async def test_r8_flush_handshake(dut):
 async def test_s2_timeout_mid_result(dut):
     """S2: a result stops after two rows and times out, and its rest is discarded without a write."""
     await uvm_root().run_test(ReviewS2TimeoutMidResult)
+
+
+@cocotb.test()
+async def test_flush_at_tile_end(dut):
+    """acc_error around the last B of a tile whose result was fully taken: the tile ends written."""
+    await uvm_root().run_test(FlushAtTileEnd)
+
+
+@cocotb.test()
+async def test_counter_reads_around_event(dut):
+    """STALE_RESULT read back to back across stale headers: before or after, never back, one per header."""
+    await uvm_root().run_test(CounterReadsAroundEvent)
+
+
+@cocotb.test()
+async def test_stale_result_at_flush(dut):
+    """A stale result in progress at its accelerator's flush counts once, in STALE_RESULT or FLUSH_RESULT."""
+    await uvm_root().run_test(StaleResultAtFlush)
+
+
+@cocotb.test()
+async def test_records_at_full_ring(dut):
+    """Records issued without their B fill a two-slot ring, and the next record waits for RING_READ."""
+    await uvm_root().run_test(RecordsAtFullRing)

@@ -1,5 +1,7 @@
 """Top-level tests of tile timeouts: the time to act under a busy tag state port, early result headers, late
-last-beat reports and result checks queued at a flush."""
+last-beat reports, result checks queued at a flush and result headers swept across the timeout."""
+
+from dataclasses import replace
 
 import cocotb
 from cocotb.triggers import ClockCycles, RisingEdge
@@ -7,7 +9,7 @@ from pyuvm import uvm_root
 
 from env.accelerator import FLUSH_START_CYCLES, TIMEOUT_ACT_CYCLES, TIMEOUT_ACT_REAL_CYCLES, Packet, packet_beats
 from env.environment import Settings
-from model.spec import NUM_ACCS, REG_TIMEOUT, payload_beats, unpack_acc_header
+from model.spec import ACC_STATUS, NUM_ACCS, REG_TIMEOUT, payload_beats, reg_acc, unpack_acc_header
 from model.ytd_model import result_packet
 from test_faults import DirectedFaultTest
 from test_top import plain_stream, streams_of, tile_header
@@ -451,6 +453,155 @@ class CheckAheadOfFlushReport(TimeoutsUnderLoad):
         await self.settle_lost()
 
 
+class TimeoutResultSweep(DirectedFaultTest):
+    """A result header presented in every cycle from six before to thirty after its tile's wait reaches
+    TIMEOUT, one tile at a time on accelerator 0.
+
+    The last beat of each tile is let go in the same phase of 16 cycles, so the sweep of the job slots
+    meets every offset alike and the result check walks across the raised timeout at the tag state port.
+    Class 0 may hold one tag only, so a tag that does not come back stops the next tile at admission.
+    """
+
+    settings = Settings(seed="timeout-sweep", watchdog=150_000, memory_latency=(4, 20), result_latency=(4, 20))
+    timeout_cycles = 200
+    offsets = tuple(range(-6, 31))
+    tiles_x = 8
+    tiles_y = 5
+    length = 100
+    phase = 5
+    budget = 30_000
+
+    def configuration(self):
+        classes, accs, _ = super().configuration()
+        classes[0] = replace(classes[0], tag_limit=1)
+        stream = plain_stream(20, frame_width=16 * self.tiles_x, frame_height=12 * self.tiles_y, budget=self.budget,
+                              grace=100)
+        return classes, accs, streams_of(s20=stream)
+
+    async def watch_port(self):
+        """Cycle of each timeout written and of each result check served at the tag state port, by tag."""
+        dut = self.env.dut
+        state = tracker_state(dut)
+        self.timeouts = {}
+        self.checks = {}
+        while True:
+            await RisingEdge(dut.clk)
+            if dut.rst_n.value != 1:
+                continue
+            cycle = self.env.cycle()
+            if state.count_timeout.value == 1:
+                self.timeouts.setdefault(int(state.b_tag.value), cycle)
+            if state.check_pop.value == 1:
+                self.checks.setdefault(int(state.check_head_tag_id.value) & 0x3FF, cycle)
+
+    async def send_held(self, number):
+        """Sends a tile whose last beat the accelerator takes at the sweep phase, and returns its tile and job."""
+        env = self.env
+        agent = env.accs[0]
+        beats = 1 + payload_beats(self.length)
+        count = len(env.model.tiles)
+        self.beats_taken = 0
+        tile_x, tile_y = number % self.tiles_x, number // self.tiles_x
+        await env.send(0, tile_header(20, 0, tile_x, tile_y, length=self.length, model=0,
+                                      halo_bottom=0 if tile_y == self.tiles_y - 1 else 2))
+        await env.wait_for(lambda: self.beats_taken >= beats - 3, step=1)
+        agent.sink.pause = True
+        await ClockCycles(env.dut.clk, 4)
+        if self.beats_taken >= beats:
+            env.model.error(f"tile {number}: its last beat went before the sink stopped")
+        left = beats - self.beats_taken
+        while (env.cycle() + left) % 16 != self.phase:
+            await RisingEdge(env.dut.clk)
+        agent.sink.pause = False
+        tile = env.model.tiles[count]
+        await env.wait_for(lambda: any(job.tile is tile for job in agent.jobs), step=1)
+        return tile
+
+    async def scenario(self):
+        env = self.env
+        model = env.model
+        agent = env.accs[0]
+        config = model.accs[0]
+        agent.hold = lambda job: True
+        await self.set_timeout(self.timeout_cycles)
+        watcher = cocotb.start_soon(self.watch_port())
+        beats = EarlyResultHeader.watch_beats(self, 0)
+        names = ["WRITTEN", "STALE_RESULT", "TIMEOUT", "MISSING", "CAS_LOST", "DROP_CLASS_LIMIT"]
+        rows = []
+        for number, offset in enumerate(self.offsets):
+            before = await env.counter_values(names)
+            tile = await self.send_held(number)
+            job, item = await self.result_of(0, tile)
+            reached = job.last_beat + self.timeout_cycles
+            present = reached + offset
+            if env.cycle() >= present - 2:
+                model.error(f"offset {offset}: setup took past the presentation cycle")
+            while env.cycle() < present - 2:
+                await RisingEdge(env.dut.clk)
+            model.result(0, job.tag, job.generation)
+            env.surface.expect_tile(tile)
+            agent.driver.send(item)
+            await item.done.wait()
+            self.returned(agent, job)
+            await ClockCycles(env.dut.clk, TIMEOUT_ACT_CYCLES + 40)
+            await env.wait_for(lambda: env.memory.idle(), step=4)
+            delta = await self.counters_delta(before)
+            lost = delta.pop("CAS_LOST", 0)
+            waited = item.presented - job.last_beat
+            taken = delta == {"WRITTEN": 1}
+            timed_out = delta == {"STALE_RESULT": 1, "TIMEOUT": 1, "MISSING": 1}
+
+            # One outcome, counted once
+            if not (taken or timed_out):
+                model.error(f"offset {offset}: header presented {waited} cycles after the last beat, counters "
+                            f"moved by {delta}, neither one outcome nor the other")
+            elif waited < self.timeout_cycles and not taken:
+                model.error(f"offset {offset}: header presented after {waited} cycles, under TIMEOUT, timed out")
+            if lost > 1 or (lost and timed_out):
+                model.error(f"offset {offset}: CAS_LOST moved by {lost} with the tile "
+                            f"{'timed out' if timed_out else 'taken'}")
+            if timed_out:
+                model.tile_timeout(tile)
+                model.counters["STALE_RESULT"] += 1
+                model.forbid_rows(tile, 0, env.surface)
+
+            # Credits back at the advertised values once the accelerator has returned them
+            await env.wait_for(lambda: agent.credits_due == [0, 0] and agent.cells_held == 0, step=1)
+            await ClockCycles(env.dut.clk, 4)
+            status = await env.regs.read(reg_acc(0, ACC_STATUS))
+            if (status & 0x1F, status >> 16 & 0x7FFF) != (config.jobs, config.cells):
+                model.error(f"offset {offset}: ACC_STATUS {status:#x} after the result, expected "
+                            f"{config.jobs} jobs and {config.cells} cells")
+
+            timeout_at = self.timeouts.get(job.tag)
+            check_at = self.checks.get(job.tag)
+            rows.append((offset, waited, "taken" if taken else "timed out" if timed_out else "neither", lost,
+                         None if timeout_at is None else timeout_at - reached,
+                         None if check_at is None else check_at - reached))
+        beats.cancel()
+        watcher.cancel()
+        env.log.info("offset, wait at the header, outcome, CAS_LOST, timeout written and check served "
+                     "(cycles after the wait reached TIMEOUT): %s", rows)
+
+        # The sweep must have put a check right behind the timeout of its own tag
+        close = [row for row in rows if row[4] is not None and row[5] is not None and 0 <= row[4] - row[5] <= 2]
+        if not close:
+            model.error("no offset put the result check within two cycles of its tile's timeout write, "
+                        "the case was not reached")
+        if not any(row[2] == "taken" for row in rows) or not any(row[2] == "timed out" for row in rows):
+            model.error("the sweep did not reach both outcomes")
+
+        # The rest of the frame, so that it closes
+        agent.hold = None
+        for number in range(len(self.offsets), self.tiles_x * self.tiles_y):
+            await self.send_tile(0, number % self.tiles_x, number // self.tiles_x, 0, length=self.length)
+            # The model frees the tag at the result start, the fabric only after the last B
+            await env.wait_for(lambda: all(tile.final is not None for tile in model.tiles), step=4)
+            await ClockCycles(env.dut.clk, 300)
+            await env.wait_for(lambda: env.memory.idle(), step=4)
+            await ClockCycles(env.dut.clk, 40)
+
+
 # TESTS
 @cocotb.test()
 async def test_timeouts_under_load(dut):
@@ -474,3 +625,9 @@ async def test_timeout_before_last_beat_report(dut):
 async def test_check_ahead_of_flush_report(dut):
     """A check queued before a flush is answered ahead of the flush reports, so nothing counts STALE_RESULT."""
     await uvm_root().run_test(CheckAheadOfFlushReport)
+
+
+@cocotb.test()
+async def test_timeout_result_sweep(dut):
+    """Result headers in every cycle around the timeout: one outcome, one write or none, credits and tags back."""
+    await uvm_root().run_test(TimeoutResultSweep)
