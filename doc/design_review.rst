@@ -19,8 +19,14 @@ from hazards found by reasoning in the tile tracker, the queue manager and
 the frame sequencer. The changes to the tag state port and to the cycles in
 which a scheduler decision reads its inputs were then checked again from the
 architecture and the interface specification alone, and that check found U1
-to U6. The result writer's added output cycle (tile ends, frame done and
-record ready one cycle later) did not get such a check.
+to U6.
+
+Cases W1 to W6 come from a review of the result writer's added output
+cycle, made from the architecture and the interface specification alone.
+Tile ends, frame done and record ready now leave the writer one cycle
+later, and its counters move two cycles after their events. Each case puts
+one of these late outputs against another request in the cycle it now
+arrives.
 
 Cases U1, U2, U3, U5 and U6 were raised against the tag state port with
 its registered turn and check queue, from the documents alone. We worked
@@ -494,4 +500,107 @@ Yvetot-TDF test plan.
      - The compare stage takes the record of the previous cycle's write
        when the tags match, so back-to-back requests for one tag see each
        other's writes.
-     - assertion ``a_cas_reads_last_write``, run in every top-level test
+     - assertion ``a_cas_reads_last_write``, run in every top-level test,
+       and ``test_timeouts.py::test_timeout_result_sweep``, where the check
+       of a tile is served in the cycle after its timeout
+   * - W1
+     - The result of tile A on accelerator 2 was taken to ``tlast``. The B
+       of its last burst returns in cycle ``c``, and the writer's tile end
+       now reaches the tracker in ``c + 1``. ``acc_error`` of accelerator 2
+       makes its flush start in ``c + 1``. If the flush reported A as a
+       tile of the accelerator before the tile end reached the tag state
+       port, A would end missing with every byte written, against the rule
+       that a result whose ``tlast`` was taken before the flush start is
+       not affected.
+     - wrong result
+     - None needed from the documents. A job slot is freed when the tile's
+       result has been received, so a tile past its ``tlast`` is not among
+       the tiles the flush ends, and a meeting that is left is decided by
+       the compare-and-set on state and generation.
+     - ``test_faults.py::test_flush_at_tile_end`` (new), with ``acc_error``
+       from 9 cycles before to 1 cycle after the last B taken at the
+       write master. Every tile ended written. With the error 1 cycle
+       before, in or 1 cycle after the cycle of the last B, ``CAS_LOST``
+       moved by one, so there the flush's report met the tile at the tag
+       state port after the tile had ended.
+   * - W2
+     - A stale result header is taken in cycle ``h``, and ``STALE_RESULT``
+       is read over APB in an access that ends in ``h`` or a few cycles
+       later. The count moves only after the check at the tag state port
+       and the writer's two registers, so a read ending after ``h`` can
+       still return the old count. The interface specification lets a read
+       that meets an increment return either count, but it gives no cycle
+       by which an event at a port is counted, so neither software nor a
+       testbench can tell a late increment from a lost one without waiting.
+     - unverified
+     - No change to the design. The interface specification should state
+       the latest cycle, counted from the event at the port, in which each
+       counter has moved. Until it does, the tests compare counters only
+       after the traffic of a case has settled, at least 40 cycles after
+       the last event.
+     - ``test_faults.py::test_counter_reads_around_event`` (new), which
+       reads ``STALE_RESULT`` back to back across eight stale headers,
+       each at another phase of the reads. In every case a read spanned the
+       header cycle, and the first read with the new count ended 15 to 17
+       cycles after the header. No read went back to the old count and
+       each header counted once.
+   * - W3
+     - Software takes the interrupt of frame 5's record and reads
+       ``WRITTEN`` and ``MISSING`` at once. The last tile of frame 5 ended
+       in cycle ``c``, and its count now moves in ``c + 2``.
+     - none
+     - None. The record follows the tile end through the sequencer, an AW,
+       five W beats and the record's B, and the interrupt follows the
+       record's B by one more cycle, so the counters have moved long
+       before software can read them.
+     - ``test_faults.py::test_records_at_full_ring`` (new) reads
+       ``WRITTEN`` as soon as ``irq`` rises, and it already counted every
+       tile of the recorded frames. Every top-level test compares all
+       counters with the model at its end.
+   * - W4
+     - Frame 7 of a stream has one tile left, whose last B returns in
+       ``c``, and frame 8 of the same stream completes in ``c + 1``, the
+       cycle in which frame 7's done now reaches the sequencer. A sequencer
+       that took frame 8 as ready in that cycle would write its record
+       before frame 7's.
+     - none
+     - None. A record is written only for the stream's oldest frame without
+       a record, once that frame's writes in flight are zero, so the added
+       cycle delays frame 7's record and frame 8's waits behind it.
+     - ``test_corners.py::test_frame_wrap_four_in_flight`` (frames finished
+       newest first, records in frame order) and the record order check of
+       the invariant checker in every top-level test. Neither places the
+       two events in one cycle.
+   * - W5
+     - The B of record ``i`` of a stream returns in ``c``, and record ready
+       reaches the sequencer in ``c + 1``, while record ``i + 1`` waits for
+       the last free slot of the ring. A room test that left out records
+       issued without record ready would see one more free slot until
+       ``c + 1`` and could send record ``i + 2`` into a slot that software
+       has not read. If ``RING_WRITE`` and the interrupt bit moved in
+       different cycles, software that clears the bit and then reads
+       ``RING_WRITE`` could miss record ``i``.
+     - data corruption, hang
+     - None from the documents. ``RING_WRITE`` advances and the bit is set
+       together when the record's B has returned, and both come one cycle
+       later now. The documents do not say whether the ring's room counts
+       records that are issued but have no B yet, so only the tests below
+       show it.
+     - ``test_faults.py::test_records_at_full_ring`` (new), where the
+       memory answers 150 cycles late and records 0 and 1 of a two-slot
+       ring are both issued before either B. Record 2 waited until
+       ``RING_READ`` moved and then went into slot 0.
+       ``test_corners.py::test_r4_full_ring``, and in every top-level test
+       the ring software's check that ``RING_WRITE`` never passes a record
+       before its B.
+   * - W6
+     - Accelerator 4 holds 16 tiles and returns one job credit with the
+       last beat of a result. The tile is held until its tag ends, which is
+       now one cycle later after its last B. A fabric that released the
+       held tile at the result's ``tlast`` would give a 17th tile a turn.
+     - none
+     - None. A turn needs a free job slot as well as a job credit (R3), and
+       the added cycle only holds the slot longer.
+     - ``test_corners.py::test_r3_early_credit_return``, and the credit
+       check against ``ACC_JOBS`` and ``ACC_CELLS`` in every top-level
+       test.

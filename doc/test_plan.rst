@@ -404,6 +404,28 @@ compare every counter with the model.
        ``ENABLE`` that ends each accelerator's flush. Every read shows the
        flush with zero credits or the advertised credits, and the last one
        the advertised credits
+   * - ``test_flush_at_tile_end``
+     - ``acc_error`` raised in each cycle from 9 before to 1 after the B of
+       a tile's last burst, with the result's ``tlast`` taken 35 to 40
+       cycles before that B. Each tile ends written and counts once, and
+       the flush counts once (W1)
+   * - ``test_counter_reads_around_event``
+     - ``STALE_RESULT`` read back to back while a stale result header is
+       taken, eight times at different phases of the reads. Each read
+       returns the count before or after the increment, no read goes back
+       to the old count, and each header counts once (W2)
+   * - ``test_records_at_full_ring``
+     - three one-tile frames of a stream with a two-slot ring, the memory
+       answering 150 cycles late and software holding ``RING_READ``.
+       Records 0 and 1 are issued before either B, record 2 waits and
+       counts ``RING_STALL`` until ``RING_READ`` moves, then goes into
+       slot 0. ``WRITTEN`` read as soon as ``irq`` rises already counts
+       the recorded frames' tiles (W3, W5)
+   * - ``test_stale_result_at_flush``
+     - a second result for a written tile, held on the port after its
+       first row, when ``acc_error`` or a register flush starts the flush
+       of its accelerator. The result counts once, in ``STALE_RESULT`` or
+       in ``FLUSH_RESULT``, and writes nothing (known issue)
 
 Timeouts (``test_timeouts.py``) read the tag state port's commits and
 timeout writes inside the fabric to measure the time to act.
@@ -436,6 +458,16 @@ timeout writes inside the fabric to measure the time to act.
        report is pending before the check is served, the check is served
        first, the tile ends missing and only ``FLUSH_RESULT`` counts the
        result (U3)
+   * - ``test_timeout_result_sweep``
+     - one tile at a time on accelerator 0, each last beat taken in the
+       same phase of 16 cycles, with the result header presented in every
+       cycle from 6 before to 30 after the wait reaches ``TIMEOUT``
+       (200). Each tile is taken or timed out exactly once, written once or
+       not at all, ``ACC_STATUS`` shows every credit back after each tile,
+       and class 0 may hold one tag only, so a tag that does not come back
+       stops the next tile. The test reads when the tag state port served
+       each check and wrote each timeout, and fails unless a check is
+       served right behind the timeout of its own tag (U6)
 
 Cover points
 ------------
@@ -863,6 +895,13 @@ Known issues
 - ``test_deadlines`` meets 99 % by a small margin, with misses on the slow
   accelerators that the least-slack replay does not have. The cause is not
   settled.
+- ``test_faults.py::test_stale_result_at_flush`` fails. A stale result
+  that is still in progress when its accelerator's flush starts is counted
+  in both ``STALE_RESULT`` and ``FLUSH_RESULT``, after ``acc_error`` and
+  after a register flush. It is listed in ``dv/known_failures.txt``.
+- The interface specification gives no cycle by which a counter shows an
+  event at the ports (W2), so the tests compare counters only after the
+  traffic of a case has settled.
 - The scheduler bench checks a drop against the head states of the 16
   cycles before it, because the interface specification gives no read cycle
   for a drop. A drop that reads its head a few cycles off is not caught.
