@@ -514,15 +514,17 @@ Yvetot-TDF test plan.
        not affected.
      - wrong result
      - None needed from the documents. A job slot is freed when the tile's
-       result has been received, so a tile past its ``tlast`` is not among
-       the tiles the flush ends, and a meeting that is left is decided by
-       the compare-and-set on state and generation.
+       result has been received, so a tile past its ``tlast`` should not be
+       among the tiles the flush ends, and any meeting that is left is
+       decided by the compare-and-set on state and generation.
      - ``test_faults.py::test_flush_at_tile_end`` (new), with ``acc_error``
        from 9 cycles before to 1 cycle after the last B taken at the
-       write master. Every tile ended written. With the error 1 cycle
-       before, in or 1 cycle after the cycle of the last B, ``CAS_LOST``
-       moved by one, so there the flush's report met the tile at the tag
-       state port after the tile had ended.
+       write master. Every tile ended written and counted once. With the
+       error 1 cycle before, in or 1 cycle after the cycle of the last B,
+       ``CAS_LOST`` moved by one. We read this as a flush report for the
+       tile that found it already ended, which the freeing of job slots at
+       the result does not explain. The ports do not show which request
+       lost, and the specification leaves ``CAS_LOST`` free here.
    * - W2
      - A stale result header is taken in cycle ``h``, and ``STALE_RESULT``
        is read over APB in an access that ends in ``h`` or a few cycles
