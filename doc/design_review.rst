@@ -569,10 +569,13 @@ Yvetot-TDF test plan.
      - None. A record is written only for the stream's oldest frame without
        a record, once that frame's writes in flight are zero, so the added
        cycle delays frame 7's record and frame 8's waits behind it.
-     - ``test_corners.py::test_frame_wrap_four_in_flight`` (frames finished
-       newest first, records in frame order) and the record order check of
-       the invariant checker in every top-level test. Neither places the
-       two events in one cycle.
+     - ``test_faults.py::test_frame_done_meets_later_close`` (new), nine
+       pairs of one-tile frames whose last B responses come one cycle apart
+       in either order (older frame's last B 1 cycle before the newer
+       frame's in five pairs, 1 cycle after in two). All 18 records came in
+       frame order. ``test_corners.py::test_frame_wrap_four_in_flight`` and
+       the record order check of the invariant checker in every top-level
+       test.
    * - W5
      - The B of record ``i`` of a stream returns in ``c``, and record ready
        reaches the sequencer in ``c + 1``, while record ``i + 1`` waits for

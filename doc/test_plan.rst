@@ -414,6 +414,11 @@ compare every counter with the model.
        taken, eight times at different phases of the reads. Each read
        returns the count before or after the increment, no read goes back
        to the old count, and each header counts once (W2)
+   * - ``test_frame_done_meets_later_close``
+     - nine pairs of consecutive one-tile frames of a stream, the older
+       frame's result started 4 cycles before to 4 cycles after the newer
+       one's, so the last B responses of the two frames come one cycle
+       apart in either order. Records go out in frame order (W4)
    * - ``test_records_at_full_ring``
      - three one-tile frames of a stream with a two-slot ring, the memory
        answering 150 cycles late and software holding ``RING_READ``.

@@ -1417,6 +1417,89 @@ class RecordsAtFullRing(DirectedFaultTest):
         watcher.cancel()
 
 
+class FrameDoneMeetsLaterClose(DirectedFaultTest):
+    """The last tiles of two consecutive one-tile frames of a stream are written side by side, the result
+    of the older frame started from 4 cycles before to 4 cycles after that of the newer one, so their last
+    B responses fall in neighbouring cycles in either order. The newer frame can then complete in the
+    cycle the older frame's done leaves the writer, and the records must still go out in frame order."""
+
+    settings = Settings(seed="frame-done-close", watchdog=60_000, memory_latency=(40, 40), result_latency=(4, 8))
+    stream = 22
+    offsets = tuple(range(-4, 5))
+
+    def configuration(self):
+        classes, accs, _ = super().configuration()
+        config = plain_stream(self.stream, frame_width=16, frame_height=12, budget=20_000, grace=200)
+        return classes, accs, streams_of(s22=config)
+
+    def watch_responses(self):
+        """Keeps the cycle of every B with its burst."""
+        self.responses = []
+        surface = self.env.surface
+        original = surface.b
+
+        def b(response, cycle):
+            burst = surface.outstanding[0] if surface.outstanding else None
+            result = original(response, cycle)
+            if burst is not None:
+                self.responses.append((burst, cycle))
+            return result
+        surface.b = b
+
+    def last_b(self, tile):
+        return max(cycle for burst, cycle in self.responses if tile.uid in {uid for uid, _ in burst.tiles})
+
+    async def scenario(self):
+        env = self.env
+        model = env.model
+        frames = model.frames[self.stream]
+        self.watch_responses()
+        for index in (0, 1):
+            env.accs[index].hold = lambda job: True
+        rows = []
+        for number, offset in enumerate(self.offsets):
+            older, newer = 2 * number, 2 * number + 1
+            await env.wait_for(lambda: env.software.idle(), step=4)
+            tiles = []
+            for frame, index in ((older, 0), (newer, 1)):
+                count = len(model.tiles)
+                await env.send(0, tile_header(self.stream, frame, 0, 0, length=200, model=index))
+                await env.wait_for(lambda: len(model.tiles) > count and model.tiles[count].acc is not None, step=2)
+                tiles.append(model.tiles[count])
+            sends = []
+            for tile, index in zip(tiles, (0, 1)):
+                await env.wait_for(lambda: any(job.tile is tile for job in env.accs[index].jobs), step=2)
+                job, item = await self.result_of(index, tile)
+                model.result(index, job.tag, job.generation)
+                env.surface.expect_tile(tile)
+                sends.append((index, job, item))
+
+            # The newer frame's result first, the older one offset cycles later
+            records = frames.ring_write
+            start = env.cycle() + 2
+            order = sorted(zip((start + offset, start), sends), key=lambda pair: pair[0])
+            for cycle, (index, job, item) in order:
+                while env.cycle() < cycle:
+                    await RisingEdge(env.dut.clk)
+                env.accs[index].driver.send(item)
+            for index, job, item in sends:
+                await item.done.wait()
+                self.returned(env.accs[index], job)
+            await env.wait_for(lambda: (frames.ring_write - records) & 0xFFFF >= 2, step=4)
+            gap = self.last_b(tiles[0]) - self.last_b(tiles[1])
+            rows.append((offset, gap))
+            if any(tile.final != "written" for tile in tiles):
+                model.error(f"offset {offset}: tiles ended {[tile.final for tile in tiles]}")
+        for index in (0, 1):
+            env.accs[index].hold = None
+        env.log.info("offset of the older frame's result, its last B after the newer frame's: %s", rows)
+
+        # Records came in frame order, which the model and the invariant checker check at each record
+        if not any(abs(gap) <= 1 for _, gap in rows) or not any(gap > 0 for _, gap in rows):
+            model.error(f"last B gaps {rows} do not put the older frame's done next to the newer frame's "
+                        f"close, the case was not reached")
+
+
 # TESTS
 @cocotb.test()
 async def test_random_faults(dut):
@@ -1534,3 +1617,9 @@ async def test_stale_result_at_flush(dut):
 async def test_records_at_full_ring(dut):
     """Records issued without their B fill a two-slot ring, and the next record waits for RING_READ."""
     await uvm_root().run_test(RecordsAtFullRing)
+
+
+@cocotb.test()
+async def test_frame_done_meets_later_close(dut):
+    """The older frame's last tile ends next to the newer frame's completion, and records stay in frame order."""
+    await uvm_root().run_test(FrameDoneMeetsLaterClose)
