@@ -10,11 +10,17 @@ import sys
 import tempfile
 from pathlib import Path
 
+from run import locate
+
 ROOT = Path(__file__).resolve().parent.parent.parent
 UNIT_FOLDER = ROOT / "rtl" / "unit"
 TABLE = Path(__file__).resolve().parent / "table.csv"
+SURVIVORS = Path(__file__).resolve().parent / "survivors.csv"
 COLUMNS = ["id", "file", "line", "unit", "kind", "old", "new", "test"]
+SURVIVOR_COLUMNS = ["id", "resolution", "check", "reason"]
 DEFAULT_SEED = "ytd-mutants-draw-1"
+TABLE_ROWS = 30
+CONTROL_ROWS = 15
 
 # UNITS AND TESTS
 # Each file belongs to the unit instanced at the top level, and its test is the most direct one
@@ -334,6 +340,9 @@ def candidates(files):
     for path in files:
         lines = path.read_text().splitlines()
         for number, code, start in statement_lines(lines):
+            # A line that occurs twice has no single place to apply the fault
+            if lines.count(lines[number - 1]) > 1:
+                continue
             fitting = [name for name, _ in OPERATORS if mutate(code, start, name)]
             if fitting:
                 rows.append((path, number, lines[number - 1], code, start, fitting))
@@ -359,12 +368,56 @@ def shuffle(keys, count, seed):
     return output.splitlines()
 
 
+def known_stem(stem):
+    """The file itself, or for a file split off later the longest known file name it extends."""
+    if stem in FILE_UNIT:
+        return stem
+    parents = [known for known in FILE_UNIT if stem.startswith(known + "_")]
+    return max(parents, key=len) if parents else None
+
+
 def test_for(stem, code):
     if stem == "ytd_scheduler":
         for pattern, test in SCHEDULER_TESTS:
             if re.search(pattern, code, re.IGNORECASE):
                 return test
-    return FILE_TEST[stem]
+    return FILE_TEST[known_stem(stem)]
+
+
+# TOP-UP
+def line_state(row):
+    """None while the row's old line has one place, as the runner finds it, else why it has none."""
+    try:
+        locate(row, ROOT)
+    except LookupError as error:
+        return str(error)
+    return None
+
+
+def retire(rows):
+    """Rows whose line has no single place leave the table and are marked removed in survivors.csv."""
+    with SURVIVORS.open(newline="") as handle:
+        survivors = list(csv.DictReader(handle))
+    answers = {line["id"]: line for line in survivors}
+    for row, state in rows:
+        earlier = answers.get(row["id"])
+        reason = f"Its line is gone from {Path(row['file']).name} so the row left the table."
+        if state != "line gone" and state != "file gone":
+            reason = f"Its line is {state.replace('line ', '')} in {Path(row['file']).name} so the fault has " \
+                     "no single place. The row left the table."
+        if earlier:
+            reason += f" It had been answered as {earlier['resolution']} ({earlier['check']})."
+        entry = {"id": row["id"], "resolution": "removed", "check": "none", "reason": reason}
+        if earlier:
+            survivors[survivors.index(earlier)] = entry
+        else:
+            survivors.append(entry)
+        print(f"row {row['id']} leaves the table: {state} ({row['file']}: {row['old'].strip()})")
+    survivors.sort(key=lambda line: int(line["id"]))
+    with SURVIVORS.open("w", newline="") as handle:
+        writer = csv.DictWriter(handle, fieldnames=SURVIVOR_COLUMNS, lineterminator="\n")
+        writer.writeheader()
+        writer.writerows(survivors)
 
 
 def main():
@@ -373,23 +426,41 @@ def main():
     parser.add_argument("--data", type=int, default=15, help="lines drawn from the rest")
     parser.add_argument("--seed", default=DEFAULT_SEED)
     parser.add_argument("--add", action="store_true", help="append a later draw to the existing table")
+    parser.add_argument("--top-up", action="store_true",
+                        help=f"retire rows whose line is gone and add rows up to {TABLE_ROWS}, "
+                             f"{CONTROL_ROWS} of them in control logic")
     parser.add_argument("--list", action="store_true", help="print the candidates and draw nothing")
     args = parser.parse_args()
 
-    files = sorted(path for path in UNIT_FOLDER.glob("*.sv") if path.stem in FILE_UNIT)
+    files = sorted(path for path in UNIT_FOLDER.glob("*.sv") if known_stem(path.stem))
     unknown = sorted(path.name for path in UNIT_FOLDER.glob("*.sv")
-                     if path.stem not in FILE_UNIT and not path.stem.endswith("_pkg"))
+                     if not known_stem(path.stem) and not path.stem.endswith("_pkg"))
     if unknown:
         print(f"no unit for {', '.join(unknown)}", file=sys.stderr)
         return 1
 
     existing = []
     if TABLE.exists():
-        if not args.add:
-            print("the table exists, and a later draw only adds rows (--add)", file=sys.stderr)
+        if not (args.add or args.top_up):
+            print("the table exists, and a later draw only adds rows (--add or --top-up)", file=sys.stderr)
             return 1
         with TABLE.open(newline="") as handle:
             existing = list(csv.DictReader(handle))
+    every_row = list(existing)
+    leaving = []
+    if args.top_up:
+        if not existing:
+            print("--top-up needs a table", file=sys.stderr)
+            return 1
+        leaving = [(row, line_state(row)) for row in existing if line_state(row)]
+        if leaving:
+            retire(leaving)
+        existing = [row for row in existing if not line_state(row)]
+        controls = sum(row["kind"] == "control" for row in existing)
+        args.control = max(0, CONTROL_ROWS - controls)
+        args.data = max(0, TABLE_ROWS - len(existing) - args.control)
+        print(f"{len(existing)} rows with {controls} in control logic, drawing {args.control} control "
+              f"and {args.data} data lines")
     taken = {(row["file"], row["old"].strip()) for row in existing}
 
     pool = {"control": {}, "data": {}}
@@ -405,10 +476,13 @@ def main():
                 print(f"{kind}\t{key}\t{entry[2].strip()}\t{','.join(entry[5])}")
         return 0
 
-    # A later draw gets a seed of its own, so that it does not repeat the lines of the first
+    # A later draw gets a seed of its own, so that it does not repeat the lines of the first. A top-up
+    # takes the next free id into its seed, because the row count alone can repeat after rows leave.
     seed = args.seed if not existing else f"{args.seed}-{len(existing)}"
+    next_id = 1 + max((int(row["id"]) for row in every_row), default=0)
+    if args.top_up:
+        seed = f"{args.seed}-id{next_id}"
     rows = []
-    next_id = 1 + max((int(row["id"]) for row in existing), default=0)
     for kind, count in (("control", args.control), ("data", args.data)):
         keys = sorted(pool[kind], key=lambda key: (key.split(":")[0], int(key.split(":")[1])))
         if len(keys) < count:
@@ -424,7 +498,7 @@ def main():
                 "id": next_id,
                 "file": path.relative_to(ROOT).as_posix(),
                 "line": number,
-                "unit": FILE_UNIT[path.stem],
+                "unit": FILE_UNIT[known_stem(path.stem)],
                 "kind": kind,
                 "old": line,
                 "new": new_line,
@@ -432,12 +506,14 @@ def main():
             })
             next_id += 1
 
-    with TABLE.open("a" if existing else "w", newline="") as handle:
-        writer = csv.DictWriter(handle, fieldnames=COLUMNS)
-        if not existing:
-            writer.writeheader()
-        writer.writerows(rows)
-    print(f"{len(rows)} rows written to {TABLE.relative_to(ROOT)}")
+    if not rows and not leaving:
+        print(f"{TABLE.relative_to(ROOT)} is unchanged")
+        return 0
+    with TABLE.open("w", newline="") as handle:
+        writer = csv.DictWriter(handle, fieldnames=COLUMNS, lineterminator="\n")
+        writer.writeheader()
+        writer.writerows(existing + rows)
+    print(f"{len(rows)} rows added to {TABLE.relative_to(ROOT)}")
     return 0
 
 
