@@ -4,6 +4,7 @@ import argparse
 import fcntl
 import hashlib
 import multiprocessing
+import os
 import re
 import sys
 import traceback
@@ -25,6 +26,7 @@ BUILD_ARGS = ["--assert", "-Wno-fatal", "--x-assign", "unique", "--x-initial", "
 # Line and branch coverage of the design, and the covergroups of dv/cover
 COVERAGE_ARGS = ["--coverage-line", "--coverage-user"]
 COVER_LIST = ROOT / "dv" / "cover" / "cover.f"
+OBJECT_CACHE_WRAPPER = ROOT / "dv" / "object_cache.py"
 
 
 def read_list(path):
@@ -125,7 +127,7 @@ def shared_build(build, toplevel, sources, build_args):
 
 
 def run_bench(bench, build, testcase, seed, waves, design_list=DESIGN_LIST, reuse=False, jobs=1, coverage=False,
-              share=False):
+              share=False, object_cache=None, build_only=False):
     name, toplevel, module, python_dir, extra = bench
     folder = build / name
     folder.mkdir(parents=True, exist_ok=True)
@@ -159,6 +161,10 @@ def run_bench(bench, build, testcase, seed, waves, design_list=DESIGN_LIST, reus
         if reuse:
             # Keep the runner's bookkeeping but skip the compile
             runner._execute = lambda commands, cwd: None
+        if object_cache:
+            # The C++ compiler runs through the wrapper, which takes an object unchanged since an earlier build
+            os.environ["OBJCACHE"] = f"{sys.executable} {OBJECT_CACHE_WRAPPER}"
+            os.environ["YTD_OBJECT_CACHE"] = str(object_cache)
         runner.build(
             sources=sources,
             hdl_toplevel=toplevel,
@@ -173,6 +179,9 @@ def run_bench(bench, build, testcase, seed, waves, design_list=DESIGN_LIST, reus
             if not reuse:
                 stamp.write_text(digest)
             fcntl.flock(lock, fcntl.LOCK_UN)
+        if build_only:
+            exit_file.write_text("0\n")
+            return 0
         # The runner hands its own module path to the simulator's Python
         for path in (str(ROOT / "dv"), str(ROOT / "dv" / "unit"), str(ROOT / python_dir)):
             if path not in sys.path:
@@ -227,6 +236,8 @@ def main():
     parser.add_argument("--coverage", action="store_true", help="build with coverage and keep each test's data")
     parser.add_argument("--share", action="store_true", help="one build for the benches of one toplevel")
     parser.add_argument("--build-jobs", type=int, default=2, help="C++ compile jobs of a build")
+    parser.add_argument("--object-cache", type=Path, help="folder of compiled objects shared between builds")
+    parser.add_argument("--build-only", action="store_true", help="build the benches and run no test")
     args = parser.parse_args()
     cocotb_tools.runner.MAX_PARALLEL_BUILD_JOBS = args.build_jobs
 
@@ -238,7 +249,8 @@ def main():
     failures = 0
     for bench in selected:
         code = run_bench(bench, args.build.resolve(), args.test, args.seed, args.waves, args.design.resolve(),
-                         args.reuse, args.jobs, args.coverage, args.share)
+                         args.reuse, args.jobs, args.coverage, args.share,
+                         args.object_cache.resolve() if args.object_cache else None, args.build_only)
         print(f"{bench[0]}: exit {code}")
         failures += code != 0
     return 1 if failures else 0
