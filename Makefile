@@ -17,7 +17,7 @@ include syn/synth.mk
 include tools/pnr.mk
 include pnr/units.mk
 
-.PHONY: all lint elab test test-verilator test-sim coverage model formal mutants mutants-ci mutants-prove venv clean
+.PHONY: all lint elab test test-verilator test-sim coverage model formal mutants mutants-ci mutants-prove mutants-draw venv clean
 
 all: lint elab test
 
@@ -106,8 +106,9 @@ formal:
 # MUTANTS: every row of dv/mutants/table.csv applied to a copy of the RTL and run
 # against its own test, every answer of dv/mutants/survivors.csv run or proved,
 # and the proofs' controls. Fails unless each row is killed, proved equivalent
-# or waived, with at most two waivers.
-MUTANT_JOBS ?= 4
+# or waived, with at most two waivers, and fails at once when a row's line is
+# gone from the RTL.
+MUTANT_JOBS ?= 3
 
 mutants: venv
 	$(PYTHON) dv/mutants/run.py --checker "$(MUTANT_EQUIV)" --jobs $(MUTANT_JOBS)
@@ -124,6 +125,10 @@ mutants-ci: venv
 # Proofs of the survivors marked proved-equivalent and their controls alone
 mutants-prove: venv
 	$(PYTHON) dv/mutants/prove.py --checker "$(MUTANT_EQUIV)" --build $(BUILD)/mutants-prove
+
+# Rows whose line is gone leave the table, and a later draw tops it up to 30 rows, 15 in control logic
+mutants-draw:
+	python3 dv/mutants/draw.py --top-up
 
 # LAYOUT: each unit of pnr/units.mk is synthesized alone, laid out under the
 # OpenROAD flow scripts from pnr/config.mk and timed at both corners, one unit

@@ -71,23 +71,28 @@ def copy_design(folder):
     return design
 
 
-def apply(row, folder):
-    """Replace the row's old line in the copy. Returns a note, or raises LookupError when the line is gone."""
-    path = folder / row["file"]
+def locate(row, base):
+    """Line number of the row's old line below base, or LookupError when it has no single place."""
+    path = base / row["file"]
     if not path.exists():
         raise LookupError("file gone")
     lines = path.read_text().split("\n")
     number = int(row["line"])
-    note = ""
-    if not (0 < number <= len(lines) and lines[number - 1] == row["old"]):
-        # Edits above the line move it, so an exact match of the whole line elsewhere still counts
-        matches = [index + 1 for index, line in enumerate(lines) if line == row["old"]]
-        if len(matches) != 1:
-            raise LookupError("line gone" if not matches else f"line found {len(matches)} times")
-        note = f"line moved to {matches[0]}"
-        number = matches[0]
+    if 0 < number <= len(lines) and lines[number - 1] == row["old"]:
+        return number, lines
+    # Edits above the line move it, so an exact match of the whole line elsewhere still counts
+    matches = [index + 1 for index, line in enumerate(lines) if line == row["old"]]
+    if len(matches) != 1:
+        raise LookupError("line gone" if not matches else f"line found {len(matches)} times")
+    return matches[0], lines
+
+
+def apply(row, folder):
+    """Replace the row's old line in the copy. Returns a note, or raises LookupError when the line is gone."""
+    number, lines = locate(row, folder)
+    note = f"line moved to {number}" if number != int(row["line"]) else ""
     lines[number - 1] = row["new"]
-    path.write_text("\n".join(lines))
+    (folder / row["file"]).write_text("\n".join(lines))
     return note
 
 
@@ -141,8 +146,25 @@ def run_command(command, log_path, timeout):
     return True
 
 
-def run_one(row, checks, timeout, builds, build):
+def warm_up(bench, timeout, build):
+    """Builds one bench on the unmutated design so that the mutants' builds find its objects."""
+    folder = build / "warm"
+    folder.mkdir(parents=True, exist_ok=True)
+    command = [sys.executable, str(ROOT / "dv" / "run.py"), "--bench", bench, "--build", str(folder), "--share",
+               "--build-only", "--object-cache", str(build / "objects")]
+    start = time.monotonic()
+    finished = run_command(command, folder / f"{bench}.log", timeout)
+    code = (folder / bench / "exit.code").read_text().strip() if (folder / bench / "exit.code").exists() else ""
+    return finished and code == "0", round(time.monotonic() - start)
+
+
+def run_one(row, checks, timeout, builds, build, warm=None):
     """Runs checks (bench:test) on one copy of the design, mutated unless the row has no new line."""
+    # The first build of each toplevel fills the object cache, and a row waits for it. It was queued
+    # ahead of every row, so it is running or done by now.
+    for check in checks:
+        if warm and builds[check.split(":")[0]] in warm:
+            warm[builds[check.split(":")[0]]].result()
     start = time.monotonic()
     identifier = str(row["id"])
     folder = build / identifier
@@ -168,7 +190,7 @@ def run_one(row, checks, timeout, builds, build):
     for (toplevel, _extra), benches in groups.items():
         for bench, tests in benches.items():
             command = [sys.executable, str(ROOT / "dv" / "run.py"), "--bench", bench, "--design", str(design),
-                       "--build", str(folder / "run"), "--share"]
+                       "--build", str(folder / "run"), "--share", "--object-cache", str(build / "objects")]
             for test in tests:
                 command += ["--test", test]
             remaining = timeout - (time.monotonic() - start)
@@ -224,9 +246,13 @@ def verdict_of(row, own, resolution, answer):
     return f"unknown resolution {kind}", False
 
 
-def select_rows(args):
+def read_table():
     with TABLE.open(newline="") as handle:
-        rows = list(csv.DictReader(handle))
+        return list(csv.DictReader(handle))
+
+
+def select_rows(args):
+    rows = read_table()
     if args.ids:
         rows = [row for row in rows if row["id"] in args.ids]
     if args.units:
@@ -307,12 +333,29 @@ def main():
     if args.baseline:
         return baseline(rows, resolutions, args, builds)
 
-    # The proofs' controls run in prove.py alone, because a failing induction takes far longer than a proof.
-    # prove.py imports this file.
+    # A row without a single place for its line fails the run before anything is built
+    misplaced = []
+    for row in rows:
+        try:
+            locate(row, ROOT)
+        except LookupError as error:
+            misplaced.append(f"row {row['id']}: {error} in {row['file']} ({row['old'].strip()})")
+    if misplaced:
+        print("\n".join(misplaced))
+        print("such a row leaves the table, and make mutants-draw retires it and tops the table up")
+        return 1
+    removed = [row["id"] for row in rows if resolutions.get(row["id"], {}).get("resolution") == "removed"]
+    if removed:
+        print(f"rows {' '.join(removed)} are marked removed in survivors.csv but are still in the table")
+        return 1
+
+    # prove.py imports this file
     import prove
     answered = [row for row in rows if row["id"] in resolutions]
-    if not args.checker and any(resolutions[row["id"]]["resolution"] == "proved-equivalent" for row in answered):
-        print("--checker is needed for the proofs of survivors.csv")
+    controls = [] if args.ids or args.units or args.test else list(prove.CONTROLS.items())
+    if not args.checker and (controls or any(resolutions[row["id"]]["resolution"] == "proved-equivalent"
+                                             for row in answered)):
+        print("--checker is needed for the proofs of survivors.csv and their controls")
         return 1
 
     # Each row runs its own test and the test that answers it on one copy. Proofs and the top-level
@@ -329,12 +372,32 @@ def main():
     runs.sort(key=lambda run: not any(builds[check.split(":")[0]][0] == "ytd_tb_top" for check in run[1]))
     version = rtl_version()
     proof_build = args.build.resolve() / "proofs"
+    control_build = args.build.resolve() / "controls"
+    table = {row["id"]: row for row in read_table()}
+
+    # One unmutated build per toplevel goes first, the top level's ahead of the proofs because its
+    # rows wait for it
+    warm_benches = {}
+    for _row, checks in runs:
+        for check in checks:
+            warm_benches.setdefault(builds[check.split(":")[0]], check.split(":")[0])
+    objects = args.build.resolve() / "objects"
+    shutil.rmtree(objects, ignore_errors=True)
+    order = sorted(warm_benches, key=lambda key: key[0] != "ytd_tb_top")
 
     with ThreadPoolExecutor(args.jobs) as pool:
+        warm = {key: pool.submit(warm_up, warm_benches[key], args.timeout, args.build.resolve())
+                for key in order[:1]}
         proof_futures = [(row, check, pool.submit(prove.check_one, row, check, args.checker, proof_build,
                                                   args.timeout))
                          for row, check in proofs]
-        run_futures = [(row, pool.submit(run_one, row, checks, args.timeout, builds, args.build.resolve()))
+        warm.update({key: pool.submit(warm_up, warm_benches[key], args.timeout, args.build.resolve())
+                     for key in order[1:]})
+        control_futures = [(identifier, check, expected,
+                            pool.submit(prove.check_one, table[identifier], check, args.checker, control_build,
+                                        args.timeout))
+                           for identifier, (check, expected) in controls]
+        run_futures = [(row, pool.submit(run_one, row, checks, args.timeout, builds, args.build.resolve(), warm))
                        for row, checks in runs]
 
         answers = {}
@@ -342,6 +405,14 @@ def main():
             verdict, reason, seconds = future.result()
             print(f"{row['id']} proof ({check}): {verdict}, {reason} [{seconds} s]", flush=True)
             answers[row["id"]] = (verdict, reason, seconds)
+
+        # A control must fail its check on a finished run, which shows that the check can fail
+        failed_controls = []
+        for identifier, check, expected, future in control_futures:
+            verdict, reason, seconds = future.result()
+            print(f"{identifier} control ({check}): {verdict}, {reason} [{seconds} s]", flush=True)
+            if verdict != expected:
+                failed_controls.append(f"{identifier} ({verdict}, expected {expected})")
 
         lines = []
         for row, future in run_futures:
@@ -383,6 +454,11 @@ def main():
         print(f"line gone in the RTL: {' '.join(gone)}; such a row leaves the table")
     if counts["waived"] > MAX_WAIVERS:
         print(f"{counts['waived']} waivers, at most {MAX_WAIVERS} are allowed")
+        failed = True
+    if controls:
+        print(f"{len(controls)} controls, {len(controls) - len(failed_controls)} failed their check as they must")
+    if failed_controls:
+        print("control not as expected: " + ", ".join(failed_controls))
         failed = True
     return 1 if failed else 0
 
