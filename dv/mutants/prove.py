@@ -2,6 +2,7 @@
 
 import argparse
 import csv
+import re
 import shlex
 import subprocess
 import sys
@@ -23,14 +24,21 @@ CONTROLS = {
 VERDICTS = {0: "equivalent", 1: "different"}
 
 # Yosys proof of a mutant that only changes a register nobody reads while its valid bit is low.
-# Both copies get the register and its valid bit ANDed under one name, the mutated register is
-# renamed in the mutated copy so that it is not matched, and every other matched net is proved
-# from the matched nets one and two cycles before. The RAM macros are cut out, their inputs compared and their outputs shared.
+# Both copies get the register and its valid bit ANDed under one name, and the mutated register is
+# renamed in the mutated copy so that it is not matched. Only ports, register outputs and that net
+# keep their names, so no internal net that may differ while the valid bit is low is compared.
+# Logic that is the same in both copies is merged first, which proves everything outside the
+# fan-out of the mutated register. The rest is proved over three cycles, or by induction from
+# the matched nets of the cycle before. The $equiv cells are kept through the merge, because
+# opt_clean would otherwise drop those that nothing reads, and with them their proof.
+# The RAM macros are cut out, their inputs compared and their outputs shared.
 INDUCTION_SCRIPT = """read_slang --allow-toplevel-iface-ports -D SYNTHESIS --top {top} {original}
 hierarchy -top {top}
 proc
 flatten
 rename {top} gold
+select -set state t:$*ff* %co:+[Q] w:* %i
+rename -hide w:* x:* %d @state %d w:*proof_masked %d
 design -stash gold
 read_slang --allow-toplevel-iface-ports -D SYNTHESIS --top {top} {mutated}
 hierarchy -top {top}
@@ -40,6 +48,8 @@ rename {top} gate
 cd gate
 rename {net} {net}_mutated
 cd ..
+select -set state t:$*ff* %co:+[Q] w:* %i
+rename -hide w:* x:* %d @state %d w:*proof_masked %d
 design -stash gate
 design -copy-from gold -as gold gold
 design -copy-from gate -as gate gate
@@ -48,10 +58,17 @@ expose -evert gold/t:fakeregfile_* gold/t:fakeram* gate/t:fakeregfile_* gate/t:f
 opt_clean
 equiv_make gold gate equiv
 hierarchy -top equiv
-equiv_simple -seq 2
+setattr -set keep 1 t:$equiv
+opt_merge
+opt_clean
+equiv_status
+equiv_simple -seq 3
 equiv_induct -seq 2
 equiv_status -assert
 """
+
+# Only a finished check counts. A control must end on unproven cells or a difference, never on a crash.
+UNPROVEN = re.compile(r"Found (\d+) unproven \$equiv cells")
 
 
 def design_files(design_list, base):
@@ -100,7 +117,13 @@ def induction(row, check, build, timeout):
     reason = f"exit {code}: {summary[-1][:160] if summary else 'no output'}"
     if note:
         reason += f" ({note})"
-    return "equivalent" if code == 0 else "not proved", reason, round(time.monotonic() - start)
+    if code == 0 and "Equivalence successfully proven!" in text:
+        verdict = "equivalent"
+    elif code != 0 and UNPROVEN.search(summary[-1] if summary else ""):
+        verdict = "not proved"
+    else:
+        verdict = "no answer"
+    return verdict, reason, round(time.monotonic() - start)
 
 
 def prove(row, top, checker, build, timeout):

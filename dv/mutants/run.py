@@ -322,6 +322,7 @@ def main():
     args = parser.parse_args()
     args.jobs = max(1, min(args.jobs, 4))
 
+    begin = time.monotonic()
     rows = select_rows(args)
     if not rows:
         print("no mutant selected")
@@ -374,6 +375,10 @@ def main():
     proof_build = args.build.resolve() / "proofs"
     control_build = args.build.resolve() / "controls"
     table = {row["id"]: row for row in read_table()}
+    missing = [identifier for identifier, _ in controls if identifier not in table]
+    if missing:
+        print(f"control rows {' '.join(missing)} have left the table, and prove.py needs other killed rows")
+        return 1
 
     # One unmutated build per toplevel goes first, the top level's ahead of the proofs because its
     # rows wait for it
@@ -399,6 +404,10 @@ def main():
                            for identifier, (check, expected) in controls]
         run_futures = [(row, pool.submit(run_one, row, checks, args.timeout, builds, args.build.resolve(), warm))
                        for row, checks in runs]
+
+        for key, future in warm.items():
+            built, seconds = future.result()
+            print(f"unmutated build of {key[0]}: {'done' if built else 'FAILED'} [{seconds} s]", flush=True)
 
         answers = {}
         for row, check, future in proof_futures:
@@ -460,6 +469,7 @@ def main():
     if failed_controls:
         print("control not as expected: " + ", ".join(failed_controls))
         failed = True
+    print(f"wall time {round(time.monotonic() - begin)} s at {args.jobs} jobs")
     return 1 if failed else 0
 
 
