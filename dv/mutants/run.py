@@ -380,47 +380,58 @@ def main():
         print(f"control rows {' '.join(missing)} have left the table, and prove.py needs other killed rows")
         return 1
 
-    # One unmutated build per toplevel goes first, the top level's ahead of the proofs because its
-    # rows wait for it
+    # One unmutated build per toplevel goes ahead of its rows. The queue runs the longest jobs first so
+    # that the last ones are short: the top-level build, the equivalence checker runs, the top-level
+    # rows, the other builds, the inductions and the unit rows.
     warm_benches = {}
     for _row, checks in runs:
         for check in checks:
             warm_benches.setdefault(builds[check.split(":")[0]], check.split(":")[0])
     objects = args.build.resolve() / "objects"
     shutil.rmtree(objects, ignore_errors=True)
-    order = sorted(warm_benches, key=lambda key: key[0] != "ytd_tb_top")
+    top_keys = [key for key in warm_benches if key[0] == "ytd_tb_top"]
+    top_runs = [run for run in runs if all(builds[check.split(":")[0]][0] == "ytd_tb_top" for check in run[1])]
+    unit_runs = [run for run in runs if run not in top_runs]
+    proof_checks = [("proof", row["id"], row, check, None) for row, check in proofs]
+    proof_checks += [("control", identifier, table[identifier], check, expected)
+                     for identifier, (check, expected) in controls]
+    long_checks = [item for item in proof_checks if item[3].startswith("equivalence:")]
+    short_checks = [item for item in proof_checks if not item[3].startswith("equivalence:")]
 
     with ThreadPoolExecutor(args.jobs) as pool:
-        warm = {key: pool.submit(warm_up, warm_benches[key], args.timeout, args.build.resolve())
-                for key in order[:1]}
-        proof_futures = [(row, check, pool.submit(prove.check_one, row, check, args.checker, proof_build,
-                                                  args.timeout))
-                         for row, check in proofs]
-        warm.update({key: pool.submit(warm_up, warm_benches[key], args.timeout, args.build.resolve())
-                     for key in order[1:]})
-        control_futures = [(identifier, check, expected,
-                            pool.submit(prove.check_one, table[identifier], check, args.checker, control_build,
-                                        args.timeout))
-                           for identifier, (check, expected) in controls]
-        run_futures = [(row, pool.submit(run_one, row, checks, args.timeout, builds, args.build.resolve(), warm))
-                       for row, checks in runs]
+        def submit_build(key):
+            return pool.submit(warm_up, warm_benches[key], args.timeout, args.build.resolve())
+
+        def submit_check(item):
+            folder = proof_build if item[0] == "proof" else control_build
+            return item, pool.submit(prove.check_one, item[2], item[3], args.checker, folder, args.timeout)
+
+        def submit_run(run):
+            row, row_checks = run
+            return row, pool.submit(run_one, row, row_checks, args.timeout, builds, args.build.resolve(), warm)
+
+        warm = {key: submit_build(key) for key in top_keys}
+        check_futures = [submit_check(item) for item in long_checks]
+        run_futures = [submit_run(run) for run in top_runs]
+        warm.update({key: submit_build(key) for key in warm_benches if key not in top_keys})
+        check_futures += [submit_check(item) for item in short_checks]
+        run_futures += [submit_run(run) for run in unit_runs]
+        order = {row["id"]: index for index, (row, _checks) in enumerate(runs)}
+        run_futures.sort(key=lambda item: order[item[0]["id"]])
 
         for key, future in warm.items():
             built, seconds = future.result()
             print(f"unmutated build of {key[0]}: {'done' if built else 'FAILED'} [{seconds} s]", flush=True)
 
-        answers = {}
-        for row, check, future in proof_futures:
-            verdict, reason, seconds = future.result()
-            print(f"{row['id']} proof ({check}): {verdict}, {reason} [{seconds} s]", flush=True)
-            answers[row["id"]] = (verdict, reason, seconds)
-
         # A control must fail its check on a finished run, which shows that the check can fail
+        answers = {}
         failed_controls = []
-        for identifier, check, expected, future in control_futures:
+        for (role, identifier, _row, check, expected), future in check_futures:
             verdict, reason, seconds = future.result()
-            print(f"{identifier} control ({check}): {verdict}, {reason} [{seconds} s]", flush=True)
-            if verdict != expected:
+            print(f"{identifier} {role} ({check}): {verdict}, {reason} [{seconds} s]", flush=True)
+            if role == "proof":
+                answers[identifier] = (verdict, reason, seconds)
+            elif verdict != expected:
                 failed_controls.append(f"{identifier} ({verdict}, expected {expected})")
 
         lines = []
