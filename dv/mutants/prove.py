@@ -28,9 +28,10 @@ VERDICTS = {0: "equivalent", 1: "different"}
 # renamed in the mutated copy so that it is not matched. Only ports, register outputs and that net
 # keep their names, so no internal net that may differ while the valid bit is low is compared.
 # Logic that is the same in both copies is merged first, which proves everything outside the
-# fan-out of the mutated register. The rest is proved over three cycles, or by induction from
-# the matched nets of the cycle before. The $equiv cells are kept through the merge, because
-# opt_clean would otherwise drop those that nothing reads, and with them their proof.
+# fan-out of the mutated register, and the rest is proved by induction from the matched nets of
+# the cycle before. A check that ends in "cycles N" first tries each remaining net over N cycles
+# one by one, which is faster where every cycle loads the register again. The $equiv cells are kept through the merge, because opt_clean would
+# otherwise drop those that nothing reads, and with them their proof.
 # The RAM macros are cut out, their inputs compared and their outputs shared.
 INDUCTION_SCRIPT = """read_slang --allow-toplevel-iface-ports -D SYNTHESIS --top {top} {original}
 hierarchy -top {top}
@@ -62,8 +63,7 @@ setattr -set keep 1 t:$equiv
 opt_merge
 opt_clean
 equiv_status
-equiv_simple -seq 3
-equiv_induct -seq 2
+{unrolled}equiv_induct -seq 2
 equiv_status -assert
 """
 
@@ -91,6 +91,8 @@ def add_mask(path, register, valid):
 def induction(row, check, build, timeout):
     """Yosys induction on the mutated register, given as top, register, valid bit and flattened net."""
     top, register, valid, net = check.split()[1:5]
+    words = check.split()
+    unrolled = f"equiv_simple -seq {words[words.index('cycles') + 1]}\n" if "cycles" in words else ""
     folder = build / row["id"]
     start = time.monotonic()
     sides = {}
@@ -105,7 +107,7 @@ def induction(row, check, build, timeout):
         add_mask(folder / side / row["file"], register, valid)
         sides[side] = " ".join(design_files(design, Path("/")))
     script = folder / "induction.ys"
-    script.write_text(INDUCTION_SCRIPT.format(top=top, net=net, stubs=MACRO_STUBS, **sides))
+    script.write_text(INDUCTION_SCRIPT.format(top=top, net=net, stubs=MACRO_STUBS, unrolled=unrolled, **sides))
     with (folder / "induction.log").open("w") as log:
         try:
             code = subprocess.run(["yosys", "-q", "-l", str(folder / "yosys.log"), str(script)], cwd=folder,

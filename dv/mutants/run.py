@@ -311,7 +311,8 @@ def main():
     parser.add_argument("ids", nargs="*", help="mutant ids, all when none given")
     parser.add_argument("--jobs", type=int, default=2, help="runs and proofs at once, at most 4")
     parser.add_argument("--timeout", type=int, default=1200,
-                        help="wall-clock limit of one mutant's runs, and of one proof, in seconds")
+                        help="wall-clock limit of one mutant's runs in seconds")
+    parser.add_argument("--proof-timeout", type=int, default=1800, help="wall-clock limit of one proof in seconds")
     parser.add_argument("--checker", help="equivalence command taking top, original list, mutated list, folder")
     parser.add_argument("--baseline", action="store_true",
                         help="run every test of the table and of survivors.csv on the unmutated design instead")
@@ -404,7 +405,7 @@ def main():
 
         def submit_check(item):
             folder = proof_build if item[0] == "proof" else control_build
-            return item, pool.submit(prove.check_one, item[2], item[3], args.checker, folder, args.timeout)
+            return item, pool.submit(prove.check_one, item[2], item[3], args.checker, folder, args.proof_timeout)
 
         def submit_run(run):
             row, row_checks = run
