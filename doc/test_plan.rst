@@ -822,9 +822,14 @@ Mutants
 One-line faults planted in copies of the RTL judge the testbenches. They are
 deliberate test bugs, described with their table, proofs and results in
 ``dv/mutants/README.rst``. ``make mutants``, a target of its own outside
-``make test``, runs every row against its own test and every survivor against
-the test or proof that answers it in ``survivors.csv``. It fails unless each
-row is killed, proved equivalent or waived, with at most two waivers.
+``make test``, runs every row against its own test, every survivor against
+the test or proof that answers it in ``survivors.csv``, and two proof
+controls that must fail. It fails unless each row is killed, proved
+equivalent or waived, with at most two waivers, and it stops before any
+build when a row's line has no single place in the RTL. ``make mutants-draw``
+then retires such rows and draws new ones up to 30, 15 of them in control
+logic.
+
 Survivors of a row's own test were given directed tests in their own benches:
 
 .. list-table::
@@ -858,5 +863,12 @@ Known issues
   but the scheduler bench still accepts any start position.
 - The simulator runs only the reset tests of four benches in ``make test``
   (Simulators above), so the other tests have no second simulator in CI.
-- ``make mutants``, with its proofs, runs by hand. CI runs the rows that a
-  test kills (``make mutants-ci``), and mutant row 23 is open.
+- CI still runs the rows that a test kills (``make mutants-ci``). The whole
+  table with its proofs and controls (``make mutants``) is ready for CI but
+  not yet switched in.
+- Mutant rows 31 and 36 are waived, not proved. The induction of row 36 was
+  started and stopped unfinished, because ``write_q`` gates every register
+  write and the whole register file lies in its fan-out.
+- The lines of mutant rows 7 and 34 occur twice in their files. They are
+  placed by their line number, and a row of them leaves the table once an
+  edit above it moves that line.
