@@ -114,8 +114,8 @@ mutants: venv
 	$(PYTHON) dv/mutants/run.py --checker "$(MUTANT_EQUIV)" --jobs $(MUTANT_JOBS)
 
 # CI share: every row that a test kills, against its own test and its answer.
-# Rows answered by a proof or a waiver run in make mutants only, because the
-# proofs take up to half an hour each.
+# Rows answered by a proof or a waiver, and the proof controls, run in make
+# mutants only. The proofs and controls take about 34 minutes of job time.
 MUTANT_CI_IDS = $(shell awk -F, 'FNR == 1 { next } FILENAME ~ /survivors/ { if ($$2 == "proved-equivalent" || $$2 == "waived") skip[$$1] = 1; next } !($$1 in skip) { print $$1 }' dv/mutants/survivors.csv dv/mutants/table.csv)
 
 mutants-ci: venv
