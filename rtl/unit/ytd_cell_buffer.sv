@@ -15,8 +15,11 @@ module ytd_cell_buffer
   localparam int unsigned STEP_W = $clog2(WORDS_PER_CELL);
   localparam int unsigned WRITER_SPACING = NUM_SLOTS / NUM_PORTS;
 
-  // Writers hold slots 0, 4, 8 and 12, followers (readers, then walkers) the rest
-  localparam int unsigned FOLLOWER_SLOT[NUM_FOLLOWERS] = '{1, 2, 3, 5, 6, 7, 9, 10, 11, 13, 14, 15};
+  // Writers hold slots 0, 4, 8 and 12, followers (readers, then walkers) the rest in order.
+  // A build with fewer readers leaves the last slots idle.
+  localparam int unsigned FOLLOWER_SLOT[NUM_SLOTS-NUM_PORTS] = '{
+      1, 2, 3, 5, 6, 7, 9, 10, 11, 13, 14, 15
+  };
 
   logic [PHASE_W-1:0] phase;
   logic [STEP_W-1:0] window_step;  // step of the writers' windows
