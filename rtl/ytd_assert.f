@@ -24,6 +24,8 @@ rtl/assert/ytd_top_bind.sv
 rtl/assert/ytd_top_checker.sv
 rtl/assert/ytd_cell_buffer_free_list_proof_checker.sv
 rtl/assert/ytd_cell_buffer_free_list_proof_bind.sv
+rtl/assert/ytd_cell_buffer_cells_proof_checker.sv
+rtl/assert/ytd_cell_buffer_cells_proof_bind.sv
 rtl/assert/ytd_tile_tracker_pool_proof_checker.sv
 rtl/assert/ytd_tile_tracker_pool_proof_bind.sv
 rtl/assert/ytd_queue_manager_ready_list_proof_checker.sv
