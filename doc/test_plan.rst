@@ -699,7 +699,10 @@ The proofs run at reduced sizes, which the package selects when
    * - ``NUM_ACCS``
      - 8
      - 2
-     - counters of accelerators 2 to 7, which are copies of the same logic
+     - counters of accelerators 2 to 7, which are copies of the same logic,
+       and cell buffer readers on six of the twelve follower slots (the
+       reduced buffer keeps two readers and four walkers, on slots 1, 2, 3,
+       5, 6 and 7)
    * - ``NUM_STREAMS``
      - 32
      - 4
@@ -768,6 +771,13 @@ wrap.
      - the job and cell credits of each accelerator never exceed its
        advertised values
      - proved (k-induction, 3 cycles)
+   * - ``cells``
+     - ``ytd_cell_buffer``
+     - a cell is taken only while free and by one port at a time, never
+       shows at a free list head while it is out, is freed only by the
+       reader or walker that started its tile, and is freed within three
+       cycles of that follower's last issue
+     - bounded, 28 cycles (bmc3)
 
 Assumptions, each made in the proof's wrapper:
 
@@ -797,19 +807,46 @@ Assumptions, each made in the proof's wrapper:
   counter and clamp-room relations of the dispatcher as lemmas, asserted
   in the wrapper.
 
+- ``cells``: a port closes its tile (its enqueue or abort) only after the
+  link of its last cell is written, and starts the next tile with a first
+  cell. Every closed tile is started once, on one reader or through the
+  walk queue, with its head cell and its full cell count, and two
+  followers never start one tile in the same cycle. Port data, reader
+  room and the timing of each request are free. These assumptions stand
+  in for the ingress ports, the queue manager, the scheduler, the
+  dispatcher and the egress engines, so the proof does not cover a tile
+  handed over twice or with a wrong head cell by those units.
+
+The ``cells`` proof follows one cell through its life: free, taken into
+the chain of one port's tile (the checker keeps the tile's head cell),
+waiting while the tile waits, on the reader or walker that started the
+tile, and freed. A cover run of the same wrapper (SymbiYosys cover mode,
+run by hand) first took the watched cell a second time at step 21,
+because the free lists hand out every fresh row before a freed one. The
+28 cycles therefore reach one reuse of a cell, not two, and they do not
+reach a tile that fills most of the 16 cells before its walk. In
+simulation the checker watches no cell until the first take, then
+follows the cell of a random take whenever its cell is free. It also
+asserts, in simulation only, that a follower starts a tile only while
+its head cell is the head of a waiting chain (``p_cell_start_chain``).
+This is where a tile walked twice by the queue manager shows.
+
 In simulation the credit properties are held off for an accelerator from a
 change of its advertised values until its next flush, because the counters
 take the new values only at a flush.
 
-``make formal`` took 52 s with every proof above, on a machine shared with
-other jobs. Two earlier runs without ``outstanding`` took 171 s and 217 s
+``make formal`` took 79 s with every proof above, on a machine shared with
+other jobs. Most of it is the ``cells`` proof, which runs alone in one of
+the two slots. Two earlier runs without ``outstanding`` took 171 s and 217 s
 under a heavier load. Most of the time goes to the bounded proofs. Each added cycle of depth roughly doubles their
 time.
 
 Not yet proved:
 
-- the cells of the tile chains and the reclaim walks. The free list proof
-  treats every row outside the list as held by the buffer.
+- the hand-over of each tile from the ingress port through the ready lists
+  or the reclaim job queue to exactly one follower, which the ``cells``
+  proof assumes. The queue manager is not in that proof.
+- the ``cells`` property past 28 cycles.
 - progress of the scheduler, that an eligible head with a ready
   accelerator is committed within a stated bound.
 - record order, that the records of a stream leave in frame order, each

@@ -1,4 +1,4 @@
-// Proof checker of the cells: one cell is followed from its free list through a tile chain and a walk.
+// Proof checker that follows one cell from its free list through a tile chain and a walk.
 module ytd_cell_buffer_cells_proof_checker
   import ytd_pkg::*;
 #(
@@ -56,6 +56,7 @@ module ytd_cell_buffer_cells_proof_checker
   logic [1:0] done_age;
 
   logic watch_take;
+  logic [NUM_PORTS-1:0] watch_takes;
   logic [PORT_W-1:0] take_port;
   cell_t take_head;
   logic watch_start;
@@ -65,14 +66,14 @@ module ytd_cell_buffer_cells_proof_checker
   logic [NUM_FOLLOWERS-1:0] started;
 
   always_comb begin
-    watch_take = 1'b0;
-    take_port  = '0;
+    take_port = '0;
     for (int port = 0; port < NUM_PORTS; port++) begin
-      if (take[port] && take_cell[port] == watch) begin
-        watch_take = 1'b1;
-        take_port  = PORT_W'(port);
+      watch_takes[port] = take[port] && take_cell[port] == watch;
+      if (watch_takes[port]) begin
+        take_port = PORT_W'(port);
       end
     end
+    watch_take = |watch_takes;
     take_head = port_first[take_port] ? watch : tile_head[take_port];
 
     started = follower_start_valid & follower_start_ready;
@@ -92,46 +93,45 @@ module ytd_cell_buffer_cells_proof_checker
 
   // WATCHED CELL
   // In a proof the watched cell is a register with no reset or initial value, which the solver
-  // picks freely. A simulation watches no cell after reset, then picks the cell of a take at
-  // random whenever its watched cell is free, so a run samples many cells.
-  logic watching;
-  logic watch_pick;
-
+  // picks freely. A simulation starts on cell 0 at reset, then moves to the head of a random
+  // free list at random cycles whenever its cell is free and not at a head, so that a run
+  // follows many cells from before their take.
 `ifdef FORMAL
-  assign watching   = 1'b1;
-  assign watch_pick = 1'b0;
-
   always_ff @(posedge clk) begin
     watch <= watch;
   end
 `else
-  logic [PORT_W-1:0] pick_port;
-  logic [2:0] coin;
+  logic [QUARTER_W-1:0] pick_quarter;
+  cell_t pick_cell;
+  logic pick_taken;
+  logic watch_at_head;
+  logic watch_pick;
+  logic [3:0] coin;
 
   always_ff @(posedge clk) begin
-    coin <= 3'($urandom);
+    coin <= 4'($urandom);
   end
 
   always_comb begin
-    watch_pick = 1'b0;
-    pick_port  = '0;
-    if (state == CELL_FREE || !watching) begin
-      for (int port = 0; port < NUM_PORTS; port++) begin
-        if (take[port] && (coin == '0 || !watching)) begin
-          watch_pick = 1'b1;
-          pick_port  = PORT_W'(port);
-        end
+    pick_quarter = coin[QUARTER_W-1:0];
+    pick_cell = {free_head_row[pick_quarter], pick_quarter};
+    pick_taken = 1'b0;
+    for (int port = 0; port < NUM_PORTS; port++) begin
+      if (take[port] && take_cell[port] == pick_cell) begin
+        pick_taken = 1'b1;
       end
     end
+    watch_at_head = free_head_valid[watch[QUARTER_W-1:0]]
+        && free_head_row[watch[QUARTER_W-1:0]] == watch[CELL_W-1:QUARTER_W];
+    watch_pick = state == CELL_FREE && !watch_at_head && !watch_take && coin[3:2] == '0
+        && free_head_valid[pick_quarter] && !pick_taken;
   end
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      watching <= 1'b0;
       watch <= '0;
     end else if (watch_pick) begin
-      watching <= 1'b1;
-      watch <= take_cell[pick_port];
+      watch <= pick_cell;
     end
   end
 `endif
@@ -171,53 +171,65 @@ module ytd_cell_buffer_cells_proof_checker
           end
         end
       endcase
-`ifndef FORMAL
-      if (watch_pick) begin
-        state <= CELL_CHAIN;
-        watch_head <= port_first[pick_port] ? take_cell[pick_port] : tile_head[pick_port];
-      end
-`endif
     end
   end
 
   // PROPERTIES
   p_cell_take_free :
   assert property (@(posedge clk) disable iff (!rst_n)
-      !watching || !watch_take || state == CELL_FREE);
+      !watch_take || (state == CELL_FREE && (watch_takes & (watch_takes - 1'b1)) == '0));
 
   p_cell_head_free :
   assert property (@(posedge clk) disable iff (!rst_n)
-      !watching || !(free_head_valid[watch[QUARTER_W-1:0]]
+      !(free_head_valid[watch[QUARTER_W-1:0]]
         && free_head_row[watch[QUARTER_W-1:0]] == watch[CELL_W-1:QUARTER_W])
       || state == CELL_FREE);
 
   p_cell_free_walked :
   assert property (@(posedge clk) disable iff (!rst_n)
-      !watching || !watch_free || (state == CELL_WALK && freeing == NUM_FOLLOWERS'(1) << watch_follower));
+      !watch_free || (state == CELL_WALK && freeing == NUM_FOLLOWERS'(1) << watch_follower));
 
   // The last cell of a walk is freed three cycles after its issue, and the follower shows
   // ready from the cycle after that issue.
   p_cell_walk_ends :
   assert property (@(posedge clk) disable iff (!rst_n)
-      !watching || !(state == CELL_WALK && walk_done && done_age == 2'd3));
+      !(state == CELL_WALK && walk_done && done_age == 2'd3));
 
 `ifndef FORMAL
-  // A start of the watched tile is checked in simulation only, because the proof's wrapper
-  // assumes that every tile is started once.
+  // Starts of the watched tile are checked in simulation only, because the proof's wrapper
+  // assumes that every tile is started once. The head cell names the tile until it is freed.
   logic [NUM_FOLLOWERS-1:0] start_watch;
+  logic [NUM_FOLLOWERS-1:0] start_tile;
+  logic head_freed;
 
   always_comb begin
     for (int follower = 0; follower < NUM_FOLLOWERS; follower++) begin
       start_watch[follower] = started[follower] && follower_head_cell[follower] == watch;
+      start_tile[follower] = started[follower] && follower_head_cell[follower] == watch_head;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      head_freed <= 1'b0;
+    end else if (state == CELL_CHAIN) begin
+      head_freed <= 1'b0;
+    end else if (state == CELL_WALK) begin
+      for (int follower = 0; follower < NUM_FOLLOWERS; follower++) begin
+        if (follower_free[follower]
+            && {follower_free_row[follower], follower_free_quarter[follower]} == watch_head) begin
+          head_freed <= 1'b1;
+        end
+      end
     end
   end
 
   p_cell_start_chain :
   assert property (@(posedge clk) disable iff (!rst_n)
-      !watching || start_watch == '0 || (state == CELL_CHAIN && watch_head == watch
-                                         && $onehot(start_watch)))
-  else $error("tile of head cell %0d started while the cell is not the head of a waiting chain",
-              watch);
+      (start_watch == '0 || (state == CELL_CHAIN && watch_head == watch))
+      && (state != CELL_CHAIN || $onehot0(start_tile))
+      && (state != CELL_WALK || head_freed || start_tile == '0))
+  else $error("tile of head cell %0d started while it was not a waiting chain", watch_head);
 `endif
 
 endmodule
