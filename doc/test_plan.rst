@@ -775,7 +775,7 @@ wrap.
      - ``ytd_cell_buffer``
      - a cell is taken only while free and by one port at a time, never
        shows at a free list head while it is out, is freed only by the
-       reader or walker that started its tile, and is freed within three
+       reader or walker that started its tile, and is freed within four
        cycles of that follower's last issue
      - bounded, 28 cycles (bmc3)
 
@@ -823,13 +823,20 @@ waiting while the tile waits, on the reader or walker that started the
 tile, and freed. A cover run of the same wrapper (SymbiYosys cover mode,
 run by hand) first took the watched cell a second time at step 21,
 because the free lists hand out every fresh row before a freed one. The
-28 cycles therefore reach one reuse of a cell, not two, and they do not
-reach a tile that fills most of the 16 cells before its walk. In
-simulation the checker watches no cell until the first take, then
-follows the cell of a random take whenever its cell is free. It also
-asserts, in simulation only, that a follower starts a tile only while
-its head cell is the head of a waiting chain (``p_cell_start_chain``).
-This is where a tile walked twice by the queue manager shows.
+28 cycles therefore reach one reuse of a cell, not two. A port takes at
+most one cell in four cycles, so no tile of more than seven cells is
+reached either.
+
+In simulation the checker starts on cell 0 at reset. Whenever its cell
+is free and not at a free list head, it moves at random cycles to the
+head of a random free list, so a run follows many cells from before
+their take. It also asserts, in simulation only, that a tile is started
+only while it waits (``p_cell_start_chain``): a start names the watched
+cell only if that cell heads a waiting chain, and the watched cell's
+tile is started on one follower and not again before its head cell is
+freed. The wrapper assumes this, so the proof does not check it. Because
+one cell is followed, a tile walked twice shows only when the watched
+cell is in that tile.
 
 In simulation the credit properties are held off for an accelerator from a
 change of its advertised values until its next flush, because the counters
