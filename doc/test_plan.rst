@@ -825,7 +825,9 @@ run by hand) first took the watched cell a second time at step 21,
 because the free lists hand out every fresh row before a freed one. The
 28 cycles therefore reach one reuse of a cell, not two. A port takes at
 most one cell in four cycles, so no tile of more than seven cells is
-reached either.
+reached either. The same proof run by hand at 32 cycles also held, but
+took 6 min 18 s, against 79 s at 28 cycles, and each added cycle roughly
+doubles the time.
 
 In simulation the checker starts on cell 0 at reset. Whenever its cell
 is free and not at a free list head, it moves at random cycles to the
