@@ -768,6 +768,17 @@ wrap.
      - the job and cell credits of each accelerator never exceed its
        advertised values
      - proved (k-induction, 3 cycles)
+   * - ``progress``
+     - ``ytd_scheduler``
+     - an accelerator that stays ready with an eligible head sees a dispatch
+       on the commit bus within the progress bound (Progress bound below)
+     - bounded, 18 cycles (bmc3)
+   * - ``records``
+     - ``ytd_frame_sequencer``
+     - a record of the watched stream leaves only when no write of its frame
+       is in flight, and only with a later frame than the stream's record
+       before it
+     - bounded, 22 cycles (bmc3)
 
 Assumptions, each made in the proof's wrapper:
 
@@ -796,10 +807,114 @@ Assumptions, each made in the proof's wrapper:
   including returns above the advertised values. The step uses the
   counter and clamp-room relations of the dispatcher as lemmas, asserted
   in the wrapper.
+- ``progress``: the head file changes a valid head only in the cycle after
+  a commit takes it, and any head may appear on an empty stream. The
+  configuration is constant, with no stream under ``LATE_DROP`` and no
+  frame closing, so no head is dropped. Credits, job slots, queue room,
+  flushes, the queued flags and the drop room are free in every cycle.
+  ``now`` stays at zero, and deadlines, late times and estimates are
+  below 16, weights below 64 and tiles below 32 cells, so the 32-bit slack
+  arithmetic folds away. Heads use models 0 to 3 only.
+- ``records``: the writer sends a tile outcome only for a write in flight
+  and a record B only for a record taken, and frame checks, tile indexes,
+  ``record_ready`` and the window requests are otherwise free. A stream's
+  requested frame moves by less than 4,096 from its previous request. The
+  stream configuration is constant apart from ``RING_READ``, which either
+  holds or jumps to ``RING_WRITE``, and ``now`` counts from zero at reset.
 
 In simulation the credit properties are held off for an accelerator from a
 change of its advertised values until its next flush, because the counters
 take the new values only at a flush.
+
+Progress bound
+~~~~~~~~~~~~~~
+
+A decision takes ``D = STREAM_W + 5`` cycles from its turn to its commit on
+the bus: the turn, the configuration read, eligibility and slack, the leaf
+register, one cycle per min-tree level, and the winner fetch with its check.
+That is 10 cycles at the shipped size, as in the interface specification
+(Decision timing), and 7 at the formal size. The accelerator can take its
+next turn in the cycle of the commit.
+
+Let an accelerator be ready from cycle ``w`` on, with a head eligible for
+it. The worst case is as follows:
+
+- Its previous decision took its turn in ``w - 2`` and read the heads in
+  ``w - 1``, before the eligible head was there, so it may end without a
+  dispatch. The accelerator is busy until ``w - 2 + D``.
+- The other accelerators then take up to ``NUM_ACCS - 1`` turns ahead of
+  it, one per cycle, because the turn pointer moves past each accelerator
+  that it serves.
+- Its own decision reads the eligible head and commits ``D`` cycles after
+  its turn.
+
+That decision dispatches. A class's deficit never falls below one less the
+largest tile dispatched from the class, because a class is charged only
+while its deficit is positive. With a quantum at least that large, one
+quantum addition makes the class of the eligible head positive, so some
+class is served. Its winner or runner-up passes the checks unless a commit
+of another accelerator took it, and that commit is itself a dispatch. The
+dispatch is therefore on the bus at ``w - 2 + D + (NUM_ACCS - 1) + D``, and
+the bound is
+
+``B = 2D + NUM_ACCS - 3``
+
+which is 25 cycles at the shipped size and 13 at the formal size. One more
+decision stage adds 2. The checker
+(``ytd_scheduler_progress_proof_checker``) computes ``B`` from ``STREAM_W``
+and ``NUM_ACCS``, and takes ``D`` as a parameter.
+
+The checker counts, for each accelerator, the cycles in a row in which all
+of the following hold, and fails when the count passes ``B``:
+
+- the accelerator's turn conditions hold (``ENABLE``, no flush, a job
+  credit, a free job slot and dispatch queue room), and its cell credit
+  counter covers every head eligible for it,
+- a head is eligible for it (model in ``ACC_AFFINITY``, cells within
+  ``ACC_CELLS``, not taken by the commit on the bus) whose class has a
+  nonzero ``CLASS_WEIGHT`` at least the head's cells and the largest tile
+  dispatched from the class since reset,
+- no head is to be dropped, in this cycle or the two before,
+- ``ENABLE``, ``ACC_AFFINITY``, ``ACC_CELLS``, ``CLASS_WEIGHT`` and
+  ``LATE_DROP`` have not changed for ``16 + D`` cycles,
+- no dispatch is on the commit bus.
+
+The bound is on dispatches of the fabric, not on the wait of one head. A
+head of a class whose deficit is below zero can wait while other classes
+take their share, and with a quantum smaller than the class's tiles every
+missing quantum costs one more decision. Neither is bounded here.
+
+Within 18 cycles from reset the proof reaches windows that start up to
+three cycles after reset, with the pipeline holding only the decisions of
+those first cycles. It does not reach a window that starts after a long
+history of dispatches and deficits.
+
+Record order
+~~~~~~~~~~~~
+
+The requirement that each record follows every B response of its frame is
+proved in two halves that are put together by argument, because the frame
+sequencer and the writer's outstanding table in one proof are too large for
+the solver at any useful depth:
+
+- ``outstanding`` (writer): a tile outcome goes to the sequencer only after
+  the B of every burst pushed before it.
+- ``records`` (sequencer): a record leaves only when every write of its
+  frame that passed the frame check has its tile outcome.
+
+A write of a frame is counted from its accepted frame check, so each of its
+bursts is pushed after that check and its outcome comes after their B
+responses. A record that waits for every outcome of its frame therefore
+follows every B of the frame's accepted results. The argument relies on the
+writer checking the frame before it pushes a burst, which neither proof
+shows.
+
+A record leaves at the earliest 21 cycles after reset, because its bitmap is
+read in 8 steps after it starts. Within the 22 cycles of ``records`` only
+the first record of a stream can leave, so the proof shows that record
+waits for its frame's outcomes but never compares two records. Frame order
+between records is checked only by the assertion in simulation, where the
+checker follows one stream drawn at reset.
 
 ``make formal`` took 52 s with every proof above, on a machine shared with
 other jobs. Two earlier runs without ``outstanding`` took 171 s and 217 s
@@ -810,11 +925,11 @@ Not yet proved:
 
 - the cells of the tile chains and the reclaim walks. The free list proof
   treats every row outside the list as held by the buffer.
-- progress of the scheduler, that an eligible head with a ready
-  accelerator is committed within a stated bound.
-- record order, that the records of a stream leave in frame order, each
-  after every B response of its frame. Only the writer's half is proved
-  (``outstanding``), and the frame sequencer is not.
+- progress of the scheduler beyond 18 cycles from reset, and the wait of
+  one head under the class shares.
+- frame order between two records of a stream, which ``records`` does not
+  reach within its depth, and record order over the sequencer and the
+  writer together, which is put together by argument (Record order above).
 
 Mutants
 -------

@@ -34,3 +34,7 @@ rtl/assert/ytd_tile_tracker_state_proof_checker.sv
 rtl/assert/ytd_tile_tracker_state_proof_bind.sv
 rtl/assert/ytd_result_writer_outstanding_proof_checker.sv
 rtl/assert/ytd_result_writer_outstanding_proof_bind.sv
+rtl/assert/ytd_scheduler_progress_proof_checker.sv
+rtl/assert/ytd_scheduler_progress_proof_bind.sv
+rtl/assert/ytd_frame_sequencer_order_proof_checker.sv
+rtl/assert/ytd_frame_sequencer_order_proof_bind.sv
