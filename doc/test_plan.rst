@@ -885,7 +885,7 @@ take their share, and with a quantum smaller than the class's tiles every
 missing quantum costs one more decision. Neither is bounded here.
 
 Within 18 cycles from reset the proof reaches windows that start up to
-three cycles after reset, with the pipeline holding only the decisions of
+four cycles after reset, with the pipeline holding only the decisions of
 those first cycles. It does not reach a window that starts after a long
 history of dispatches and deficits.
 
@@ -916,10 +916,12 @@ waits for its frame's outcomes but never compares two records. Frame order
 between records is checked only by the assertion in simulation, where the
 checker follows one stream drawn at reset.
 
-``make formal`` took 52 s with every proof above, on a machine shared with
-other jobs. Two earlier runs without ``outstanding`` took 171 s and 217 s
-under a heavier load. Most of the time goes to the bounded proofs. Each added cycle of depth roughly doubles their
-time.
+``make formal`` took 191 s with every proof above, on a machine shared with
+other jobs. ``progress`` (149 s) and ``records`` (135 s) take most of it,
+and each of them spends nearly all its time in the last two or three
+cycles of its depth, where the first failure could appear. Each added cycle
+of depth roughly doubles their time, so neither can go much deeper without
+making the target several times longer.
 
 Not yet proved:
 
