@@ -860,7 +860,10 @@ the bound is
 ``B = 2D + NUM_ACCS - 3``
 
 which is 25 cycles at the shipped size and 13 at the formal size. One more
-decision stage adds 2. The checker
+decision stage adds 2. The bound is reached: run with 12 in place of 13, the
+proof fails at its cycle 16 with exactly the case above, a decision that
+read the heads just before the eligible one arrived and one turn taken by
+the other accelerator. The checker
 (``ytd_scheduler_progress_proof_checker``) computes ``B`` from ``STREAM_W``
 and ``NUM_ACCS``, and takes ``D`` as a parameter.
 
@@ -878,6 +881,11 @@ of the following hold, and fails when the count passes ``B``:
 - ``ENABLE``, ``ACC_AFFINITY``, ``ACC_CELLS``, ``CLASS_WEIGHT`` and
   ``LATE_DROP`` have not changed for ``16 + D`` cycles,
 - no dispatch is on the commit bus.
+
+In simulation the count runs only in cycles that meet all of these
+conditions, so a bench with quanta below its tile sizes, or with
+accelerators that hold few credits, gives the checker little to count. How
+many cycles of each bench it counts was not measured.
 
 The bound is on dispatches of the fabric, not on the wait of one head. A
 head of a class whose deficit is below zero can wait while other classes
