@@ -13,21 +13,21 @@ module ytd_progress_formal
     input logic clk,
     input logic rst_n,
 
-    input logic   [NUM_STREAMS-1:0]               next_valid,
-    input tag_t   [NUM_STREAMS-1:0]               next_tag,
+    input logic   [NUM_STREAMS-1:0]                   next_valid,
+    input tag_t   [NUM_STREAMS-1:0]                   next_tag,
     input logic   [NUM_STREAMS-1:0][MODEL_PICK_W-1:0] next_model,
-    input class_t [NUM_STREAMS-1:0]               next_class,
-    input logic   [NUM_STREAMS-1:0][  CELLS_W-1:0] next_cells,
-    input logic   [NUM_STREAMS-1:0][ NARROW_W-1:0] next_deadline,
-    input logic   [NUM_STREAMS-1:0][ NARROW_W-1:0] next_late_time,
-    input logic  [NUM_STREAMS-1:0] queued,
-    input logic                    drop_room,
+    input class_t [NUM_STREAMS-1:0]                   next_class,
+    input logic   [NUM_STREAMS-1:0][     CELLS_W-1:0] next_cells,
+    input logic   [NUM_STREAMS-1:0][    NARROW_W-1:0] next_deadline,
+    input logic   [NUM_STREAMS-1:0][    NARROW_W-1:0] next_late_time,
+    input logic   [NUM_STREAMS-1:0]                   queued,
+    input logic                                       drop_room,
 
-    input logic [NUM_ACCS-1:0][ JOB_COUNT_W-1:0] job_credits,
-    input logic [NUM_ACCS-1:0][     CELLS_W:0] cell_credits,
-    input logic [NUM_ACCS-1:0]                   queue_room,
-    input logic [NUM_ACCS-1:0]                   flushing,
-    input logic [NUM_ACCS-1:0]                   slot_free
+    input logic [NUM_ACCS-1:0][JOB_COUNT_W-1:0] job_credits,
+    input logic [NUM_ACCS-1:0][      CELLS_W:0] cell_credits,
+    input logic [NUM_ACCS-1:0]                  queue_room,
+    input logic [NUM_ACCS-1:0]                  flushing,
+    input logic [NUM_ACCS-1:0]                  slot_free
 );
 
   ytd_cfg_if cfg ();
@@ -137,8 +137,8 @@ module ytd_progress_formal
     assign acc_status.cell_credits_shown[acc] = CELL_COUNT_W'(cell_credits[acc]);
   end
   assign acc_status.queue_room = queue_room;
-  assign acc_status.flushing = flushing;
-  assign acc_status.slot_free = slot_free;
-  assign status.frame_closed = '0;
+  assign acc_status.flushing   = flushing;
+  assign acc_status.slot_free  = slot_free;
+  assign status.frame_closed   = '0;
 
 endmodule

@@ -102,7 +102,7 @@ module ytd_records_formal
   assign cfg.flush_request = '0;
 
   // TRACKER
-  logic [NUM_STREAMS-1:0] asked;
+  logic   [NUM_STREAMS-1:0] asked;
   frame_t [NUM_STREAMS-1:0] asked_frame;
 
   always_ff @(posedge clk) begin
@@ -116,8 +116,8 @@ module ytd_records_formal
 
   always_comb begin
     if (rst_n && window_valid && asked[window_stream]) begin
-      assume ($signed(window_frame - asked_frame[window_stream]) < $signed(FRAME_W'(FRAME_STEP))
-          && $signed(window_frame - asked_frame[window_stream]) > -$signed(FRAME_W'(FRAME_STEP)));
+      assume ($signed(window_frame - asked_frame[window_stream]) < $signed(FRAME_W'(FRAME_STEP)) &&
+              $signed(window_frame - asked_frame[window_stream]) > -$signed(FRAME_W'(FRAME_STEP)));
     end
   end
 
@@ -134,11 +134,13 @@ module ytd_records_formal
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      in_flight <= '0;
+      in_flight   <= '0;
       records_out <= '0;
     end else begin
       for (int c = 0; c < NUM_CONTEXTS; c++) begin
-        automatic logic opened = frame.check_resp_valid && frame.check_resp_ok
+        automatic
+        logic
+        opened = frame.check_resp_valid && frame.check_resp_ok
             && frame.check_resp_context == context_t'(c);
         automatic logic closed = done_valid && done_context == context_t'(c);
         if (opened && !closed) begin

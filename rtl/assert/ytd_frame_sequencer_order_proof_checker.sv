@@ -72,7 +72,7 @@ module ytd_frame_sequencer_order_proof_checker
 
   // LAST RECORD
   // A stream enabled again may start from any frame, so the order restarts with it.
-  logic last_valid;
+  logic   last_valid;
   frame_t last_frame;
 
   always_ff @(posedge clk) begin
@@ -92,7 +92,8 @@ module ytd_frame_sequencer_order_proof_checker
   assert property (@(posedge clk) disable iff (!rst_n) !take || in_flight[take_slot] == '0);
 
   p_record_frame_order :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      !(take && last_valid) || $signed(take_frame - last_frame) > 0);
+  assert property (@(posedge clk) disable iff (!rst_n) !(take && last_valid) || $signed(
+      take_frame - last_frame
+  ) > 0);
 
 endmodule

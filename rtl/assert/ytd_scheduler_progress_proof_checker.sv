@@ -9,12 +9,12 @@ module ytd_scheduler_progress_proof_checker
     input logic clk,
     input logic rst_n,
 
-    input head_t      [ NUM_STREAMS-1:0] head,
-    input class_cfg_t [ NUM_CLASSES-1:0] class_cfg,
-    input acc_cfg_t   [    NUM_ACCS-1:0] acc_cfg,
-    input stream_cfg_t [NUM_STREAMS-1:0] stream_cfg,
-    input time_t                         now,
-    input logic       [NUM_CONTEXTS-1:0] frame_closed,
+    input head_t       [ NUM_STREAMS-1:0] head,
+    input class_cfg_t  [ NUM_CLASSES-1:0] class_cfg,
+    input acc_cfg_t    [    NUM_ACCS-1:0] acc_cfg,
+    input stream_cfg_t [ NUM_STREAMS-1:0] stream_cfg,
+    input time_t                          now,
+    input logic        [NUM_CONTEXTS-1:0] frame_closed,
 
     input logic [NUM_ACCS-1:0][ JOB_COUNT_W-1:0] job_credits,
     input logic [NUM_ACCS-1:0][CELL_COUNT_W-1:0] cell_credits,
@@ -64,10 +64,10 @@ module ytd_scheduler_progress_proof_checker
 
   for (genvar acc = 0; acc < NUM_ACCS; acc++) begin : g_acc_view
     assign acc_view[acc] = '{
-        enable: acc_cfg[acc].enable,
-        affinity: acc_cfg[acc].affinity,
-        cells: acc_cfg[acc].cells
-    };
+            enable: acc_cfg[acc].enable,
+            affinity: acc_cfg[acc].affinity,
+            cells: acc_cfg[acc].cells
+        };
   end
 
   for (genvar stream = 0; stream < NUM_STREAMS; stream++) begin : g_late_drop
