@@ -901,9 +901,10 @@ Record order
 ~~~~~~~~~~~~
 
 The requirement that each record follows every B response of its frame is
-proved in two halves that are put together by argument, because the frame
-sequencer and the writer's outstanding table in one proof are too large for
-the solver at any useful depth:
+checked in two halves, each bounded, that are put together by argument. The
+sequencer and the writer's outstanding table were not tried in one proof,
+because the sequencer alone takes 135 s to reach the first cycle in which a
+record can leave. The halves are:
 
 - ``outstanding`` (writer): a tile outcome goes to the sequencer only after
   the B of every burst pushed before it.
