@@ -827,6 +827,17 @@ wrap.
        reader or walker that started its tile, and is freed within four
        cycles of that follower's last issue
      - bounded, 28 cycles (bmc3)
+   * - ``progress``
+     - ``ytd_scheduler``
+     - an accelerator that stays ready with an eligible head sees a dispatch
+       on the commit bus within the progress bound (Progress bound below)
+     - bounded, 18 cycles (bmc3)
+   * - ``records``
+     - ``ytd_frame_sequencer``
+     - a record of the watched stream leaves only when no write of its frame
+       is in flight, and only with a later frame than the stream's record
+       before it
+     - bounded, 22 cycles (bmc3)
 
 Assumptions, each made in the proof's wrapper:
 
@@ -855,6 +866,20 @@ Assumptions, each made in the proof's wrapper:
   including returns above the advertised values. The step uses the
   counter and clamp-room relations of the dispatcher as lemmas, asserted
   in the wrapper.
+- ``progress``: the head file changes a valid head only in the cycle after
+  a commit takes it, and any head may appear on an empty stream. The
+  configuration is constant, with no stream under ``LATE_DROP`` and no
+  frame closing, so no head is dropped. Credits, job slots, queue room,
+  flushes, the queued flags and the drop room are free in every cycle.
+  ``now`` stays at zero, and deadlines, late times and estimates are
+  below 16, weights below 64 and tiles below 32 cells, so the 32-bit slack
+  arithmetic folds away. Heads use models 0 to 3 only.
+- ``records``: the writer sends a tile outcome only for a write in flight
+  and a record B only for a record taken, and frame checks, tile indexes,
+  ``record_ready`` and the window requests are otherwise free. A stream's
+  requested frame moves by less than 4,096 from its previous request. The
+  stream configuration is constant apart from ``RING_READ``, which either
+  holds or jumps to ``RING_WRITE``, and ``now`` counts from zero at reset.
 
 - ``cells``: a port closes its tile (its enqueue or abort) only after the
   link of its last cell is written, and starts the next tile with a first
@@ -893,11 +918,112 @@ In simulation the credit properties are held off for an accelerator from a
 change of its advertised values until its next flush, because the counters
 take the new values only at a flush.
 
-``make formal`` took 79 s with every proof above, on a machine shared with
-other jobs. Most of it is the ``cells`` proof, which runs alone in one of
-the two slots. Two earlier runs without ``outstanding`` took 171 s and 217 s
-under a heavier load. Most of the time goes to the bounded proofs. Each added cycle of depth roughly doubles their
-time.
+Progress bound
+~~~~~~~~~~~~~~
+
+A decision takes ``D = STREAM_W + 5`` cycles from its turn to its commit on
+the bus: the turn, the configuration read, eligibility and slack, the leaf
+register, one cycle per min-tree level, and the winner fetch with its check.
+That is 10 cycles at the shipped size, as in the interface specification
+(Decision timing), and 7 at the formal size. The accelerator can take its
+next turn in the cycle of the commit.
+
+Let an accelerator be ready from cycle ``w`` on, with a head eligible for
+it. The worst case is as follows:
+
+- Its previous decision took its turn in ``w - 2`` and read the heads in
+  ``w - 1``, before the eligible head was there, so it may end without a
+  dispatch. The accelerator is busy until ``w - 2 + D``.
+- The other accelerators then take up to ``NUM_ACCS - 1`` turns ahead of
+  it, one per cycle, because the turn pointer moves past each accelerator
+  that it serves.
+- Its own decision reads the eligible head and commits ``D`` cycles after
+  its turn.
+
+That decision dispatches. A class's deficit never falls below one less the
+largest tile dispatched from the class, because a class is charged only
+while its deficit is positive. With a quantum at least that large, one
+quantum addition makes the class of the eligible head positive, so some
+class is served. Its winner or runner-up passes the checks unless a commit
+of another accelerator took it, and that commit is itself a dispatch. The
+dispatch is therefore on the bus at ``w - 2 + D + (NUM_ACCS - 1) + D``, and
+the bound is
+
+``B = 2D + NUM_ACCS - 3``
+
+which is 25 cycles at the shipped size and 13 at the formal size. One more
+decision stage adds 2. The bound is reached: run with 12 in place of 13, the
+proof fails at its cycle 16 with exactly the case above, a decision that
+read the heads just before the eligible one arrived and one turn taken by
+the other accelerator. The checker
+(``ytd_scheduler_progress_proof_checker``) computes ``B`` from ``STREAM_W``
+and ``NUM_ACCS``, and takes ``D`` as a parameter.
+
+The checker counts, for each accelerator, the cycles in a row in which all
+of the following hold, and fails when the count passes ``B``:
+
+- the accelerator's turn conditions hold (``ENABLE``, no flush, a job
+  credit, a free job slot and dispatch queue room), and its cell credit
+  counter covers every head eligible for it,
+- a head is eligible for it (model in ``ACC_AFFINITY``, cells within
+  ``ACC_CELLS``, not taken by the commit on the bus) whose class has a
+  nonzero ``CLASS_WEIGHT`` at least the head's cells and the largest tile
+  dispatched from the class since reset,
+- no head is to be dropped, in this cycle or the two before,
+- ``ENABLE``, ``ACC_AFFINITY``, ``ACC_CELLS``, ``CLASS_WEIGHT`` and
+  ``LATE_DROP`` have not changed for ``16 + D`` cycles,
+- no dispatch is on the commit bus.
+
+In simulation the count runs only in cycles that meet all of these
+conditions, so a bench with quanta below its tile sizes, or with
+accelerators that hold few credits, gives the checker little to count. How
+many cycles of each bench it counts was not measured.
+
+The bound is on dispatches of the fabric, not on the wait of one head. A
+head of a class whose deficit is below zero can wait while other classes
+take their share, and with a quantum smaller than the class's tiles every
+missing quantum costs one more decision. Neither is bounded here.
+
+Within 18 cycles from reset the proof reaches windows that start up to
+four cycles after reset, with the pipeline holding only the decisions of
+those first cycles. It does not reach a window that starts after a long
+history of dispatches and deficits.
+
+Record order
+~~~~~~~~~~~~
+
+The requirement that each record follows every B response of its frame is
+checked in two halves, each bounded, that are put together by argument. The
+sequencer and the writer's outstanding table were not tried in one proof,
+because the sequencer alone takes 135 s to reach the first cycle in which a
+record can leave. The halves are:
+
+- ``outstanding`` (writer): a tile outcome goes to the sequencer only after
+  the B of every burst pushed before it.
+- ``records`` (sequencer): a record leaves only when every write of its
+  frame that passed the frame check has its tile outcome.
+
+A write of a frame is counted from its accepted frame check, so each of its
+bursts is pushed after that check and its outcome comes after their B
+responses. A record that waits for every outcome of its frame therefore
+follows every B of the frame's accepted results. The argument relies on the
+writer checking the frame before it pushes a burst, which neither proof
+shows.
+
+A record leaves at the earliest 21 cycles after reset, because its bitmap is
+read in 8 steps after it starts. Within the 22 cycles of ``records`` only
+the first record of a stream can leave, so the proof shows that record
+waits for its frame's outcomes but never compares two records. Frame order
+between records is checked only by the assertion in simulation, where the
+checker follows one stream drawn at reset.
+
+``make formal`` took 191 s with every proof above except ``cells``, and
+79 s with ``cells`` but without ``progress`` and ``records``, each on a
+machine shared with other jobs. ``progress`` (149 s), ``records`` (135 s)
+and ``cells`` (about 95 s) take most of it, and each of them spends nearly
+all its time in the last two or three cycles of its depth. Each added cycle
+of depth roughly doubles their time, so none can go much deeper without
+making the target several times longer.
 
 Not yet proved:
 
@@ -905,11 +1031,11 @@ Not yet proved:
   or the reclaim job queue to exactly one follower, which the ``cells``
   proof assumes. The queue manager is not in that proof.
 - the ``cells`` property past 28 cycles.
-- progress of the scheduler, that an eligible head with a ready
-  accelerator is committed within a stated bound.
-- record order, that the records of a stream leave in frame order, each
-  after every B response of its frame. Only the writer's half is proved
-  (``outstanding``), and the frame sequencer is not.
+- progress of the scheduler beyond 18 cycles from reset, and the wait of
+  one head under the class shares.
+- frame order between two records of a stream, which ``records`` does not
+  reach within its depth, and record order over the sequencer and the
+  writer together, which is put together by argument (Record order above).
 
 Mutants
 -------
