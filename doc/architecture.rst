@@ -307,10 +307,10 @@ stages, counted from the turn in cycle ``t``, are:
        late and drop flags)
    * - ``t + 2``
      - leaf: eligibility per class, the estimate subtracted in three parts
-       and the parts joined into the slack key and its saturation flag
+       and the parts joined into one unsigned rank per head
    * - ``t + 3`` to ``t + 7``
      - four 32-way min-trees, one comparator level per stage, each giving a
-       winner and a runner-up
+       winner and a runner-up by stream number
    * - ``t + 8``
      - winner fetch: tile fields of both candidates of each class, their
        check against the head file and the commit on the bus, the charge
@@ -328,9 +328,8 @@ beside it. We keep that loop to one carry chain:
 
 - The winner fetch adds up everything a dispatch adds besides the deficit
   itself (the quantum less the cells, the ceiling less the cells, and the
-  terms of the flags listed below), for both candidates, from the cells
-  carried through the trees. The weights pass two registers, so these terms
-  and the deficit update see the same weight.
+  terms of the flags listed below), for both candidates. The weights pass
+  two registers, so these terms and the deficit update see the same weight.
 - Every sum in the update then has two terms and is a carry-select sum of
   half width. A sign taken from the sum less one replaces the zero detect.
 - The sums of the two candidates are kept apart, so the late choice between
@@ -340,6 +339,12 @@ beside it. We keep that loop to one carry chain:
 - The cell credits are read one cycle early, so their compare runs beside
   the candidate checks. Only a credit return or a flush can change them in
   that cycle, and neither lets a tile exceed its credits.
+- The class served is found as a one-hot mask from the classes ahead of
+  each class in the turn, which depend on the last class served alone. Each
+  class then has its own dispatch select, and that select is the last mux
+  in front of its deficit.
+- The accelerator of the check stage is also held one-hot, so its turn
+  conditions are picked by an AND-OR.
 
 The flag "positive once the quantum is added" is read by the next decision,
 which adds the quantum of the next cycle. By Decision timing that quantum is
@@ -381,13 +386,30 @@ from the quantum being added would go stale for one decision after every
 ``CLASS_WEIGHT`` write, and that decision could serve a class whose deficit
 after the quantum step is not positive.
 
-The slack arithmetic follows the same rule. ``deadline - now`` is formed in
-halves with the upper half for both borrows, and the estimate is subtracted
-in three parts with the middle and top parts for both borrows, which the
-borrows then pick. The trees compare bytes and carry a saturation flag
-beside the key, so no stage holds more than a 16-bit chain. Synthesis builds each sum for the clock it sees, and
-that clock is relaxed when another unit misses it, so we keep the stages
-short by construction rather than by the adders it chooses. The commit checks the candidates once more against the commit on
+The slack arithmetic follows the same rule. The scheduler keeps its own copy
+of ``now`` in a register, loaded each cycle with the port's value plus one,
+so it equals ``now`` in every cycle and the subtractions start at a flop. A
+checker assertion holds the copy to the port, and the register block's
+checker holds the time base to one step a cycle. ``deadline - now`` is
+formed in halves with the upper half for both borrows. The late flag is the
+sign of ``late_time - now``, formed from four byte slices, each for both
+borrows in. The estimate is subtracted in three parts with the middle and
+top parts for both borrows, which the borrows then pick. The leaf stage
+turns the slack and its saturation into one unsigned rank (not saturated,
+then the slack with its sign bit inverted, all zero when saturated), and an
+empty leaf ranks above every head, so each tree node holds a single
+byte-wise compare and no stage holds more than a 16-bit chain. Synthesis
+builds each sum for the clock it sees, and that clock is relaxed when
+another unit misses it, so we keep the stages short by construction rather
+than by the adders it chooses.
+
+The trees carry the stream number alone, which keeps the load on each
+node's select small. The tags and cells of the leaves pass beside the trees
+in a five-stage line shared by the four classes, and the root of each tree
+keeps its winner and runner-up as one-hot streams. These pick the tags for
+the winner fetch and, through a second copy, the cells for the charge terms.
+
+The commit checks the candidates once more against the commit on
 the bus and the drop flags, and the accelerator against its credits. A
 decision that fails costs that accelerator one turn, and a winner that does
 not fit the current cell credits makes the accelerator take nothing in that

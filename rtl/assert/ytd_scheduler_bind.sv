@@ -15,6 +15,7 @@ bind ytd_scheduler ytd_scheduler_checker #(
     .frame_closed    (status.frame_closed),
     .late_drop       (late_drop),
     .now             (cfg.now),
+    .time_now        (time_now),
     .drop_room       (head.drop_room),
     .commit_valid    (commit.valid),
     .commit_drop     (commit.drop),

@@ -19,6 +19,7 @@ module ytd_scheduler_checker
     input logic  [NUM_CONTEXTS-1:0]                   frame_closed,
     input logic  [ NUM_STREAMS-1:0]                   late_drop,
     input time_t                                      now,
+    input time_t                                      time_now,
     input logic                                       drop_room,
 
     // COMMIT
@@ -225,6 +226,11 @@ module ytd_scheduler_checker
     $error(
         "class %0d charged from a deficit of %0d", $sampled(commit_class), $sampled(charged_from)
     );
+
+  // The local time must track the time base, which counts up by one from reset
+  a_time_copy :
+  assert property (@(posedge clk) disable iff (!rst_n) time_now == now)
+  else $error("local time %0h differs from now %0h", time_now, now);
 
   a_deficit_copy :
   assert property (@(posedge clk) disable iff (!rst_n) started |-> deficit_copy == deficit)

@@ -48,9 +48,66 @@ module ytd_scheduler
   logic [NUM_STREAMS-1:0][REMAIN_HALF_W-1:0] snap_remain_high;
   logic [NUM_STREAMS-1:0][REMAIN_HALF_W-1:0] snap_remain_high_less;  // less one
 
+  // Local time
+  // The copy is loaded from the port one cycle ahead and equals cfg.now in every cycle, because the
+  // time base counts up by one from reset. The subtractions below then start at a flop, and the
+  // port drives one incrementer, split in halves like the subtractions.
+  time_t time_now;
+  (* keep *) logic time_carry;  // lower half all ones
+
+  assign time_carry = &cfg.now[REMAIN_HALF_W-1:0];
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      time_now <= cfg.now;
+    end else begin
+      time_now[REMAIN_HALF_W-1:0] <= cfg.now[REMAIN_HALF_W-1:0] + 1'b1;
+      time_now[TIME_W-1:REMAIN_HALF_W] <= cfg.now[TIME_W-1:REMAIN_HALF_W] + time_carry;
+    end
+  end
+
+  // Late test
+  // The sign of late_time - now is found from four slices of a quarter each, every slice for both
+  // borrows in, and the borrows then pick along the slices. The slices are kept whole so that
+  // synthesis cannot fold them back into one 32-bit ripple chain.
+  localparam int unsigned LATE_SLICES = 4;
+  localparam int unsigned SLICE_W = TIME_W / LATE_SLICES;
+
+  (* keep *) logic [NUM_STREAMS-1:0][LATE_SLICES-1:0] late_out;  // borrow or sign, no borrow in
+  (* keep *) logic [NUM_STREAMS-1:0][LATE_SLICES-1:0] late_out_less;  // with a borrow in
+
   for (genvar stream = 0; stream < NUM_STREAMS; stream++) begin : g_head_state
-    assign late_drop[stream]   = cfg.stream_cfg[stream].late_drop;
-    assign head_late[stream]   = $signed(head.head[stream].late_time - cfg.now) < 0;
+    for (genvar slice = 0; slice < LATE_SLICES; slice++) begin : g_slice
+      logic [SLICE_W-1:0] late_part;
+      logic [SLICE_W-1:0] now_part;
+      logic [SLICE_W:0] difference;
+      logic [SLICE_W:0] difference_less;
+
+      assign late_part = head.head[stream].late_time[slice*SLICE_W+:SLICE_W];
+      assign now_part = time_now[slice*SLICE_W+:SLICE_W];
+      assign difference = {1'b0, late_part} - {1'b0, now_part};
+      assign difference_less = {1'b0, late_part} + {1'b1, ~now_part};
+
+      // the top slice gives the sign, the others their borrow
+      if (slice == LATE_SLICES - 1) begin : g_sign
+        assign late_out[stream][slice] = difference[SLICE_W-1];
+        assign late_out_less[stream][slice] = difference_less[SLICE_W-1];
+      end else begin : g_borrow
+        assign late_out[stream][slice] = difference[SLICE_W];
+        assign late_out_less[stream][slice] = difference_less[SLICE_W];
+      end
+    end
+
+    always_comb begin
+      logic borrow;
+      borrow = 1'b0;
+      for (int slice = 0; slice < LATE_SLICES; slice++) begin
+        borrow = borrow ? late_out_less[stream][slice] : late_out[stream][slice];
+      end
+      head_late[stream] = borrow;
+    end
+
+    assign late_drop[stream] = cfg.stream_cfg[stream].late_drop;
     assign head_closed[stream] = status.frame_closed[head.head[stream].frame_context];
   end
 
@@ -76,11 +133,11 @@ module ytd_scheduler
       snap_cells[stream] <= head.head[stream].cells;
       snap_class[stream] <= head.head[stream].tile_class;
       snap_remain_low[stream] <= {1'b0, head.head[stream].deadline[REMAIN_HALF_W-1:0]}
-          - {1'b0, cfg.now[REMAIN_HALF_W-1:0]};
+          - {1'b0, time_now[REMAIN_HALF_W-1:0]};
       snap_remain_high[stream] <= head.head[stream].deadline[TIME_W-1:REMAIN_HALF_W]
-          - cfg.now[TIME_W-1:REMAIN_HALF_W];
+          - time_now[TIME_W-1:REMAIN_HALF_W];
       snap_remain_high_less[stream] <= head.head[stream].deadline[TIME_W-1:REMAIN_HALF_W]
-          + ~cfg.now[TIME_W-1:REMAIN_HALF_W];
+          + ~time_now[TIME_W-1:REMAIN_HALF_W];
     end
   end
 
@@ -94,11 +151,14 @@ module ytd_scheduler
   logic finish;
   acc_t finish_acc;
 
+  logic [NUM_ACCS-1:0] turn_open;  // turn conditions other than a decision in the pipeline
+
   for (genvar acc = 0; acc < NUM_ACCS; acc++) begin : g_ready
     assign acc_enable[acc] = cfg.acc_cfg[acc].enable;
-    assign ready[acc] = acc_enable[acc] && !acc_status.flushing[acc]
+    assign turn_open[acc] = acc_enable[acc] && !acc_status.flushing[acc]
         && (acc_status.job_credits[acc] != '0) && acc_status.slot_free[acc]
-        && acc_status.queue_room[acc] && !busy[acc];
+        && acc_status.queue_room[acc];
+    assign ready[acc] = turn_open[acc] && !busy[acc];
   end
 
   always_comb begin
@@ -179,8 +239,7 @@ module ytd_scheduler
   logic leaf_stage_valid;
   acc_t leaf_stage_acc;
   logic [NUM_CLASSES-1:0][NUM_STREAMS-1:0] leaf_valid;
-  logic [NUM_STREAMS-1:0] leaf_saturated;
-  logic [NUM_STREAMS-1:0][TIME_W-1:0] leaf_key;
+  logic [NUM_STREAMS-1:0][TIME_W:0] leaf_order;  // not saturated, then the slack biased unsigned
   tag_t [NUM_STREAMS-1:0] leaf_tag;
   tile_cells_t [NUM_STREAMS-1:0] leaf_cells;
   (* keep *) slack_parts_t [NUM_STREAMS-1:0] slack_parts;
@@ -238,11 +297,13 @@ module ytd_scheduler
     end
   end
 
+  // A saturated slack sits at the floor of the signed range and ties with every other saturated
+  // one, so its key bits are cleared.
   always_ff @(posedge clk) begin
     leaf_stage_acc <= mark_acc;
     for (int stream = 0; stream < NUM_STREAMS; stream++) begin
-      leaf_saturated[stream] <= saturated[stream];
-      leaf_key[stream] <= slack[stream];
+      leaf_order[stream] <= saturated[stream] ? '0
+          : {1'b1, !slack[stream][TIME_W-1], slack[stream][TIME_W-2:0]};
       leaf_tag[stream] <= snap_tag[stream];
       leaf_cells[stream] <= snap_cells[stream];
     end
@@ -250,34 +311,68 @@ module ytd_scheduler
 
   // CLASS MIN-TREES
   // Each tree also gives the runner-up, which a decision takes when an earlier decision still in
-  // the pipeline took the winner.
+  // the pipeline took the winner. The trees carry the stream number alone. The tags and cells of
+  // the leaves pass beside them in one line shared by the classes, and the winners pick theirs at
+  // the end, which keeps the select fan-out of every tree node small.
   logic [NUM_CLASSES-1:0] winner_valid;
   stream_t [NUM_CLASSES-1:0] winner_stream;
   tag_t [NUM_CLASSES-1:0] winner_tag;
   tile_cells_t [NUM_CLASSES-1:0] winner_cells;
   logic [NUM_CLASSES-1:0] runner_valid;
   stream_t [NUM_CLASSES-1:0] runner_stream;
+  logic [NUM_CLASSES-1:0][NUM_STREAMS-1:0] winner_select;
+  logic [NUM_CLASSES-1:0][NUM_STREAMS-1:0] runner_select;
+  logic [NUM_CLASSES-1:0][NUM_STREAMS-1:0] winner_charge_select;
+  logic [NUM_CLASSES-1:0][NUM_STREAMS-1:0] runner_charge_select;
   tag_t [NUM_CLASSES-1:0] runner_tag;
   tile_cells_t [NUM_CLASSES-1:0] runner_cells;
+  tag_t [TREE_STAGES-1:0][NUM_STREAMS-1:0] tree_tag;
+  tile_cells_t [TREE_STAGES-1:0][NUM_STREAMS-1:0] tree_cells;
+
+  always_ff @(posedge clk) begin
+    tree_tag <= {tree_tag[TREE_STAGES-2:0], leaf_tag};
+    tree_cells <= {tree_cells[TREE_STAGES-2:0], leaf_cells};
+  end
 
   for (genvar class_index = 0; class_index < NUM_CLASSES; class_index++) begin : g_tree
     ytd_scheduler_min_tree u_tree (
         .clk           (clk),
         .rst_n         (rst_n),
         .leaf_valid    (leaf_valid[class_index]),
-        .leaf_saturated(leaf_saturated),
-        .leaf_key      (leaf_key),
-        .leaf_tag      (leaf_tag),
-        .leaf_cells    (leaf_cells),
+        .leaf_order    (leaf_order),
         .winner_valid  (winner_valid[class_index]),
         .winner_stream (winner_stream[class_index]),
-        .winner_tag    (winner_tag[class_index]),
-        .winner_cells  (winner_cells[class_index]),
+        .winner_select (winner_select[class_index]),
+        .winner_charge_select(winner_charge_select[class_index]),
         .runner_valid  (runner_valid[class_index]),
         .runner_stream (runner_stream[class_index]),
-        .runner_tag    (runner_tag[class_index]),
-        .runner_cells  (runner_cells[class_index])
+        .runner_select (runner_select[class_index]),
+        .runner_charge_select(runner_charge_select[class_index])
     );
+  end
+
+  // one-hot picks, which keep the stream decode off the charge sums
+  always_comb begin
+    winner_tag = '0;
+    winner_cells = '0;
+    runner_tag = '0;
+    runner_cells = '0;
+    for (int class_index = 0; class_index < NUM_CLASSES; class_index++) begin
+      for (int stream = 0; stream < NUM_STREAMS; stream++) begin
+        if (winner_select[class_index][stream]) begin
+          winner_tag[class_index] |= tree_tag[TREE_STAGES-1][stream];
+        end
+        if (winner_charge_select[class_index][stream]) begin
+          winner_cells[class_index] |= tree_cells[TREE_STAGES-1][stream];
+        end
+        if (runner_select[class_index][stream]) begin
+          runner_tag[class_index] |= tree_tag[TREE_STAGES-1][stream];
+        end
+        if (runner_charge_select[class_index][stream]) begin
+          runner_cells[class_index] |= tree_cells[TREE_STAGES-1][stream];
+        end
+      end
+    end
   end
 
   // decision and accelerator carried beside the trees and the winner fetch
@@ -525,9 +620,9 @@ module ytd_scheduler
   logic [NUM_CLASSES-1:0] candidates;
   logic [NUM_CLASSES-1:0] grow;
   logic adding;
-  logic served_found;
+  logic [NUM_CLASSES-1:0][NUM_CLASSES-1:0] passed;  // by class, the classes ahead of it in the turn
+  logic [NUM_CLASSES-1:0] serve;  // one-hot of the class served
   class_t served;
-  class_t candidate;
 
   assign check_valid = carry_valid[CARRY_STAGES-1];
   assign check_acc = carry_acc[CARRY_STAGES-1];
@@ -628,18 +723,27 @@ module ytd_scheduler
   end
 
   // Round robin after the class served last
+  // The classes ahead of each class in the turn come from last_class alone, so a class is served
+  // by a mask test on the candidates, and the deficit update needs no encoded class number.
+  always_comb begin
+    for (int class_index = 0; class_index < NUM_CLASSES; class_index++) begin
+      for (int other = 0; other < NUM_CLASSES; other++) begin
+        passed[class_index][other] = class_t'(other - 32'(last_class) - 1)
+            < class_t'(class_index - 32'(last_class) - 1);
+      end
+    end
+  end
+
   always_comb begin
     adding = check_valid && ((found & positive) == '0);
     grow = adding ? backlog : '0;
     candidates = adding ? (found & grown_positive) : (found & positive);
 
-    served_found = 1'b0;
     served = '0;
-    for (int offset = NUM_CLASSES; offset >= 1; offset--) begin
-      candidate = last_class + class_t'(offset);
-      if (candidates[candidate]) begin
-        served_found = 1'b1;
-        served = candidate;
+    for (int class_index = 0; class_index < NUM_CLASSES; class_index++) begin
+      serve[class_index] = candidates[class_index] && ((passed[class_index] & candidates) == '0);
+      if (serve[class_index]) begin
+        served = class_t'(class_index);
       end
     end
   end
@@ -716,18 +820,22 @@ module ytd_scheduler
   candidate_t [NUM_CLASSES-1:0] class_pick;
   logic [NUM_CLASSES-1:0] class_usable;
   logic dispatch;
+  logic [NUM_CLASSES-1:0] dispatch_class;
   logic [CELL_COUNT_W-1:0] check_credits;
 
   // The cell credits are taken one cycle ahead, so the compare runs beside the candidate checks.
   // The accelerator has no other decision in flight, so only a credit return or a flush changes
   // them in that cycle. A return only adds, and a flush blocks the dispatch at the check.
+  // The accelerator is also held one-hot, so the turn conditions of the check stage are picked by
+  // an AND-OR and the accelerator number does not fan out into the dispatch path.
+  logic [NUM_ACCS-1:0] check_select;
+
   always_ff @(posedge clk) begin
     check_credits <= acc_status.cell_credits[carry_acc[CARRY_STAGES-2]];
+    check_select <= NUM_ACCS'(1) << carry_acc[CARRY_STAGES-2];
   end
 
-  assign acc_usable = (acc_status.job_credits[check_acc] != '0) && acc_status.slot_free[check_acc]
-      && !acc_status.flushing[check_acc] && acc_enable[check_acc]
-      && acc_status.queue_room[check_acc];
+  assign acc_usable = (check_select & turn_open) != '0;
 
   // A head that held its tag at the winner fetch holds it here unless the commit on the bus takes
   // it, because the head file changes a valid head only at a dequeue. So only that commit and the
@@ -749,7 +857,8 @@ module ytd_scheduler
         && (CELL_COUNT_W'(class_second[class_index].cells) <= check_credits);
   end
 
-  assign dispatch = served_found && class_usable[served] && acc_usable && !drop_go;
+  assign dispatch_class = serve & class_usable & {NUM_CLASSES{acc_usable && !drop_go}};
+  assign dispatch = dispatch_class != '0;
 
   assign finish = check_valid;
   assign finish_acc = check_acc;
@@ -797,15 +906,19 @@ module ytd_scheduler
       last_class <= class_t'(NUM_CLASSES - 1);
     end else begin
       for (int class_index = 0; class_index < NUM_CLASSES; class_index++) begin
+        balance_t charged;
+        balance_t idle;
         balance_t next;
+
+        // A dispatched class is always backlogged, so the dispatch is the last select
+        charged = grow[class_index] ? grown_charged[class_index][use_second[class_index]]
+            : keep_charged[class_index][use_second[class_index]];
         if (!backlog[class_index]) begin
-          next = cleared[class_index];
-        end else if (dispatch && (served == class_t'(class_index))) begin
-          next = grow[class_index] ? grown_charged[class_index][use_second[class_index]]
-              : keep_charged[class_index][use_second[class_index]];
+          idle = cleared[class_index];
         end else begin
-          next = grow[class_index] ? grown[class_index] : keep[class_index];
+          idle = grow[class_index] ? grown[class_index] : keep[class_index];
         end
+        next = dispatch_class[class_index] ? charged : idle;
         deficit[class_index] <= next.value;
         deficit_copy[class_index] <= next.value;
         positive[class_index] <= next.positive;

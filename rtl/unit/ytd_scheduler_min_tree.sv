@@ -1,39 +1,39 @@
-// Pipelined 32-way minimum and runner-up of signed keys, one comparator level per stage, ties to the lower stream.
+// Pipelined 32-way minimum and runner-up of the scheduler's leaf ranks, one comparator level per stage, ties to the lower stream.
 module ytd_scheduler_min_tree
   import ytd_pkg::*;
-(
+#(
+    parameter int unsigned ORDER_W = TIME_W + 1
+) (
     input logic clk,
     input logic rst_n,
 
-    input logic        [NUM_STREAMS-1:0]             leaf_valid,
-    input logic        [NUM_STREAMS-1:0]             leaf_saturated,
-    input logic        [NUM_STREAMS-1:0][TIME_W-1:0] leaf_key,
-    input tag_t        [NUM_STREAMS-1:0]             leaf_tag,
-    input tile_cells_t [NUM_STREAMS-1:0]             leaf_cells,
+    input logic [NUM_STREAMS-1:0]              leaf_valid,
+    input logic [NUM_STREAMS-1:0][ORDER_W-1:0] leaf_order,  // smaller is taken first
 
-    output logic        winner_valid,
-    output stream_t     winner_stream,
-    output tag_t        winner_tag,
-    output tile_cells_t winner_cells,
-    output logic        runner_valid,
-    output stream_t     runner_stream,
-    output tag_t        runner_tag,
-    output tile_cells_t runner_cells
+    output logic                   winner_valid,
+    output stream_t                winner_stream,
+    output logic [NUM_STREAMS-1:0] winner_select,  // one-hot of winner_stream
+    output logic [NUM_STREAMS-1:0] winner_charge_select,  // a copy of it
+    output logic                   runner_valid,
+    output stream_t                runner_stream,
+    output logic [NUM_STREAMS-1:0] runner_select,
+    output logic [NUM_STREAMS-1:0] runner_charge_select
 );
 
-  // A saturated key sits at the floor of the signed range. Its key bits are not used, and two of
-  // them tie.
+  // An invalid entry ranks above every valid one, so a comparison is one unsigned compare of the
+  // rank. Entries of equal rank keep the lower one, which is the lower stream.
+  localparam int unsigned RANK_W = ORDER_W + 1;
+  localparam int unsigned GROUP_W = 8;
+  localparam int unsigned GROUPS = (RANK_W + GROUP_W - 1) / GROUP_W;
+
   typedef struct packed {
-    logic valid;
-    logic saturated;
-    logic [TIME_W-1:0] key;
+    logic invalid;
+    logic [ORDER_W-1:0] order;
   } rank_t;
 
   typedef struct packed {
     rank_t rank;
     stream_t stream;
-    tag_t tag;
-    tile_cells_t cells;
   } entry_t;
 
   typedef struct packed {
@@ -41,32 +41,26 @@ module ytd_scheduler_min_tree
     entry_t second;
   } node_t;
 
-  localparam int unsigned BYTES = TIME_W / 8;
+  localparam entry_t EMPTY = '{rank: '{invalid: 1'b1, order: '0}, stream: '0};
 
-  // Signed compare as unsigned with the sign bits inverted, byte by byte, so each stage holds an
-  // 8-bit chain and a short priority term rather than a full-width chain.
-  function automatic logic key_less(input logic [TIME_W-1:0] upper_key,
-                                    input logic [TIME_W-1:0] lower_key);
-    logic [TIME_W-1:0] upper_biased;
-    logic [TIME_W-1:0] lower_biased;
-    logic [BYTES-1:0] below;
-    logic [BYTES-1:0] equal;
-
-    upper_biased = upper_key ^ {1'b1, {(TIME_W - 1) {1'b0}}};
-    lower_biased = lower_key ^ {1'b1, {(TIME_W - 1) {1'b0}}};
-    for (int index = 0; index < BYTES; index++) begin
-      below[index] = upper_biased[8*index+:8] < lower_biased[8*index+:8];
-      equal[index] = upper_biased[8*index+:8] == lower_biased[8*index+:8];
-    end
-    key_less = 1'b0;
-    for (int index = 0; index < BYTES; index++) begin
-      key_less = below[index] || (equal[index] && key_less);
-    end
-  endfunction
-
+  // Compared group by group, so each stage holds an 8-bit chain and a short priority term rather
+  // than a full-width chain
   function automatic logic less(input rank_t upper, input rank_t lower);
-    less = upper.valid && (!lower.valid || (upper.saturated ? !lower.saturated
-        : !lower.saturated && key_less(upper.key, lower.key)));
+    logic [GROUPS*GROUP_W-1:0] upper_bits;
+    logic [GROUPS*GROUP_W-1:0] lower_bits;
+    logic [GROUPS-1:0] below;
+    logic [GROUPS-1:0] equal;
+
+    upper_bits = (GROUPS * GROUP_W)'(upper);
+    lower_bits = (GROUPS * GROUP_W)'(lower);
+    for (int index = 0; index < GROUPS; index++) begin
+      below[index] = upper_bits[GROUP_W*index+:GROUP_W] < lower_bits[GROUP_W*index+:GROUP_W];
+      equal[index] = upper_bits[GROUP_W*index+:GROUP_W] == lower_bits[GROUP_W*index+:GROUP_W];
+    end
+    less = 1'b0;
+    for (int index = 0; index < GROUPS; index++) begin
+      less = below[index] || (equal[index] && less);
+    end
   endfunction
 
   // Heap order: node 1 is the winner, node n has children 2n and 2n+1, the leaves sit at 32 to 63.
@@ -75,12 +69,10 @@ module ytd_scheduler_min_tree
   for (genvar leaf = 0; leaf < NUM_STREAMS; leaf++) begin : g_leaf
     assign node[NUM_STREAMS+leaf] = '{
             first: '{
-                rank: '{valid: leaf_valid[leaf], saturated: leaf_saturated[leaf], key: leaf_key[leaf]},
-                stream: stream_t'(leaf),
-                tag: leaf_tag[leaf],
-                cells: leaf_cells[leaf]
+                rank: '{invalid: !leaf_valid[leaf], order: leaf_order[leaf]},
+                stream: stream_t'(leaf)
             },
-            second: '0
+            second: EMPTY
         };
   end
 
@@ -88,6 +80,7 @@ module ytd_scheduler_min_tree
   for (genvar index = 1; index < NUM_STREAMS; index++) begin : g_node
     node_t lower;
     node_t upper;
+    node_t merged;
     logic  take_upper;
     logic  upper_before_lower_second;
     logic  upper_second_before_lower;
@@ -98,30 +91,43 @@ module ytd_scheduler_min_tree
     assign upper_before_lower_second = less(upper.first.rank, lower.second.rank);
     assign upper_second_before_lower = less(upper.second.rank, lower.first.rank);
 
-    always_ff @(posedge clk) begin
-      if (!rst_n) begin
-        node[index] <= '0;
-      end else if (take_upper) begin
-        node[index] <= '{
+    assign merged = take_upper ? '{
             first: upper.first,
             second: upper_second_before_lower ? upper.second : lower.first
-        };
-      end else begin
-        node[index] <= '{
+        } : '{
             first: lower.first,
             second: upper_before_lower_second ? upper.first : lower.second
         };
+
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        node[index] <= '{first: EMPTY, second: EMPTY};
+      end else begin
+        node[index] <= merged;
       end
+    end
+
+    // The root also keeps its streams one-hot, for the fetches that follow the tree. The copies
+    // serve the charge sums alone, which halves the load on each select.
+    if (index == 1) begin : g_root
+      (* keep *) logic [NUM_STREAMS-1:0] winner_copy;
+      (* keep *) logic [NUM_STREAMS-1:0] runner_copy;
+
+      always_ff @(posedge clk) begin
+        winner_select <= NUM_STREAMS'(1) << merged.first.stream;
+        runner_select <= NUM_STREAMS'(1) << merged.second.stream;
+        winner_copy <= NUM_STREAMS'(1) << merged.first.stream;
+        runner_copy <= NUM_STREAMS'(1) << merged.second.stream;
+      end
+
+      assign winner_charge_select = winner_copy;
+      assign runner_charge_select = runner_copy;
     end
   end
 
-  assign winner_valid  = node[1].first.rank.valid;
+  assign winner_valid  = !node[1].first.rank.invalid;
   assign winner_stream = node[1].first.stream;
-  assign winner_tag    = node[1].first.tag;
-  assign winner_cells  = node[1].first.cells;
-  assign runner_valid  = node[1].second.rank.valid;
+  assign runner_valid  = !node[1].second.rank.invalid;
   assign runner_stream = node[1].second.stream;
-  assign runner_tag    = node[1].second.tag;
-  assign runner_cells  = node[1].second.cells;
 
 endmodule
