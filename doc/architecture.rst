@@ -307,7 +307,7 @@ stages, counted from the turn in cycle ``t``, are:
        late and drop flags)
    * - ``t + 2``
      - leaf: eligibility per class, the estimate subtracted in three parts
-       and the parts joined into one unsigned rank per head
+       and the parts joined into the slack key and its saturation flag
    * - ``t + 3`` to ``t + 7``
      - four 32-way min-trees, one comparator level per stage, each giving a
        winner and a runner-up by stream number
@@ -394,20 +394,23 @@ checker holds the time base to one step a cycle. ``deadline - now`` is
 formed in halves with the upper half for both borrows. The late flag is the
 sign of ``late_time - now``, formed from four byte slices, each for both
 borrows in. The estimate is subtracted in three parts with the middle and
-top parts for both borrows, which the borrows then pick. The leaf stage
-turns the slack and its saturation into one unsigned rank (not saturated,
-then the slack with its sign bit inverted, all zero when saturated), and an
-empty leaf ranks above every head, so each tree node holds a single
-byte-wise compare and no stage holds more than a 16-bit chain. Synthesis
+top parts for both borrows, which the borrows then pick. The trees rank each
+entry by one unsigned number (invalid, then not saturated, then the slack
+with its sign bit inverted), so each node holds a single byte-wise compare
+and no stage holds more than a 16-bit chain. Saturated slacks must tie, so
+the first tree level clears their key bits as it stores them and compares
+the leaves with a tie term instead. The clear then runs beside that compare
+and not after the slack sums, whose saturation flag comes last. Synthesis
 builds each sum for the clock it sees, and that clock is relaxed when
 another unit misses it, so we keep the stages short by construction rather
 than by the adders it chooses.
 
 The trees carry the stream number alone, which keeps the load on each
 node's select small. The tags and cells of the leaves pass beside the trees
-in a five-stage line shared by the four classes, and the root of each tree
-keeps its winner and runner-up as one-hot streams. These pick the tags for
-the winner fetch and, through a second copy, the cells for the charge terms.
+in a line shared by the four classes. The root of each tree looks up the
+cells of its four inputs beside its compares and registers those of the
+winner and the runner-up, so the charge terms start at a register. It also
+keeps both streams one-hot, and these pick the tags for the winner fetch.
 
 The commit checks the candidates once more against the commit on
 the bus and the drop flags, and the accelerator against its credits. A

@@ -239,7 +239,8 @@ module ytd_scheduler
   logic leaf_stage_valid;
   acc_t leaf_stage_acc;
   logic [NUM_CLASSES-1:0][NUM_STREAMS-1:0] leaf_valid;
-  logic [NUM_STREAMS-1:0][TIME_W:0] leaf_order;  // not saturated, then the slack biased unsigned
+  logic [NUM_STREAMS-1:0] leaf_saturated;
+  logic [NUM_STREAMS-1:0][TIME_W-1:0] leaf_key;
   tag_t [NUM_STREAMS-1:0] leaf_tag;
   tile_cells_t [NUM_STREAMS-1:0] leaf_cells;
   (* keep *) slack_parts_t [NUM_STREAMS-1:0] slack_parts;
@@ -297,13 +298,11 @@ module ytd_scheduler
     end
   end
 
-  // A saturated slack sits at the floor of the signed range and ties with every other saturated
-  // one, so its key bits are cleared.
   always_ff @(posedge clk) begin
     leaf_stage_acc <= mark_acc;
     for (int stream = 0; stream < NUM_STREAMS; stream++) begin
-      leaf_order[stream] <= saturated[stream] ? '0
-          : {1'b1, !slack[stream][TIME_W-1], slack[stream][TIME_W-2:0]};
+      leaf_saturated[stream] <= saturated[stream];
+      leaf_key[stream] <= slack[stream];
       leaf_tag[stream] <= snap_tag[stream];
       leaf_cells[stream] <= snap_cells[stream];
     end
@@ -311,9 +310,10 @@ module ytd_scheduler
 
   // CLASS MIN-TREES
   // Each tree also gives the runner-up, which a decision takes when an earlier decision still in
-  // the pipeline took the winner. The trees carry the stream number alone. The tags and cells of
-  // the leaves pass beside them in one line shared by the classes, and the winners pick theirs at
-  // the end, which keeps the select fan-out of every tree node small.
+  // the pipeline took the winner. The trees carry the stream number alone, which keeps the select
+  // fan-out of every tree node small. The tags and cells of the leaves pass beside them in one
+  // line shared by the classes. The roots look up the cells of their inputs, and the tags are
+  // picked one-hot after the roots.
   logic [NUM_CLASSES-1:0] winner_valid;
   stream_t [NUM_CLASSES-1:0] winner_stream;
   tag_t [NUM_CLASSES-1:0] winner_tag;
@@ -322,16 +322,20 @@ module ytd_scheduler
   stream_t [NUM_CLASSES-1:0] runner_stream;
   logic [NUM_CLASSES-1:0][NUM_STREAMS-1:0] winner_select;
   logic [NUM_CLASSES-1:0][NUM_STREAMS-1:0] runner_select;
-  logic [NUM_CLASSES-1:0][NUM_STREAMS-1:0] winner_charge_select;
-  logic [NUM_CLASSES-1:0][NUM_STREAMS-1:0] runner_charge_select;
   tag_t [NUM_CLASSES-1:0] runner_tag;
   tile_cells_t [NUM_CLASSES-1:0] runner_cells;
   tag_t [TREE_STAGES-1:0][NUM_STREAMS-1:0] tree_tag;
-  tile_cells_t [TREE_STAGES-1:0][NUM_STREAMS-1:0] tree_cells;
+  tile_cells_t [TREE_STAGES-2:0][NUM_STREAMS-1:0] tree_cells;  // up to the root stage
 
   always_ff @(posedge clk) begin
-    tree_tag <= {tree_tag[TREE_STAGES-2:0], leaf_tag};
-    tree_cells <= {tree_cells[TREE_STAGES-2:0], leaf_cells};
+    tree_tag[0] <= leaf_tag;
+    tree_cells[0] <= leaf_cells;
+    for (int stage = 1; stage < TREE_STAGES; stage++) begin
+      tree_tag[stage] <= tree_tag[stage-1];
+      if (stage < TREE_STAGES - 1) begin
+        tree_cells[stage] <= tree_cells[stage-1];
+      end
+    end
   end
 
   for (genvar class_index = 0; class_index < NUM_CLASSES; class_index++) begin : g_tree
@@ -339,37 +343,31 @@ module ytd_scheduler
         .clk           (clk),
         .rst_n         (rst_n),
         .leaf_valid    (leaf_valid[class_index]),
-        .leaf_order    (leaf_order),
+        .leaf_saturated(leaf_saturated),
+        .leaf_key      (leaf_key),
         .winner_valid  (winner_valid[class_index]),
         .winner_stream (winner_stream[class_index]),
+        .root_cells    (tree_cells[TREE_STAGES-2]),
         .winner_select (winner_select[class_index]),
-        .winner_charge_select(winner_charge_select[class_index]),
+        .winner_cells  (winner_cells[class_index]),
         .runner_valid  (runner_valid[class_index]),
         .runner_stream (runner_stream[class_index]),
         .runner_select (runner_select[class_index]),
-        .runner_charge_select(runner_charge_select[class_index])
+        .runner_cells  (runner_cells[class_index])
     );
   end
 
-  // one-hot picks, which keep the stream decode off the charge sums
+  // one-hot tag picks
   always_comb begin
     winner_tag = '0;
-    winner_cells = '0;
     runner_tag = '0;
-    runner_cells = '0;
     for (int class_index = 0; class_index < NUM_CLASSES; class_index++) begin
       for (int stream = 0; stream < NUM_STREAMS; stream++) begin
         if (winner_select[class_index][stream]) begin
           winner_tag[class_index] |= tree_tag[TREE_STAGES-1][stream];
         end
-        if (winner_charge_select[class_index][stream]) begin
-          winner_cells[class_index] |= tree_cells[TREE_STAGES-1][stream];
-        end
         if (runner_select[class_index][stream]) begin
           runner_tag[class_index] |= tree_tag[TREE_STAGES-1][stream];
-        end
-        if (runner_charge_select[class_index][stream]) begin
-          runner_cells[class_index] |= tree_cells[TREE_STAGES-1][stream];
         end
       end
     end

@@ -1,27 +1,29 @@
 // Pipelined 32-way minimum and runner-up of the scheduler's leaf ranks, one comparator level per stage, ties to the lower stream.
 module ytd_scheduler_min_tree
   import ytd_pkg::*;
-#(
-    parameter int unsigned ORDER_W = TIME_W + 1
-) (
+(
     input logic clk,
     input logic rst_n,
 
-    input logic [NUM_STREAMS-1:0]              leaf_valid,
-    input logic [NUM_STREAMS-1:0][ORDER_W-1:0] leaf_order,  // smaller is taken first
+    input logic        [NUM_STREAMS-1:0]             leaf_valid,
+    input logic        [NUM_STREAMS-1:0]             leaf_saturated,
+    input logic        [NUM_STREAMS-1:0][TIME_W-1:0] leaf_key,  // signed slack
+    input tile_cells_t [NUM_STREAMS-1:0] root_cells,  // leaf cells as of the nodes below the root
 
     output logic                   winner_valid,
     output stream_t                winner_stream,
     output logic [NUM_STREAMS-1:0] winner_select,  // one-hot of winner_stream
-    output logic [NUM_STREAMS-1:0] winner_charge_select,  // a copy of it
+    output tile_cells_t            winner_cells,
     output logic                   runner_valid,
     output stream_t                runner_stream,
     output logic [NUM_STREAMS-1:0] runner_select,
-    output logic [NUM_STREAMS-1:0] runner_charge_select
+    output tile_cells_t            runner_cells
 );
 
-  // An invalid entry ranks above every valid one, so a comparison is one unsigned compare of the
-  // rank. Entries of equal rank keep the lower one, which is the lower stream.
+  // The rank of an entry is one unsigned number: invalid, then not saturated, then the slack with
+  // its sign bit inverted. An invalid entry ranks above every valid one, and a saturated one below
+  // every other valid one. Entries of equal rank keep the lower one, which is the lower stream.
+  localparam int unsigned ORDER_W = TIME_W + 1;
   localparam int unsigned RANK_W = ORDER_W + 1;
   localparam int unsigned GROUP_W = 8;
   localparam int unsigned GROUPS = (RANK_W + GROUP_W - 1) / GROUP_W;
@@ -65,11 +67,22 @@ module ytd_scheduler_min_tree
 
   // Heap order: node 1 is the winner, node n has children 2n and 2n+1, the leaves sit at 32 to 63.
   node_t node[1:2*NUM_STREAMS-1];
+  rank_t [NUM_STREAMS-1:0] leaf_rank;  // key bits kept when saturated
 
+  // Saturated slacks tie with each other, so their key bits are cleared before the first level
+  // stores them. That level compares the kept keys with a tie term instead, which keeps the clear
+  // beside its compare rather than ahead of it.
   for (genvar leaf = 0; leaf < NUM_STREAMS; leaf++) begin : g_leaf
+    assign leaf_rank[leaf] = '{
+            invalid: !leaf_valid[leaf],
+            order: {!leaf_saturated[leaf], !leaf_key[leaf][TIME_W-1], leaf_key[leaf][TIME_W-2:0]}
+        };
     assign node[NUM_STREAMS+leaf] = '{
             first: '{
-                rank: '{invalid: !leaf_valid[leaf], order: leaf_order[leaf]},
+                rank: '{
+                    invalid: !leaf_valid[leaf],
+                    order: leaf_saturated[leaf] ? '0 : leaf_rank[leaf].order
+                },
                 stream: stream_t'(leaf)
             },
             second: EMPTY
@@ -87,7 +100,13 @@ module ytd_scheduler_min_tree
 
     assign lower = node[2*index];
     assign upper = node[2*index+1];
-    assign take_upper = less(upper.first.rank, lower.first.rank);
+
+    if (index >= NUM_STREAMS / 2) begin : g_first_level
+      assign take_upper = less(leaf_rank[2*index+1-NUM_STREAMS], leaf_rank[2*index-NUM_STREAMS])
+          && !(leaf_saturated[2*index+1-NUM_STREAMS] && leaf_saturated[2*index-NUM_STREAMS]);
+    end else begin : g_upper_level
+      assign take_upper = less(upper.first.rank, lower.first.rank);
+    end
     assign upper_before_lower_second = less(upper.first.rank, lower.second.rank);
     assign upper_second_before_lower = less(upper.second.rank, lower.first.rank);
 
@@ -107,21 +126,31 @@ module ytd_scheduler_min_tree
       end
     end
 
-    // The root also keeps its streams one-hot, for the fetches that follow the tree. The copies
-    // serve the charge sums alone, which halves the load on each select.
+    // The root also keeps its streams one-hot, for the tag fetch that follows the tree. The cells
+    // of its four inputs are looked up beside the compares and follow the same selects, so the
+    // charge sums after the tree start at a register.
     if (index == 1) begin : g_root
-      (* keep *) logic [NUM_STREAMS-1:0] winner_copy;
-      (* keep *) logic [NUM_STREAMS-1:0] runner_copy;
+      tile_cells_t lower_first_cells;
+      tile_cells_t lower_second_cells;
+      tile_cells_t upper_first_cells;
+      tile_cells_t upper_second_cells;
+
+      assign lower_first_cells  = root_cells[lower.first.stream];
+      assign lower_second_cells = root_cells[lower.second.stream];
+      assign upper_first_cells  = root_cells[upper.first.stream];
+      assign upper_second_cells = root_cells[upper.second.stream];
 
       always_ff @(posedge clk) begin
         winner_select <= NUM_STREAMS'(1) << merged.first.stream;
         runner_select <= NUM_STREAMS'(1) << merged.second.stream;
-        winner_copy <= NUM_STREAMS'(1) << merged.first.stream;
-        runner_copy <= NUM_STREAMS'(1) << merged.second.stream;
+        if (take_upper) begin
+          winner_cells <= upper_first_cells;
+          runner_cells <= upper_second_before_lower ? upper_second_cells : lower_first_cells;
+        end else begin
+          winner_cells <= lower_first_cells;
+          runner_cells <= upper_before_lower_second ? upper_first_cells : lower_second_cells;
+        end
       end
-
-      assign winner_charge_select = winner_copy;
-      assign runner_charge_select = runner_copy;
     end
   end
 
