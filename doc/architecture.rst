@@ -603,8 +603,27 @@ stream's records only.
 Registers
 ---------
 
-The APB4 slave completes each access in two or three cycles. Configuration
-sits in flops and reaches the units through the configuration interface.
+The APB4 slave completes each access in three cycles, with ``pready`` in
+the third. Configuration sits in flops and reaches the units through the
+configuration interface. The access is pipelined as follows:
+
+- The setup edge registers the address and its decode. The small groups
+  (global, class, accelerator, estimate) also register their read word
+  there, from ``paddr``. These words follow ``paddr`` outside an access and
+  hold from the setup edge, so ``psel`` is not on their load enable.
+- The stream and level groups hold most of the configuration. Their whole
+  read mux runs in the access cycle from a registered copy of the address,
+  and ``prdata`` is registered at the end of that cycle.
+- The access cycle also checks a write (mapping, locked stream registers,
+  the tile limit on ``ENABLE``) and merges its bytes. The checked write is
+  registered and applied one cycle later, at the end of the cycle with
+  ``pready``, which keeps the check off the load enables of the
+  configuration flops. The next access reads at its setup edge, one cycle
+  later at the earliest, so it sees the write.
+- A ``LEVEL_GRID`` write passes its grid to the tile counts from the access
+  cycle, not from the apply stage, so the counts settle before the next
+  access can check ``ENABLE``.
+
 Counters are 32 bits, wrapping and cleared only by reset. The interrupt
 status is write-one-to-clear, and a set from hardware in the cycle of a
 clear wins. An unmapped address gets ``PSLVERR``, as does a write to a

@@ -256,11 +256,15 @@ module ytd_regs
 
   // The first mux level is registered at the setup edge to halve the read path. These words
   // have no reset, which would be one more input on that path, and are only used under hit_q.
+  // They follow paddr in every cycle outside an access and hold from the setup edge until pready,
+  // so that psel stays off their load enable. The stream and level groups are read in the access
+  // cycle instead, from a copy of the registered address (see APB ACCESS STAGE).
+  logic read_hold;
+
+  assign read_hold = access_q || pready;
+
   always_ff @(posedge clk) begin
-    if (setup) begin
-      automatic stream_t stream = paddr[10:6];
-      automatic stream_t level_stream = paddr[12:8];
-      automatic level_t level = paddr[7:6];
+    if (!read_hold) begin
       automatic class_t class_index = paddr[5:4];
       automatic acc_t acc = paddr[7:5];
       automatic acc_t estimate_acc = paddr[8:6];
@@ -292,19 +296,6 @@ module ytd_regs
       endcase
 
       estimate_read <= word_t'(acc_q[estimate_acc].estimate[estimate_model]);
-
-      stream_read <= stream_word(
-          stream_q[stream],
-          paddr[5:2],
-          status.ring_write[stream],
-          status.window_start[stream],
-          status.context_busy[stream],
-          expected_tiles[stream]
-      );
-
-      level_read <= level_word(
-          level_q[level_stream][level], paddr[4:2], TILE_COUNT_W'(level_base[level_stream][level])
-      );
     end
   end
 
@@ -320,10 +311,6 @@ module ytd_regs
   stream_t write_stream;
   stream_t write_level_stream;
   level_t  write_level;
-  class_t  write_class;
-  acc_t    write_acc;
-  acc_t    write_estimate_acc;
-  model_t  write_estimate_model;
   logic    mapped;
   logic    stream_locked;
   logic    enable_refused;
@@ -337,13 +324,37 @@ module ytd_regs
   assign write_stream = addr_q[10:6];
   assign write_level_stream = addr_q[12:8];
   assign write_level = addr_q[7:6];
-  assign write_class = addr_q[5:4];
-  assign write_acc = addr_q[7:5];
-  assign write_estimate_acc = addr_q[8:6];
-  assign write_estimate_model = addr_q[5:2];
   assign mapped = hit_q != '0;
 
-  // The merged words reuse the setup-stage reads, which no other write can change in between
+  // Stream and level reads
+  // These groups hold most of the configuration, so their whole read mux runs in the access cycle
+  // from a copy of the address register rather than from paddr after the input delay.
+  (* keep *) logic [12:2] read_addr;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      read_addr <= '0;
+    end else if (setup) begin
+      read_addr <= paddr[12:2];
+    end
+  end
+
+  assign stream_read = stream_word(
+      stream_q[read_addr[10:6]],
+      read_addr[5:2],
+      status.ring_write[read_addr[10:6]],
+      status.window_start[read_addr[10:6]],
+      status.context_busy[read_addr[10:6]],
+      expected_tiles[read_addr[10:6]]
+  );
+
+  assign level_read = level_word(
+      level_q[read_addr[12:8]][read_addr[7:6]],
+      read_addr[4:2],
+      TILE_COUNT_W'(level_base[read_addr[12:8]][read_addr[7:6]])
+  );
+
+  // The merged words reuse the reads of this access, which no other write can change in between
   assign stream_merged = merge_bytes(stream_read, wdata_q, strb_q);
   assign level_merged = merge_bytes(level_read, wdata_q, strb_q);
   assign other_merged = merge_bytes(
@@ -364,13 +375,69 @@ module ytd_regs
     end
   end
 
-  // Setting ENABLE checks the tile count of the levels up to the LAST_LEVEL being written
+  // Setting ENABLE checks the tile count of the levels up to the LAST_LEVEL being written. The
+  // fields are merged here from the stream's flops, not taken from the read word, to keep the
+  // read mux off the write check.
+  logic [LEVEL_W-1:0] ctrl_last_level;
+
+  assign ctrl_last_level = strb_q[0] ? wdata_q[4+:LEVEL_W] : stream_q[write_stream].last_level;
   assign enable_refused = hit_q.stream_hit && addr_q[5:2] == STREAM_CTRL &&
-      !stream_q[write_stream].enable && stream_merged[0] &&
-      level_total[write_stream][stream_merged[4+:LEVEL_W]] > SUM_W'(TILES_PER_FRAME);
+      !stream_q[write_stream].enable && strb_q[0] && wdata_q[0] &&
+      level_total[write_stream][ctrl_last_level] > SUM_W'(TILES_PER_FRAME);
 
   assign write_error = !mapped || (write_q && (stream_locked || enable_refused));
   assign write_enable = access && write_q && !write_error;
+
+  // WRITE APPLY STAGE
+  // A checked write is registered with its merged words and applied one cycle later, which keeps
+  // the write check off the load enables of the configuration flops. The write lands at the end of
+  // the cycle with pready, and the next access reads at its setup edge one cycle later at the
+  // earliest, so it sees the write.
+  logic                       apply;
+  /* verilator lint_off UNUSEDSIGNAL */
+  decode_t                    apply_hit;  // the counter hit is never written
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic    [            12:2] apply_addr;
+  word_t                      apply_stream_word;
+  word_t                      apply_level_word;
+  word_t                      apply_other_word;
+  word_t                      apply_clear;  // written ones of an IRQ_STATUS write
+  logic                       apply_flush;
+  stream_t                    apply_stream;
+  stream_t                    apply_level_stream;
+  level_t                     apply_level;
+  class_t                     apply_class;
+  acc_t                       apply_acc;
+  acc_t                       apply_estimate_acc;
+  model_t                     apply_estimate_model;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      apply <= 1'b0;
+    end else begin
+      apply <= write_enable;
+    end
+  end
+
+  // The words load in every cycle and are used only in the cycle after a checked write, so the
+  // check stays off their load enable.
+  always_ff @(posedge clk) begin
+    apply_hit <= hit_q;
+    apply_addr <= addr_q;
+    apply_stream_word <= stream_merged;
+    apply_level_word <= level_merged;
+    apply_other_word <= other_merged;
+    apply_clear <= merge_bytes('0, wdata_q, strb_q);
+    apply_flush <= strb_q[0] && wdata_q[1];
+  end
+
+  assign apply_stream = apply_addr[10:6];
+  assign apply_level_stream = apply_addr[12:8];
+  assign apply_level = apply_addr[7:6];
+  assign apply_class = apply_addr[5:4];
+  assign apply_acc = apply_addr[7:5];
+  assign apply_estimate_acc = apply_addr[8:6];
+  assign apply_estimate_model = apply_addr[5:2];
 
   // The decode is one-hot, so the read mux is an AND-OR that holds no priority
   assign read_word = ({APB_DATA_W{hit_q.global_hit}} & global_read)
@@ -397,8 +464,8 @@ module ytd_regs
   logic  irq_clear_write;
   word_t irq_clear;
 
-  assign irq_clear_write = write_enable && hit_q.global_hit && addr_q[4:2] == GLOBAL_IRQ_STATUS;
-  assign irq_clear = irq_clear_write ? merge_bytes('0, wdata_q, strb_q) : '0;
+  assign irq_clear_write = apply && apply_hit.global_hit && apply_addr[4:2] == GLOBAL_IRQ_STATUS;
+  assign irq_clear = irq_clear_write ? apply_clear : '0;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -417,39 +484,39 @@ module ytd_regs
       end
     end else begin
       cfg.flush_request <= '0;
-      if (write_enable && hit_q.global_hit) begin
-        unique case (addr_q[4:2])
-          GLOBAL_CTRL: global_q.drain <= other_merged[0];
-          GLOBAL_TIMEOUT: global_q.timeout <= other_merged;
-          GLOBAL_IRQ_ENABLE: irq_enable <= other_merged[NUM_STREAMS-1:0];
+      if (apply && apply_hit.global_hit) begin
+        unique case (apply_addr[4:2])
+          GLOBAL_CTRL: global_q.drain <= apply_other_word[0];
+          GLOBAL_TIMEOUT: global_q.timeout <= apply_other_word;
+          GLOBAL_IRQ_ENABLE: irq_enable <= apply_other_word[NUM_STREAMS-1:0];
           default: ;
         endcase
       end
-      if (write_enable && hit_q.class_hit) begin
-        unique case (addr_q[3:2])
-          CLASS_WEIGHT:  class_q[write_class].weight <= other_merged[WEIGHT_W-1:0];
-          CLASS_RESERVE: class_q[write_class].reserve <= other_merged[CELL_COUNT_W-1:0];
-          CLASS_LIMIT:   class_q[write_class].limit <= other_merged[CELL_COUNT_W-1:0];
+      if (apply && apply_hit.class_hit) begin
+        unique case (apply_addr[3:2])
+          CLASS_WEIGHT:  class_q[apply_class].weight <= apply_other_word[WEIGHT_W-1:0];
+          CLASS_RESERVE: class_q[apply_class].reserve <= apply_other_word[CELL_COUNT_W-1:0];
+          CLASS_LIMIT:   class_q[apply_class].limit <= apply_other_word[CELL_COUNT_W-1:0];
           CLASS_TAGS: begin
-            class_q[write_class].tag_reserve <= other_merged[TAG_COUNT_W-1:0];
-            class_q[write_class].tag_limit   <= other_merged[16+:TAG_COUNT_W];
+            class_q[apply_class].tag_reserve <= apply_other_word[TAG_COUNT_W-1:0];
+            class_q[apply_class].tag_limit   <= apply_other_word[16+:TAG_COUNT_W];
           end
         endcase
       end
-      if (write_enable && hit_q.acc_hit) begin
-        case (addr_q[4:2])
+      if (apply && apply_hit.acc_hit) begin
+        case (apply_addr[4:2])
           ACC_CTRL: begin
-            acc_q[write_acc].enable <= other_merged[0];
-            cfg.flush_request[write_acc] <= strb_q[0] && wdata_q[1];
+            acc_q[apply_acc].enable <= apply_other_word[0];
+            cfg.flush_request[apply_acc] <= apply_flush;
           end
-          ACC_AFFINITY: acc_q[write_acc].affinity <= other_merged[NUM_MODELS-1:0];
-          ACC_JOBS: acc_q[write_acc].jobs <= other_merged[JOB_COUNT_W-1:0];
-          ACC_CELLS: acc_q[write_acc].cells <= other_merged[CELL_COUNT_W-1:0];
+          ACC_AFFINITY: acc_q[apply_acc].affinity <= apply_other_word[NUM_MODELS-1:0];
+          ACC_JOBS: acc_q[apply_acc].jobs <= apply_other_word[JOB_COUNT_W-1:0];
+          ACC_CELLS: acc_q[apply_acc].cells <= apply_other_word[CELL_COUNT_W-1:0];
           default: ;
         endcase
       end
-      if (write_enable && hit_q.estimate_hit) begin
-        acc_q[write_estimate_acc].estimate[write_estimate_model] <= other_merged[ESTIMATE_W-1:0];
+      if (apply && apply_hit.estimate_hit) begin
+        acc_q[apply_estimate_acc].estimate[apply_estimate_model] <= apply_other_word[ESTIMATE_W-1:0];
       end
     end
   end
@@ -478,67 +545,74 @@ module ytd_regs
       for (int s = 0; s < NUM_STREAMS; s++) begin
         level_q[s] <= '0;
       end
+    end else begin
+      if (apply && apply_hit.stream_hit) begin
+        unique case (apply_addr[5:2])
+          STREAM_CTRL: begin
+            stream_q[apply_stream].enable <= apply_stream_word[0];
+            stream_q[apply_stream].late_drop <= apply_stream_word[1];
+            if (!stream_q[apply_stream].enable) begin
+              stream_q[apply_stream].last_level <= apply_stream_word[4+:LEVEL_W];
+              stream_q[apply_stream].bytes_per_pixel <= apply_stream_word[8+:BPP_W];
+            end
+          end
+          STREAM_BUDGET: stream_q[apply_stream].budget <= apply_stream_word;
+          STREAM_GRACE: stream_q[apply_stream].grace <= apply_stream_word;
+          STREAM_LIMITS: begin
+            stream_q[apply_stream].max_payload <= apply_stream_word[LEN_W-1:0];
+            stream_q[apply_stream].max_halo <= apply_stream_word[16+:HALO_W];
+          end
+          STREAM_RING_BASE_LO: stream_q[apply_stream].ring_base[31:8] <= apply_stream_word[31:8];
+          STREAM_RING_BASE_HI:
+          stream_q[apply_stream].ring_base[AXI_ADDR_W-1:32] <= apply_stream_word[7:0];
+          STREAM_RING_SIZE: stream_q[apply_stream].ring_log2 <= apply_stream_word[RING_LOG2_W-1:0];
+          STREAM_RING_READ: stream_q[apply_stream].ring_read <= apply_stream_word[RING_IDX_W-1:0];
+          default: ;
+        endcase
+      end
+      if (apply && apply_hit.level_hit) begin
+        unique case (apply_addr[4:2])
+          LEVEL_GRID: begin
+            level_q[apply_level_stream][apply_level].tiles_x <= apply_level_word[GRID_COUNT_W-1:0];
+            level_q[apply_level_stream][apply_level].tiles_y <= apply_level_word[8+:GRID_COUNT_W];
+          end
+          LEVEL_TILE: begin
+            level_q[apply_level_stream][apply_level].tile_width  <= apply_level_word[DIM_W-1:0];
+            level_q[apply_level_stream][apply_level].tile_height <= apply_level_word[16+:DIM_W];
+          end
+          LEVEL_FRAME: begin
+            level_q[apply_level_stream][apply_level].frame_width  <= apply_level_word[FRAME_DIM_W-1:0];
+            level_q[apply_level_stream][apply_level].frame_height <= apply_level_word[16+:FRAME_DIM_W];
+          end
+          LEVEL_SURFACE_LO:
+          level_q[apply_level_stream][apply_level].surface_base[31:0] <= apply_level_word;
+          LEVEL_SURFACE_HI:
+          level_q[apply_level_stream][apply_level].surface_base[AXI_ADDR_W-1:32] <=
+              apply_level_word[7:0];
+          LEVEL_BUFFER_PITCH: level_q[apply_level_stream][apply_level].buffer_pitch <= apply_level_word;
+          LEVEL_ROW_STRIDE:
+          level_q[apply_level_stream][apply_level].stride <= apply_level_word[STRIDE_W-1:0];
+          default: ;
+        endcase
+      end
+    end
+  end
+
+  // The tile counts take the grid from the access stage, not from the apply stage, so that their
+  // sums settle before the next access can check ENABLE.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
       grid_write <= 1'b0;
       grid_stream <= '0;
       grid_level <= '0;
       grid_x <= '0;
       grid_y <= '0;
     end else begin
-      grid_write <= 1'b0;
-      if (write_enable && hit_q.stream_hit) begin
-        unique case (addr_q[5:2])
-          STREAM_CTRL: begin
-            stream_q[write_stream].enable <= stream_merged[0];
-            stream_q[write_stream].late_drop <= stream_merged[1];
-            if (!stream_q[write_stream].enable) begin
-              stream_q[write_stream].last_level <= stream_merged[4+:LEVEL_W];
-              stream_q[write_stream].bytes_per_pixel <= stream_merged[8+:BPP_W];
-            end
-          end
-          STREAM_BUDGET: stream_q[write_stream].budget <= stream_merged;
-          STREAM_GRACE: stream_q[write_stream].grace <= stream_merged;
-          STREAM_LIMITS: begin
-            stream_q[write_stream].max_payload <= stream_merged[LEN_W-1:0];
-            stream_q[write_stream].max_halo <= stream_merged[16+:HALO_W];
-          end
-          STREAM_RING_BASE_LO: stream_q[write_stream].ring_base[31:8] <= stream_merged[31:8];
-          STREAM_RING_BASE_HI:
-          stream_q[write_stream].ring_base[AXI_ADDR_W-1:32] <= stream_merged[7:0];
-          STREAM_RING_SIZE: stream_q[write_stream].ring_log2 <= stream_merged[RING_LOG2_W-1:0];
-          STREAM_RING_READ: stream_q[write_stream].ring_read <= stream_merged[RING_IDX_W-1:0];
-          default: ;
-        endcase
-      end
-      if (write_enable && hit_q.level_hit) begin
-        unique case (addr_q[4:2])
-          LEVEL_GRID: begin
-            level_q[write_level_stream][write_level].tiles_x <= level_merged[GRID_COUNT_W-1:0];
-            level_q[write_level_stream][write_level].tiles_y <= level_merged[8+:GRID_COUNT_W];
-            grid_write <= 1'b1;
-            grid_stream <= write_level_stream;
-            grid_level <= write_level;
-            grid_x <= level_merged[GRID_COUNT_W-1:0];
-            grid_y <= level_merged[8+:GRID_COUNT_W];
-          end
-          LEVEL_TILE: begin
-            level_q[write_level_stream][write_level].tile_width  <= level_merged[DIM_W-1:0];
-            level_q[write_level_stream][write_level].tile_height <= level_merged[16+:DIM_W];
-          end
-          LEVEL_FRAME: begin
-            level_q[write_level_stream][write_level].frame_width  <= level_merged[FRAME_DIM_W-1:0];
-            level_q[write_level_stream][write_level].frame_height <= level_merged[16+:FRAME_DIM_W];
-          end
-          LEVEL_SURFACE_LO:
-          level_q[write_level_stream][write_level].surface_base[31:0] <= level_merged;
-          LEVEL_SURFACE_HI:
-          level_q[write_level_stream][write_level].surface_base[AXI_ADDR_W-1:32] <=
-              level_merged[7:0];
-          LEVEL_BUFFER_PITCH: level_q[write_level_stream][write_level].buffer_pitch <= level_merged;
-          LEVEL_ROW_STRIDE:
-          level_q[write_level_stream][write_level].stride <= level_merged[STRIDE_W-1:0];
-          default: ;
-        endcase
-      end
+      grid_write <= write_enable && hit_q.level_hit && addr_q[4:2] == LEVEL_GRID;
+      grid_stream <= write_level_stream;
+      grid_level <= write_level;
+      grid_x <= level_merged[GRID_COUNT_W-1:0];
+      grid_y <= level_merged[8+:GRID_COUNT_W];
     end
   end
 
