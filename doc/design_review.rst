@@ -30,6 +30,12 @@ the mechanism and the assertion that now holds it.
 Cases marked U come from a later review of the documents alone, made after
 the scheduler's slack and deficit arithmetic was pipelined.
 
+SC1 and RG1 are hazards found by reasoning while the scheduler's time copy
+and the register block's write stage were added. These changes keep the
+cycles in which a scheduler decision reads its inputs, and the register
+timing stays inside the interface specification, section Registers, so they
+did not get a check from the documents alone.
+
 The last column names the tests that exist for a case, at the unit or the
 top level. Where a test shows only part of a case, the row says which part
 has no test yet. A test that fails is listed under Known issues in the
@@ -495,3 +501,27 @@ Yvetot-TDF test plan.
        when the tags match, so back-to-back requests for one tag see each
        other's writes.
      - assertion ``a_cas_reads_last_write``, run in every top-level test
+   * - SC1
+     - The scheduler forms ``deadline - now`` and the late flag from its own
+       register, loaded with the time base plus one. If the time base ever
+       held or jumped, that register would be one step off ``now`` and
+       every slack and late flag of the next decision would be off by one.
+     - none, the RTL handles it
+     - The time base counts up by one from reset and software cannot write
+       it, so the register equals ``now`` in every cycle. Both facts are
+       held by assertions.
+     - assertions ``a_time_copy`` (scheduler checker) and the register
+       checker's time base step, run in every scheduler and top-level test
+   * - RG1
+     - A ``LEVEL_GRID`` write is followed at once by a ``STREAM_CTRL`` write
+       that sets ``ENABLE``. With writes applied one cycle after their
+       access, tile counts formed from the applied level registers would
+       settle one cycle after the ``ENABLE`` check, which would pass a
+       stream over the 1,024-tile limit.
+     - wrong result
+     - The tile counts take the grid from the access cycle, as before the
+       write stage was added, so they settle before the next access can
+       check ``ENABLE``.
+     - ``test_top.py::test_r14_tile_limit`` checks the limit, but its
+       ``ENABLE`` write comes six writes after the last grid write, so the
+       back-to-back case has no test yet
