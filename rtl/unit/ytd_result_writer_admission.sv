@@ -201,9 +201,13 @@ module ytd_result_writer_admission
 
   assign frame_answer = '{ok: frame_resp_ok, context_id: frame_resp_context};
 
+  // The heads are registered, to keep the queue storage off the decision and its fan-out
+  // into the row engines.
+
   ytd_result_writer_fifo #(
       .WIDTH($bits(pending_t)),
-      .DEPTH(QUEUE_DEPTH)
+      .DEPTH(QUEUE_DEPTH),
+      .HEAD_REGISTERED(1'b1)
   ) u_pending (
       .clk      (clk),
       .rst_n    (rst_n),
@@ -218,7 +222,8 @@ module ytd_result_writer_admission
 
   ytd_result_writer_fifo #(
       .WIDTH(1),
-      .DEPTH(QUEUE_DEPTH)
+      .DEPTH(QUEUE_DEPTH),
+      .HEAD_REGISTERED(1'b1)
   ) u_result_answers (
       .clk      (clk),
       .rst_n    (rst_n),
@@ -233,7 +238,8 @@ module ytd_result_writer_admission
 
   ytd_result_writer_fifo #(
       .WIDTH($bits(frame_answer_t)),
-      .DEPTH(QUEUE_DEPTH)
+      .DEPTH(QUEUE_DEPTH),
+      .HEAD_REGISTERED(1'b1)
   ) u_frame_answers (
       .clk      (clk),
       .rst_n    (rst_n),
@@ -270,13 +276,13 @@ module ytd_result_writer_admission
   assign stale_result = decide_now && !result_ok;
   assign late_result  = decide_now && result_ok && !frame_head.ok;
 
-  // GEOMETRY STAGE 1, configuration select
+  // GEOMETRY STAGE 1, descriptor
+  // The descriptor is registered before the configuration select, because the select
+  // behind the RAM's read data takes most of a cycle.
   logic geom1_valid;
   acc_t geom1_port;
-  logic [BPP_W-1:0] geom1_bpp;
   /* verilator lint_off UNUSEDSIGNAL */  // synthesis drops the fields that the geometry does not use
   tile_desc_t geom1_desc;
-  level_cfg_t geom1_level;
   /* verilator lint_on UNUSEDSIGNAL */
 
   always_ff @(posedge clk) begin
@@ -289,28 +295,19 @@ module ytd_result_writer_admission
 
   always_ff @(posedge clk) begin
     if (check_new) begin
-      geom1_port  <= check_port;
-      geom1_desc  <= read_desc;
-      geom1_bpp   <= stream_cfg[read_desc.stream].bytes_per_pixel;
-      geom1_level <= level_cfg[read_desc.stream][read_desc.level];
+      geom1_port <= check_port;
+      geom1_desc <= read_desc;
     end
   end
 
-  // GEOMETRY STAGE 2, grid products and tile sizes
+  // GEOMETRY STAGE 2, configuration select
   logic geom2_valid;
   acc_t geom2_port;
   logic [BPP_W-1:0] geom2_bpp;
-  logic [GRID_PIXEL_W-1:0] geom2_rows_above;
-  logic [GRID_PIXEL_W-1:0] geom2_pixels_left;
-  addr_t geom2_buffer_offset;
-  addr_t geom2_surface_base;
-  logic [STRIDE_W-1:0] geom2_stride;
-  logic [PIXEL_W-1:0] geom2_width;
-  logic [PIXEL_W-1:0] geom2_core_end;
-  logic [HALO_W-1:0] geom2_halo_left;
-  logic [ROW_COUNT_W-1:0] geom2_rows;
-  logic [ROW_COUNT_W-1:0] geom2_core_row_start;
-  logic [ROW_COUNT_W-1:0] geom2_core_row_end;
+  /* verilator lint_off UNUSEDSIGNAL */  // synthesis drops the fields that the geometry does not use
+  tile_desc_t geom2_desc;
+  level_cfg_t geom2_level;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -322,74 +319,45 @@ module ytd_result_writer_admission
 
   always_ff @(posedge clk) begin
     if (geom1_valid) begin
-      geom2_port <= geom1_port;
-      geom2_bpp <= geom1_bpp;
-      geom2_rows_above <= GRID_PIXEL_W'(geom1_desc.tile_y) * GRID_PIXEL_W'(geom1_level.tile_height);
-      geom2_pixels_left <= GRID_PIXEL_W'(geom1_desc.tile_x) * GRID_PIXEL_W'(geom1_level.tile_width);
-      geom2_buffer_offset <= addr_t'(geom1_desc.frame[1:0]) * addr_t'(geom1_level.buffer_pitch);
-      geom2_surface_base <= geom1_level.surface_base;
-      geom2_stride <= geom1_level.stride;
-      geom2_width <= PIXEL_W'(geom1_desc.halo_left) + PIXEL_W'(geom1_desc.core_width) +
-          PIXEL_W'(geom1_desc.halo_right);
-      geom2_core_end <= PIXEL_W'(geom1_desc.halo_left) + PIXEL_W'(geom1_desc.core_width);
-      geom2_halo_left <= geom1_desc.halo_left;
-      geom2_rows <= ROW_COUNT_W'(geom1_desc.halo_top) + ROW_COUNT_W'(geom1_desc.core_height) +
-          ROW_COUNT_W'(geom1_desc.halo_bottom);
-      geom2_core_row_start <= ROW_COUNT_W'(geom1_desc.halo_top);
-      geom2_core_row_end <= ROW_COUNT_W'(geom1_desc.halo_top) + ROW_COUNT_W'(geom1_desc.core_height);
+      geom2_port  <= geom1_port;
+      geom2_desc  <= geom1_desc;
+      geom2_bpp   <= stream_cfg[geom1_desc.stream].bytes_per_pixel;
+      geom2_level <= level_cfg[geom1_desc.stream][geom1_desc.level];
     end
   end
 
-  // GEOMETRY STAGE 3, byte scaling and row offset as partial products
-  // The row offset (rows above times stride) and the row origin after it are kept as a
-  // sum word and a carry word until stage 6, so no stage holds more than one carry chain.
-  // The partial products are reduced in two interleaved chains of carry-save adders.
-  function automatic addr_t save_sum(addr_t first, addr_t second, addr_t third);
-    return first ^ second ^ third;
-  endfunction
-
-  function automatic addr_t save_carry(addr_t first, addr_t second, addr_t third);
-    return ((first & second) | (first & third) | (second & third)) << 1;
-  endfunction
-
+  // GEOMETRY STAGE 3, grid products and tile sizes
+  // The pixels left of the tile are kept as a sum word and a carry word, which stage 4
+  // scales by the bytes per pixel and stage 5 adds in.
   logic geom3_valid;
   acc_t geom3_port;
-  addr_t geom3_rows_sum;
-  addr_t geom3_rows_carry;
-  addr_t rows_sum;
-  addr_t rows_carry;
-
-  logic [PLACE_W-1:0] geom3_place;
-  logic [ROW_BYTE_W-1:0] geom3_row_bytes;
-  logic [ROW_BYTE_W-1:0] geom3_core_start;
-  logic [ROW_BYTE_W-1:0] geom3_core_end;
-  addr_t geom3_buffer_base;
+  logic [BPP_W-1:0] geom3_bpp;
+  logic [GRID_PIXEL_W-1:0] geom3_rows_above;
+  addr_t geom3_left_sum;
+  addr_t geom3_left_carry;
+  addr_t left_sum;
+  addr_t left_carry;
+  addr_t geom3_pitch_once;
+  addr_t geom3_pitch_twice;
+  addr_t geom3_surface_base;
   logic [STRIDE_W-1:0] geom3_stride;
+  logic [ROW_BYTE_W-1:0] geom3_left_bytes;  // halo bytes of a row before the core
+  logic [ROW_BYTE_W-1:0] geom3_core_bytes;
+  logic [ROW_BYTE_W-1:0] geom3_right_bytes;
   logic [ROW_COUNT_W-1:0] geom3_rows;
   logic [ROW_COUNT_W-1:0] geom3_core_row_start;
   logic [ROW_COUNT_W-1:0] geom3_core_row_end;
 
   always_comb begin
-    addr_t [1:0] chain_sum;
-    addr_t [1:0] chain_carry;
-    chain_sum   = '0;
-    chain_carry = '0;
-    for (int row_bit = 0; row_bit < GRID_PIXEL_W; row_bit++) begin
-      addr_t term;
-      addr_t last_sum;
-      addr_t last_carry;
-      term = geom2_rows_above[row_bit] ? (addr_t'(geom2_stride) << row_bit) : '0;
-      last_sum = chain_sum[row_bit%2];
-      last_carry = chain_carry[row_bit%2];
-      chain_sum[row_bit%2] = save_sum(last_sum, last_carry, term);
-      chain_carry[row_bit%2] = save_carry(last_sum, last_carry, term);
+    addr_t term;
+    left_sum   = '0;
+    left_carry = '0;
+    for (int x_bit = 0; x_bit < GRID_W; x_bit++) begin
+      term = geom2_desc.tile_x[x_bit] ? (addr_t'(geom2_level.tile_width) << x_bit) : '0;
+      {left_sum, left_carry} = {
+        save_sum(left_sum, left_carry, term), save_carry(left_sum, left_carry, term)
+      };
     end
-    rows_sum = save_sum(chain_sum[0], chain_carry[0], chain_sum[1]);
-    rows_carry = save_carry(chain_sum[0], chain_carry[0], chain_sum[1]);
-    {rows_sum, rows_carry} = {
-      save_sum(rows_sum, rows_carry, chain_carry[1]),
-      save_carry(rows_sum, rows_carry, chain_carry[1])
-    };
   end
 
   always_ff @(posedge clk) begin
@@ -403,27 +371,90 @@ module ytd_result_writer_admission
   always_ff @(posedge clk) begin
     if (geom2_valid) begin
       geom3_port <= geom2_port;
-      geom3_rows_sum <= rows_sum;
-      geom3_rows_carry <= rows_carry;
-      geom3_place <= PLACE_W'(geom2_pixels_left) * PLACE_W'(geom2_bpp);
-      geom3_row_bytes <= ROW_BYTE_W'(geom2_width) * ROW_BYTE_W'(geom2_bpp);
-      geom3_core_start <= ROW_BYTE_W'(geom2_halo_left) * ROW_BYTE_W'(geom2_bpp);
-      geom3_core_end <= ROW_BYTE_W'(geom2_core_end) * ROW_BYTE_W'(geom2_bpp);
-      geom3_buffer_base <= geom2_surface_base + geom2_buffer_offset;
-      geom3_stride <= geom2_stride;
-      geom3_rows <= geom2_rows;
-      geom3_core_row_start <= geom2_core_row_start;
-      geom3_core_row_end <= geom2_core_row_end;
+      geom3_bpp <= geom2_bpp;
+      geom3_rows_above <= GRID_PIXEL_W'(geom2_desc.tile_y) * GRID_PIXEL_W'(geom2_level.tile_height);
+      geom3_left_sum <= left_sum;
+      geom3_left_carry <= left_carry;
+      geom3_pitch_once <= geom2_desc.frame[0] ? addr_t'(geom2_level.buffer_pitch) : '0;
+      geom3_pitch_twice <= geom2_desc.frame[1] ? addr_t'(geom2_level.buffer_pitch) << 1 : '0;
+      geom3_surface_base <= geom2_level.surface_base;
+      geom3_stride <= geom2_level.stride;
+      geom3_left_bytes <= ROW_BYTE_W'(geom2_desc.halo_left) * ROW_BYTE_W'(geom2_bpp);
+      geom3_core_bytes <= ROW_BYTE_W'(geom2_desc.core_width) * ROW_BYTE_W'(geom2_bpp);
+      geom3_right_bytes <= ROW_BYTE_W'(geom2_desc.halo_right) * ROW_BYTE_W'(geom2_bpp);
+      geom3_rows <= ROW_COUNT_W'(geom2_desc.halo_top) + ROW_COUNT_W'(geom2_desc.core_height) +
+          ROW_COUNT_W'(geom2_desc.halo_bottom);
+      geom3_core_row_start <= ROW_COUNT_W'(geom2_desc.halo_top);
+      geom3_core_row_end <= ROW_COUNT_W'(geom2_desc.halo_top) + ROW_COUNT_W'(geom2_desc.core_height);
     end
   end
 
-  // GEOMETRY STAGE 4, column offset
+  // GEOMETRY STAGE 4, byte scaling and row offset as partial products
+  // The row offset (rows above times stride), the buffer base, the column offset and the
+  // row origin after them are kept as a sum word and a carry word until stage 6, so no stage
+  // holds more than one carry chain. Partial products are reduced by a tree of carry-save
+  // adders.
+  function automatic addr_t save_sum(addr_t first, addr_t second, addr_t third);
+    return first ^ second ^ third;
+  endfunction
+
+  function automatic addr_t save_carry(addr_t first, addr_t second, addr_t third);
+    return ((first & second) | (first & third) | (second & third)) << 1;
+  endfunction
+
+  // Each tree takes its words three at a time in order and appends the sum and carry, so
+  // N words meet in N - 2 adders and ceil(log1.5(N / 2)) levels.
+  localparam int unsigned ROW_TERMS = GRID_PIXEL_W;
+  localparam int unsigned PLACE_TERMS = 2 * BPP_W;
+  localparam int unsigned ORIGIN_TERMS = 7;
+
   logic geom4_valid;
   acc_t geom4_port;
-  addr_t geom4_offset_sum;
-  addr_t geom4_offset_carry;
-  addr_t geom4_buffer_base;
-  tile_geom_t geom4;
+  addr_t geom4_rows_sum;
+  addr_t geom4_rows_carry;
+  addr_t rows_sum;
+  addr_t rows_carry;
+  addr_t geom4_place_sum;
+  addr_t geom4_place_carry;
+  addr_t place_sum;
+  addr_t place_carry;
+
+  logic [ROW_BYTE_W-1:0] geom4_row_bytes;
+  logic [ROW_BYTE_W-1:0] geom4_core_start;
+  logic [ROW_BYTE_W-1:0] geom4_core_end;
+  addr_t geom4_base_sum;
+  addr_t geom4_base_carry;
+  logic [STRIDE_W-1:0] geom4_stride;
+  logic [ROW_COUNT_W-1:0] geom4_rows;
+  logic [ROW_COUNT_W-1:0] geom4_core_row_start;
+  logic [ROW_COUNT_W-1:0] geom4_core_row_end;
+
+  always_comb begin
+    addr_t words[3*ROW_TERMS-4];
+    for (int row_bit = 0; row_bit < ROW_TERMS; row_bit++) begin
+      words[row_bit] = geom3_rows_above[row_bit] ? (addr_t'(geom3_stride) << row_bit) : '0;
+    end
+    for (int step = 0; step < ROW_TERMS - 2; step++) begin
+      words[ROW_TERMS+2*step] = save_sum(words[3*step], words[3*step+1], words[3*step+2]);
+      words[ROW_TERMS+2*step+1] = save_carry(words[3*step], words[3*step+1], words[3*step+2]);
+    end
+    rows_sum   = words[3*ROW_TERMS-6];
+    rows_carry = words[3*ROW_TERMS-5];
+  end
+
+  always_comb begin
+    addr_t words[3*PLACE_TERMS-4];
+    for (int bpp_bit = 0; bpp_bit < BPP_W; bpp_bit++) begin
+      words[2*bpp_bit]   = geom3_bpp[bpp_bit] ? (geom3_left_sum << bpp_bit) : '0;
+      words[2*bpp_bit+1] = geom3_bpp[bpp_bit] ? (geom3_left_carry << bpp_bit) : '0;
+    end
+    for (int step = 0; step < PLACE_TERMS - 2; step++) begin
+      words[PLACE_TERMS+2*step] = save_sum(words[3*step], words[3*step+1], words[3*step+2]);
+      words[PLACE_TERMS+2*step+1] = save_carry(words[3*step], words[3*step+1], words[3*step+2]);
+    end
+    place_sum   = words[3*PLACE_TERMS-6];
+    place_carry = words[3*PLACE_TERMS-5];
+  end
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -436,34 +467,50 @@ module ytd_result_writer_admission
   always_ff @(posedge clk) begin
     if (geom3_valid) begin
       geom4_port <= geom3_port;
-      geom4_offset_sum <= geom3_rows_sum;
-      geom4_offset_carry <= geom3_rows_carry;
-      // Column offset for now, it may wrap below zero and the final sum stays right
-      geom4.row_origin <= addr_t'(geom3_place) - addr_t'(geom3_core_start);
-      geom4_buffer_base <= geom3_buffer_base;
-      geom4.stride <= geom3_stride;
-      geom4.core_start <= geom3_core_start;
-      geom4.core_end <= geom3_core_end;
-      geom4.row_beats <= ROW_BEAT_W'((geom3_row_bytes + ROW_BYTE_W'(IN_BYTES - 1)) >> $clog2(
-          IN_BYTES
-      ));
-      geom4.rows <= geom3_rows;
-      geom4.core_row_start <= geom3_core_row_start;
-      geom4.core_row_end <= geom3_core_row_end;
+      geom4_rows_sum <= rows_sum;
+      geom4_rows_carry <= rows_carry;
+      geom4_place_sum <= place_sum;
+      geom4_place_carry <= place_carry;
+      geom4_row_bytes <= geom3_left_bytes + geom3_core_bytes + geom3_right_bytes;
+      geom4_core_start <= geom3_left_bytes;
+      geom4_core_end <= geom3_left_bytes + geom3_core_bytes;
+      geom4_base_sum <= save_sum(geom3_surface_base, geom3_pitch_once, geom3_pitch_twice);
+      geom4_base_carry <= save_carry(geom3_surface_base, geom3_pitch_once, geom3_pitch_twice);
+      geom4_stride <= geom3_stride;
+      geom4_rows <= geom3_rows;
+      geom4_core_row_start <= geom3_core_row_start;
+      geom4_core_row_end <= geom3_core_row_end;
     end
   end
 
-  // GEOMETRY STAGE 5, buffer base and column offset added in carry-save form
+  // GEOMETRY STAGE 5, row origin in carry-save form
+  // The column offset is the pixels left times the bytes per pixel, less the core start.
+  // The core start is added as its complement, and the one that this leaves out goes into
+  // the lowest bit of the carry word, which is always clear.
   logic geom5_valid;
   acc_t geom5_port;
   addr_t geom5_origin_sum;
   addr_t geom5_origin_carry;
   tile_geom_t geom5;
-  addr_t geom4_partial_sum;
-  addr_t geom4_partial_carry;
+  addr_t origin_sum;
+  addr_t origin_carry;
 
-  assign geom4_partial_sum   = save_sum(geom4_offset_sum, geom4_offset_carry, geom4_buffer_base);
-  assign geom4_partial_carry = save_carry(geom4_offset_sum, geom4_offset_carry, geom4_buffer_base);
+  always_comb begin
+    addr_t words[3*ORIGIN_TERMS-4];
+    words[0] = geom4_rows_sum;
+    words[1] = geom4_rows_carry;
+    words[2] = geom4_base_sum;
+    words[3] = geom4_base_carry;
+    words[4] = geom4_place_sum;
+    words[5] = geom4_place_carry;
+    words[6] = ~addr_t'(geom4_core_start);
+    for (int step = 0; step < ORIGIN_TERMS - 2; step++) begin
+      words[ORIGIN_TERMS+2*step] = save_sum(words[3*step], words[3*step+1], words[3*step+2]);
+      words[ORIGIN_TERMS+2*step+1] = save_carry(words[3*step], words[3*step+1], words[3*step+2]);
+    end
+    origin_sum   = words[3*ORIGIN_TERMS-6];
+    origin_carry = words[3*ORIGIN_TERMS-5];
+  end
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -476,9 +523,18 @@ module ytd_result_writer_admission
   always_ff @(posedge clk) begin
     if (geom4_valid) begin
       geom5_port <= geom4_port;
-      geom5_origin_sum <= save_sum(geom4_partial_sum, geom4_partial_carry, geom4.row_origin);
-      geom5_origin_carry <= save_carry(geom4_partial_sum, geom4_partial_carry, geom4.row_origin);
-      geom5 <= geom4;
+      geom5_origin_sum <= origin_sum;
+      geom5_origin_carry <= origin_carry | addr_t'(1);
+      geom5.row_origin <= '0;  // assembled in stage 7
+      geom5.stride <= geom4_stride;
+      geom5.core_start <= geom4_core_start;
+      geom5.core_end <= geom4_core_end;
+      geom5.row_beats <= ROW_BEAT_W'((geom4_row_bytes + ROW_BYTE_W'(IN_BYTES - 1)) >> $clog2(
+          IN_BYTES
+      ));
+      geom5.rows <= geom4_rows;
+      geom5.core_row_start <= geom4_core_row_start;
+      geom5.core_row_end <= geom4_core_row_end;
     end
   end
 

@@ -86,9 +86,12 @@ module ytd_result_writer_outstanding
 
   assign slot_in = '{token: entry_held.token, record: entry_held.record, port: entry_held.port};
 
+  // Both heads are registered, to keep the table storage off the B handshake and the retire.
+
   ytd_result_writer_fifo #(
       .WIDTH($bits(slot_t)),
-      .DEPTH(TABLE_DEPTH)
+      .DEPTH(TABLE_DEPTH),
+      .HEAD_REGISTERED(1'b1)
   ) u_table (
       .clk      (clk),
       .rst_n    (rst_n),
@@ -103,7 +106,8 @@ module ytd_result_writer_outstanding
 
   ytd_result_writer_fifo #(
       .WIDTH($bits(tile_end_t)),
-      .DEPTH(TOKEN_DEPTH)
+      .DEPTH(TOKEN_DEPTH),
+      .HEAD_REGISTERED(1'b1)
   ) u_tiles (
       .clk      (clk),
       .rst_n    (rst_n),

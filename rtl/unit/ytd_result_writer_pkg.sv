@@ -29,7 +29,6 @@ package ytd_result_writer_pkg;
   localparam int unsigned ROW_BEAT_W = ROW_BYTE_W - 3;
   localparam int unsigned ROW_COUNT_W = PIXEL_W;
   localparam int unsigned GRID_PIXEL_W = GRID_W + DIM_W;
-  localparam int unsigned PLACE_W = GRID_PIXEL_W + BPP_W;
   localparam int unsigned BEAT_LEN_W = $clog2(AXI_MAX_BEATS);
 
   // ADMISSION OUTCOMES for a port
@@ -113,6 +112,30 @@ package ytd_result_writer_pkg;
     NEXT_MERGED,
     NEXT_HIGH  // the high lanes of the input
   } next_select_e;
+
+  // ROW ADDRESS STEP
+  // The low bits of an address plus a stride, with the carry out, in carry-select halves,
+  // because synthesis builds a ripple carry chain that would take most of the period over
+  // the stride's 24 bits.
+  localparam int unsigned STEP_LOW_W = STRIDE_W / 2;
+  localparam int unsigned STEP_MIDDLE_W = STRIDE_W - STEP_LOW_W;
+  localparam int unsigned STEP_HIGH_W = AXI_ADDR_W - STRIDE_W;
+
+  function automatic logic [STRIDE_W:0] add_stride(logic [STRIDE_W-1:0] base,
+                                                   logic [STRIDE_W-1:0] stride);
+    logic [STEP_LOW_W:0] low;
+    logic [STEP_MIDDLE_W:0] middle;
+    /* verilator lint_off UNUSEDSIGNAL */  // bit 0 only makes the carry in
+    logic [STEP_MIDDLE_W+1:0] middle_plus;
+    /* verilator lint_on UNUSEDSIGNAL */
+    logic [STEP_MIDDLE_W:0] middle_carried;
+    low = {1'b0, base[STEP_LOW_W-1:0]} + {1'b0, stride[STEP_LOW_W-1:0]};
+    middle = {1'b0, base[STRIDE_W-1:STEP_LOW_W]} + {1'b0, stride[STRIDE_W-1:STEP_LOW_W]};
+    middle_plus = {1'b0, base[STRIDE_W-1:STEP_LOW_W], 1'b1} +
+        {1'b0, stride[STRIDE_W-1:STEP_LOW_W], 1'b1};
+    middle_carried = middle_plus[STEP_MIDDLE_W+1:1];
+    return {low[STEP_LOW_W] ? middle_carried : middle, low[STEP_LOW_W-1:0]};
+  endfunction
 
   // Result beat as written into a port buffer
   typedef struct packed {
