@@ -513,16 +513,42 @@ stops at 16 beats, at a 4 KB boundary and at the end of the row. The
 destination of pixel (x, y) is the surface base plus ``(frame mod 4)`` buffer
 pitches, plus ``y`` strides, plus ``x`` pixels.
 
+The geometry is formed in seven register stages after the descriptor read:
+
+- the descriptor itself, registered before the configuration select behind it
+- the stream's and level's configuration
+- the grid products and the pixels left of the tile, the latter as a sum word
+  and a carry word
+- the partial products of the row offset and of the column offset in bytes,
+  each reduced by a tree of carry-save adders
+- the row origin as one sum word and one carry word
+- the low and then the high half of the final sum
+
+No stage holds more than one carry chain, and none of 40 bits. The row engines
+step the row address through 12-bit carry-select halves and add the carry into
+the high bits at the following row, so that their increment starts from a
+flop.
+
 The row engine works in two stages:
 
 - In the cycle in which it takes a beat, it decides which output beats the
-  beat closes and which it leaves open, and forms bursts from their
-  addresses. Everything it reads there is a flop. The core lanes of the
-  beat, the row end and the next row's address are registered when the
-  position moves, one beat ahead.
-- In the next cycle, the data stage rotates the input bytes through a
-  one-hot select per lane and forms the strobes and bytes of the emitted
-  beat and of the open one.
+  beat closes and which it leaves open. Everything it reads there is a
+  flop. Whether the beat holds core bytes, which output beats they reach,
+  the row end and the next row's address are registered when the position
+  moves, one beat ahead.
+- In the next cycle, burst formation counts the emitted beat into its burst
+  and pushes a complete burst, a cut burst or a tile end token into the
+  port queue. In the same cycle the data stage rotates the input bytes
+  through a one-hot select per lane and forms the strobes and bytes of the
+  emitted beat and of the open one. The lane masks that it needs are formed
+  from the position registers of the taken beat.
+
+The room check that gates a take is a register. It counts the beat written
+and the push staged in the cycle before, but a buffer read or a queue pop of
+that cycle frees its slot for the room check one cycle later. A port's
+``res_tready`` can therefore stay low one cycle longer than the free slots
+alone would need, which the specification allows. Bursts reach the port
+queue and the issue stage in the same cycles as with a combinational check.
 
 The burst buffer counts a beat in the cycle of the decision, but writes its
 RAM two cycles later, once the data stage has delivered the bytes and they

@@ -30,6 +30,9 @@ the mechanism and the assertion that now holds it.
 Cases marked U come from a later review of the documents alone, made after
 the scheduler's slack and deficit arithmetic was pipelined.
 
+RW2 is the port cycle that moved when the result writer's row engines were
+pipelined for the clock. It did not get a check from the documents alone.
+
 The last column names the tests that exist for a case, at the unit or the
 top level. Where a test shows only part of a case, the row says which part
 has no test yet. A test that fails is listed under Known issues in the
@@ -495,3 +498,13 @@ Yvetot-TDF test plan.
        when the tags match, so back-to-back requests for one tag see each
        other's writes.
      - assertion ``a_cas_reads_last_write``, run in every top-level test
+   * - RW2
+     - A port one slot short of its buffer or queue limit takes no beat
+       while a read or a pop frees a slot, because the room check of its
+       take is now a register that counts that slot one cycle later. The
+       port's ``res_tready`` stays low for that cycle.
+     - none, the specification allows it
+     - No rule changed. Bursts, tile ends, frame done and records keep
+       their cycles for the beats that are taken.
+     - ``test_writer.py::test_surfaces_random_geometry`` (with result, AW,
+       W and B backpressure), ``test_writer.py::test_short_rows_latency_bound``

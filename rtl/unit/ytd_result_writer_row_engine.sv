@@ -91,28 +91,24 @@ module ytd_result_writer_row_engine
   logic [BEAT_LEN_W:0] burst_beats;
   addr_t burst_addr;
 
-  logic queue_full;  // counts the held push
+  logic queue_full;  // counts the staged push
   logic [QUEUE_COUNT_W-1:0] queue_count;
   logic [QUEUE_COUNT_W-1:0] queue_stored;
   logic stored_full;
   logic queue_push;
   burst_entry_t queue_entry;
-  logic push_held;
-  burst_entry_t entry_held;
 
   // ROW POSITION DECODE
-  // The decode of a beat's position is registered when the position moves, from the next
-  // position, so that the take cycle starts from flops.
+  // The decode of a beat's position that the take needs is registered when the position
+  // moves, from the next position, so that the take cycle starts from flops.
   logic core_row;
   logic row_last_beat;
   logic last_row;
   logic packet_last_beat;
   logic core_last_beat;
   logic core_beat;  // the beat holds core bytes
-  logic [AXI_STRB_W-1:0] beat_low_mask;  // core lanes of the beat's first output beat
-  logic [AXI_STRB_W-1:0] beat_high_mask;  // and of the one after it
-  logic low_any;
-  logic high_any;
+  logic low_any;  // core lanes in the beat's first output beat
+  logic high_any;  // and in the one after it
 
   assign packet_last_beat = row_last_beat && last_row;
 
@@ -129,7 +125,7 @@ module ytd_result_writer_row_engine
   logic signed [REM_W-1:0] end_rem_next;
   logic row_last_next;
   logic last_row_next;
-  addr_t row_addr_next;  // row_addr plus one stride, held in its own register
+  addr_t row_addr_next;  // row_addr plus one stride
   logic [ROW_COUNT_W-1:0] row_next;
   logic [ROW_BEAT_W-1:0] beat_next;
 
@@ -176,7 +172,9 @@ module ytd_result_writer_row_engine
     end
   end
 
-  // NEXT BEAT MASKS
+  // BEAT MASKS
+  // The lane masks are only read by the data stage, one cycle after the take, so they are
+  // formed from the position registers of the beat itself.
   logic [IN_BYTES-1:0] core_mask;
   logic [2*AXI_STRB_W-1:0] mask_wide;
   logic [AXI_STRB_W-1:0] rot_mask;
@@ -186,52 +184,72 @@ module ytd_result_writer_row_engine
 
   always_comb begin
     for (int i = 0; i < IN_BYTES; i++) begin
-      core_mask[i] = core_row_next && (REM_W'(i) >= start_rem_next) && (REM_W'(i) < end_rem_next);
+      core_mask[i] = core_row && (REM_W'(i) >= start_rem) && (REM_W'(i) < end_rem);
     end
   end
 
-  assign mask_wide = {{AXI_STRB_W{1'b0}}, {(AXI_STRB_W - IN_BYTES) {1'b0}}, core_mask} << shift_next;
+  assign mask_wide = {{AXI_STRB_W{1'b0}}, {(AXI_STRB_W - IN_BYTES) {1'b0}}, core_mask} << shift;
   assign rot_mask = mask_wide[AXI_STRB_W-1:0] | mask_wide[2*AXI_STRB_W-1:AXI_STRB_W];
-  assign lanes_from_shift = {AXI_STRB_W{1'b1}} << shift_next;
+  assign lanes_from_shift = {AXI_STRB_W{1'b1}} << shift;
   assign low_mask = rot_mask & lanes_from_shift;
   assign high_mask = rot_mask & ~lanes_from_shift;
 
-  // Whether the next beat fills low or high lanes is found for each way the position can
-  // move and selected last, which keeps the state decode off the mask reduction.
-  function automatic logic [1:0] lanes_used(logic row_in_core, logic signed [REM_W-1:0] first,
-                                            logic signed [REM_W-1:0] last,
-                                            logic [LANE_W-1:0] lane_shift);
-    logic [IN_BYTES-1:0] bytes;
-    logic [2*AXI_STRB_W-1:0] spread;
-    logic [AXI_STRB_W-1:0] lanes;
-    logic [AXI_STRB_W-1:0] from_shift;
-    for (int i = 0; i < IN_BYTES; i++) begin
-      bytes[i] = row_in_core && (REM_W'(i) >= first) && (REM_W'(i) < last);
+  // NEXT BEAT DECODE
+  // Whether the next beat fills low or high lanes, and whether it holds the row's last core
+  // byte, is found for each way the position can move and selected last, which keeps the
+  // state decode off the arithmetic. A byte i of the beat goes to lane i + shift, and to the
+  // following output beat when that passes the last lane.
+  localparam int unsigned IN_BYTE_W = $clog2(IN_BYTES);
+  localparam int unsigned LANE_SUM_W = LANE_W + 2;
+
+  // Clamps a byte position of the row to the beat, 0 to IN_BYTES
+  function automatic logic [LANE_SUM_W-1:0] clamp_byte(logic signed [REM_W-1:0] position);
+    if (position[REM_W-1]) begin
+      return '0;
+    end else if (position[REM_W-2:IN_BYTE_W] != '0) begin
+      return LANE_SUM_W'(IN_BYTES);
+    end else begin
+      return LANE_SUM_W'(position[IN_BYTE_W-1:0]);
     end
-    spread = {{AXI_STRB_W{1'b0}}, {(AXI_STRB_W - IN_BYTES) {1'b0}}, bytes} << lane_shift;
-    lanes = spread[AXI_STRB_W-1:0] | spread[2*AXI_STRB_W-1:AXI_STRB_W];
-    from_shift = {AXI_STRB_W{1'b1}} << lane_shift;
-    return {(lanes & ~from_shift) != '0, (lanes & from_shift) != '0};
   endfunction
 
-  logic [1:0] used_at_load;
-  logic [1:0] used_at_row_end;
-  logic [1:0] used_in_row;
-  logic [1:0] used_next;
+  function automatic logic [2:0] beat_decode(logic row_in_core, logic signed [REM_W-1:0] first,
+                                             logic signed [REM_W-1:0] last,
+                                             logic [LANE_W-1:0] lane_shift);
+    logic [LANE_SUM_W-1:0] first_byte;
+    logic [LANE_SUM_W-1:0] end_byte;  // one past the last core byte
+    logic any;
+    logic ends_here;
+    first_byte = clamp_byte(first);
+    end_byte = clamp_byte(last);
+    any = row_in_core && (first_byte < end_byte);
+    ends_here = row_in_core && !last[REM_W-1] && (last[REM_W-2:IN_BYTE_W+1] == '0) &&
+        (last[IN_BYTE_W] ? (last[IN_BYTE_W-1:0] == '0) : (last[IN_BYTE_W-1:0] != '0));
+    return {
+      ends_here,
+      any && ((end_byte + LANE_SUM_W'(lane_shift)) > LANE_SUM_W'(AXI_STRB_W)),
+      any && ((first_byte + LANE_SUM_W'(lane_shift)) < LANE_SUM_W'(AXI_STRB_W))
+    };
+  endfunction
 
-  assign used_at_load = lanes_used(
+  logic [2:0] used_at_load;
+  logic [2:0] used_at_row_end;
+  logic [2:0] used_in_row;
+  logic [2:0] used_next;
+
+  assign used_at_load = beat_decode(
       (geom.core_row_start == '0) && (geom.core_row_end != '0),
       REM_W'(geom.core_start),
       REM_W'(geom.core_end),
       geom.row_origin[LANE_W-1:0]
   );
-  assign used_at_row_end = lanes_used(
+  assign used_at_row_end = beat_decode(
       (row_next >= geom.core_row_start) && (row_next < geom.core_row_end),
       REM_W'(geom.core_start),
       REM_W'(geom.core_end),
       core_row ? row_addr_next[LANE_W-1:0] : row_addr[LANE_W-1:0]
   );
-  assign used_in_row = lanes_used(
+  assign used_in_row = beat_decode(
       core_row, start_rem - REM_W'(IN_BYTES), end_rem - REM_W'(IN_BYTES), shift + LANE_W'(IN_BYTES)
   );
   assign used_next = position_load ? used_at_load : (row_last_beat ? used_at_row_end : used_in_row);
@@ -240,16 +258,11 @@ module ytd_result_writer_row_engine
     if (!rst_n) begin
       core_beat <= 1'b0;
       core_last_beat <= 1'b0;
-      beat_low_mask <= '0;
-      beat_high_mask <= '0;
       low_any <= 1'b0;
       high_any <= 1'b0;
     end else if (position_load || position_step) begin
-      {high_any, low_any} <= used_next;
-      core_beat <= core_mask != '0;
-      core_last_beat <= core_row_next && (end_rem_next > 0) && (end_rem_next <= REM_W'(IN_BYTES));
-      beat_low_mask <= low_mask;
-      beat_high_mask <= high_mask;
+      {core_last_beat, high_any, low_any} <= used_next;
+      core_beat <= used_next[1] || used_next[0];
     end
   end
 
@@ -269,9 +282,8 @@ module ytd_result_writer_row_engine
   logic early_last;
   logic late_last;
   logic core_take;
+  logic flush_take;  // a header beat discarded during a flush
 
-  assign room = (buffer_used <= BUFFER_COUNT_W'(BUFFER_BEATS - 2)) &&
-      (queue_count <= QUEUE_COUNT_W'(QUEUE_DEPTH - 2));
   assign header_presented = (state == PORT_IDLE) && tvalid;
   assign header_request = header_presented && !flushing;
 
@@ -288,6 +300,7 @@ module ytd_result_writer_row_engine
   end
 
   assign take = tvalid && tready;
+  assign flush_take = (state == PORT_IDLE) && tvalid && flushing;
   assign row_ready = room && !abandon_pending;
   assign row_take = (state == PORT_ROWS) && tvalid && row_ready;
   assign early_last = row_take && tlast && !packet_last_beat;
@@ -313,7 +326,6 @@ module ytd_result_writer_row_engine
   always_comb begin
     emit = 1'b0;
     emit_final = 1'b0;
-    emit_addr = acc_addr;
     emit_select = EMIT_OPEN;
     next_open = acc_open;
     next_addr = acc_addr;
@@ -334,7 +346,6 @@ module ytd_result_writer_row_engine
         next_any = low_any;
       end else if (high_any) begin
         emit = merged_any;
-        emit_addr = beat_index;
         emit_select = EMIT_MERGED;
         next_open = 1'b1;
         next_addr = beat_index + 1'b1;
@@ -354,7 +365,6 @@ module ytd_result_writer_row_engine
         end else begin
           emit = 1'b1;
           emit_final = 1'b1;
-          emit_addr = next_addr;
           emit_select = EMIT_NEXT;
           next_open = 1'b0;
         end
@@ -364,14 +374,41 @@ module ytd_result_writer_row_engine
 
   assign beat_write = emit;
 
+  // EMITTED BEAT ADDRESS
+  // The address of the beat that a take would emit is chosen as if the beat were taken, from
+  // flops alone, which keeps tvalid off the address muxes. It is only read with emit. Each
+  // candidate brings its own flag for the last beat before a 4 KB boundary.
+  logic emit_page_end;
+  logic acc_page_end;
+  logic beat_page_end;
+  logic following_page_end;  // for the beat after beat_index
+
+  assign acc_page_end = acc_addr[PAGE_BEAT_W-1:0] == '1;
+  assign beat_page_end = beat_index[PAGE_BEAT_W-1:0] == '1;
+  assign following_page_end = beat_index[PAGE_BEAT_W-1:0] == {{(PAGE_BEAT_W - 1) {1'b1}}, 1'b0};
+
+  always_comb begin
+    emit_addr = acc_addr;
+    emit_page_end = acc_page_end;
+    if ((state != PORT_FINAL) && !(acc_open && !same_beat)) begin
+      if (high_any && !merged_any) begin
+        emit_addr = beat_index + 1'b1;
+        emit_page_end = following_page_end;
+      end else begin
+        emit_addr = beat_index;
+        emit_page_end = beat_page_end;
+      end
+    end
+  end
+
   // DATA STAGE
   ytd_result_writer_data_stage u_data_stage (
       .clk        (clk),
       .rst_n      (rst_n),
       .tdata      (tdata),
       .shift      (shift),
-      .low_mask   (beat_low_mask),
-      .high_mask  (beat_high_mask),
+      .low_mask   (low_mask),
+      .high_mask  (high_mask),
       .same_beat  (same_beat),
       .emit_select(emit_select),
       .next_select(next_select),
@@ -379,26 +416,60 @@ module ytd_result_writer_row_engine
       .beat_data  (beat_data)
   );
 
+  // STAGED PUSHES
+  // The emitted beat, a cut and a token are registered before burst formation, which keeps
+  // the emit decision off the burst counter and the queue. Bursts still reach the queue in
+  // the cycle after the decision.
+  logic cut;  // early tlast or abandon closes a partial burst
+  logic token_push;
+  logic emit_held;
+  logic final_held;
+  logic page_end_held;  // the emitted beat is the last before a 4 KB boundary
+  logic [BEAT_ADDR_W-1:0] emit_addr_held;
+  logic cut_held;
+  logic token_held;
+
+  assign cut = early_last || (abandon_pending && (state == PORT_ROWS));
+  assign token_push = (state == PORT_TOKEN) && !queue_full && !abandon_pending;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      emit_held  <= 1'b0;
+      final_held <= 1'b0;
+      cut_held   <= 1'b0;
+      token_held <= 1'b0;
+    end else begin
+      emit_held  <= emit;
+      final_held <= emit_final;
+      cut_held   <= cut;
+      token_held <= token_push;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    emit_addr_held <= emit_addr;
+    page_end_held  <= emit_page_end;
+  end
+
   // BURST FORMATION
   logic burst_open;
   logic burst_close;
-  logic page_end;  // last beat before a 4 KB boundary
-  logic cut_close;  // early tlast or abandon closes a partial burst
+  logic burst_full;  // the next beat is the burst's last
+  logic cut_close;
   logic [BEAT_LEN_W:0] burst_count_next;
   addr_t burst_addr_next;
 
   assign burst_open = burst_beats != '0;
-  assign burst_addr_next = burst_open ? burst_addr : {emit_addr, {LANE_W{1'b0}}};
+  assign burst_addr_next = burst_open ? burst_addr : {emit_addr_held, {LANE_W{1'b0}}};
   assign burst_count_next = burst_beats + 1'b1;
-  assign page_end = emit_addr[PAGE_BEAT_W-1:0] == '1;
-  assign burst_close = emit && (emit_final || page_end ||
-      (burst_count_next == (BEAT_LEN_W + 1)'(AXI_MAX_BEATS)));
-  assign cut_close = burst_open && (early_last || (abandon_pending && (state == PORT_ROWS)));
+  assign burst_full = burst_beats == (BEAT_LEN_W + 1)'(AXI_MAX_BEATS - 1);
+  assign burst_close = emit_held && (final_held || page_end_held || burst_full);
+  assign cut_close = burst_open && cut_held;
 
   // A burst entry leaves its tile field unused and a token its address and length, so each
-  // field is selected by burst_close alone.
-  assign queue_push = burst_close || cut_close ||
-      ((state == PORT_TOKEN) && !queue_full && !abandon_pending);
+  // field is selected by burst_close alone. The packet id and tile outcome read here are those
+  // of the staging cycle, because neither changes until the next decision.
+  assign queue_push = burst_close || cut_close || token_held;
 
   always_comb begin
     queue_entry.token = !(burst_close || cut_close);
@@ -408,23 +479,25 @@ module ytd_result_writer_row_engine
     queue_entry.tile = tile_end;
   end
 
-  // The entry is registered before the queue to keep the emit decision off the queue
-  // storage. The issue stage sees the burst one cycle later, and the room and full checks
-  // count the held entry.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      push_held <= 1'b0;
-    end else begin
-      push_held <= queue_push;
+      burst_beats <= '0;
+    end else if (cut_held || burst_close) begin
+      burst_beats <= '0;
+    end else if (emit_held) begin
+      burst_beats <= burst_count_next;
     end
   end
 
   always_ff @(posedge clk) begin
-    entry_held <= queue_entry;
+    // Loaded in every cycle without an open burst, so that emit_held drives no enable here
+    if (!burst_open) begin
+      burst_addr <= burst_addr_next;
+    end
   end
 
-  assign queue_count = queue_stored + QUEUE_COUNT_W'(push_held);
-  assign queue_full  = stored_full || (push_held && (queue_stored == QUEUE_COUNT_W'(QUEUE_DEPTH - 1)));
+  assign queue_count = queue_stored + QUEUE_COUNT_W'(queue_push);
+  assign queue_full  = stored_full || (queue_push && (queue_stored == QUEUE_COUNT_W'(QUEUE_DEPTH - 1)));
 
   ytd_result_writer_fifo #(
       .WIDTH($bits(burst_entry_t)),
@@ -433,8 +506,8 @@ module ytd_result_writer_row_engine
   ) u_queue (
       .clk      (clk),
       .rst_n    (rst_n),
-      .push     (push_held),
-      .push_data(entry_held),
+      .push     (queue_push),
+      .push_data(queue_entry),
       .pop      (queue_pop),
       .head     (queue_head),
       .not_empty(queue_valid),
@@ -442,31 +515,40 @@ module ytd_result_writer_row_engine
       .count    (queue_stored)
   );
 
-  // OUTPUT BEAT AND BURST STATE
+  // ROOM
+  // Room is registered for the next take. It counts this cycle's beat write and the push it
+  // stages, but not buffer reads or queue pops, whose slots count one cycle later.
+  logic buffer_fits;
+  logic queue_fits;
+
+  assign buffer_fits = emit ? (buffer_used <= BUFFER_COUNT_W'(BUFFER_BEATS - 3)) :
+      (buffer_used <= BUFFER_COUNT_W'(BUFFER_BEATS - 2));
+  assign queue_fits = (emit || cut || token_push) ?
+      (queue_count <= QUEUE_COUNT_W'(QUEUE_DEPTH - 3)) :
+      (queue_count <= QUEUE_COUNT_W'(QUEUE_DEPTH - 2));
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      room <= 1'b0;
+    end else begin
+      room <= buffer_fits && queue_fits;
+    end
+  end
+
+  // OUTPUT BEAT STATE
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       acc_open <= 1'b0;
-      burst_beats <= '0;
-    end else if (early_last || (abandon_pending && (state == PORT_ROWS))) begin
+    end else if (cut) begin
       acc_open <= 1'b0;
-      burst_beats <= '0;
     end else begin
       acc_open <= next_open;
-      if (burst_close) begin
-        burst_beats <= '0;
-      end else if (emit) begin
-        burst_beats <= burst_count_next;
-      end
     end
   end
 
   always_ff @(posedge clk) begin
     acc_addr <= next_addr;
     acc_any  <= next_any;
-    // Loaded in every cycle without an open burst, so that emit drives no enable here
-    if (!burst_open) begin
-      burst_addr <= burst_addr_next;
-    end
   end
 
   // RESULT TIMEOUT
@@ -567,16 +649,19 @@ module ytd_result_writer_row_engine
       end
 
       unique case (state)
+        // A header is taken either by the admission or, during a flush, by the discard. The
+        // two are told apart by header_take alone, which keeps the arbiter off tready here.
         PORT_IDLE: begin
           saw_flush <= 1'b0;
           reset_seen <= 1'b0;
           // An abandon that met the token's last cycle came too late for that packet
           abandon_pending <= 1'b0;
-          if (take) begin
+          if (header_take) begin
             packet_ended <= tlast;
-            if (header_take) begin
-              state <= PORT_CHECK;
-            end else if (!tlast) begin
+            state <= PORT_CHECK;
+          end else if (flush_take) begin
+            packet_ended <= tlast;
+            if (!tlast) begin
               saw_flush <= 1'b1;
               state <= PORT_DISCARD;
             end
@@ -704,26 +789,44 @@ module ytd_result_writer_row_engine
     end
   end
 
-  // The second row's address is summed when the geometry is loaded. A sum in PORT_CHECK
-  // would share the adder below and put the state decode in front of it.
-  addr_t first_row_next;
-  addr_t following_row_next;
+  // NEXT ROW ADDRESS
+  // The next core row's address is held as low bits, high bits and the carry out of the
+  // last step into the high bits, which is added at the following step. This keeps the
+  // increment of the high bits behind a flop. The second row's address is summed when the
+  // geometry is loaded, because a sum in PORT_CHECK would put the state decode in front of
+  // the adder.
+  logic [STRIDE_W-1:0] next_low;
+  logic [STEP_HIGH_W-1:0] next_high;
+  logic next_carry;
+  logic [STRIDE_W-1:0] first_low;
+  logic [STEP_HIGH_W-1:0] first_high;
+  logic first_carry;
+  logic [STRIDE_W:0] following_low;
 
   always_ff @(posedge clk) begin
     if (geom_load) begin
-      first_row_next <= geom_in.row_origin + addr_t'(geom_in.stride);
+      {first_carry, first_low} <= add_stride(geom_in.row_origin[STRIDE_W-1:0], geom_in.stride);
+      first_high <= geom_in.row_origin[AXI_ADDR_W-1:STRIDE_W];
     end
   end
 
-  // Carry select above the stride's width, to keep a 40-bit carry chain out of the stage
-  logic [STRIDE_W:0] low_sum;
-  logic [AXI_ADDR_W-STRIDE_W-1:0] high_bits;
-  logic [AXI_ADDR_W-STRIDE_W-1:0] high_carried;
+  assign row_addr_next = {next_high + STEP_HIGH_W'(next_carry), next_low};
+  assign following_low = add_stride(next_low, geom.stride);
 
-  assign low_sum = {1'b0, row_addr_next[STRIDE_W-1:0]} + {1'b0, geom.stride};
-  assign high_bits = row_addr_next[AXI_ADDR_W-1:STRIDE_W];
-  assign high_carried = high_bits + 1'b1;
-  assign following_row_next = {low_sum[STRIDE_W] ? high_carried : high_bits, low_sum[STRIDE_W-1:0]};
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      next_low <= '0;
+      next_high <= '0;
+      next_carry <= 1'b0;
+    end else if (position_load) begin
+      next_low <= first_low;
+      next_high <= first_high;
+      next_carry <= first_carry;
+    end else if (position_step && row_last_beat && core_row) begin
+      {next_carry, next_low} <= following_low;
+      next_high <= row_addr_next[AXI_ADDR_W-1:STRIDE_W];
+    end
+  end
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -735,7 +838,6 @@ module ytd_result_writer_row_engine
       row_last_beat <= 1'b0;
       last_row <= 1'b0;
       row_addr <= '0;
-      row_addr_next <= '0;
       beat_addr <= '0;
       shift <= '0;
     end else if (position_load) begin
@@ -748,7 +850,6 @@ module ytd_result_writer_row_engine
       row_last_beat <= row_last_next;
       last_row <= last_row_next;
       row_addr <= geom.row_origin;
-      row_addr_next <= first_row_next;
       beat_addr <= geom.row_origin;
     end else if (position_step) begin
       shift <= shift_next;
@@ -762,7 +863,6 @@ module ytd_result_writer_row_engine
         beat <= '0;
         if (core_row) begin
           row_addr <= row_addr_next;
-          row_addr_next <= following_row_next;
           beat_addr <= row_addr_next;
         end else begin
           beat_addr <= row_addr;
@@ -775,8 +875,7 @@ module ytd_result_writer_row_engine
   end
 
   // EVENTS
-  assign flush_result  = ((state == PORT_IDLE) && take && !header_take)
-      || (flushing && !flushing_last && in_progress);
+  assign flush_result = flush_take || (flushing && !flushing_last && in_progress);
   assign result_error = row_take && tlast && packet_last_beat && tuser;
   assign result_length = early_last || late_last || (start_rows && packet_ended);
 
