@@ -550,6 +550,11 @@ that cycle frees its slot for the room check one cycle later. A port's
 alone would need, which the specification allows. Bursts reach the port
 queue and the issue stage in the same cycles as with a combinational check.
 
+A flush counts the result in progress in ``FLUSH_RESULT`` when it starts,
+except a result that the tracker refused, which counts in ``STALE_RESULT``
+alone. A result whose tag and frame checks are still open at the flush start
+is counted when they are answered, in the cycle of its decision.
+
 The burst buffer counts a beat in the cycle of the decision, but writes its
 RAM two cycles later, once the data stage has delivered the bytes and they
 have been registered again in front of the macro. A burst is read no sooner

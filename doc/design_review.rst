@@ -30,8 +30,9 @@ the mechanism and the assertion that now holds it.
 Cases marked U come from a later review of the documents alone, made after
 the scheduler's slack and deficit arithmetic was pipelined.
 
-RW2 is the port cycle that moved when the result writer's row engines were
-pipelined for the clock. It did not get a check from the documents alone.
+RW1 was found by reading the result writer, and RW2 is the port cycle that
+moved when the writer's row engines were pipelined for the clock. Neither
+got a check from the documents alone.
 
 The last column names the tests that exist for a case, at the unit or the
 top level. Where a test shows only part of a case, the row says which part
@@ -498,6 +499,18 @@ Yvetot-TDF test plan.
        when the tags match, so back-to-back requests for one tag see each
        other's writes.
      - assertion ``a_cas_reads_last_write``, run in every top-level test
+   * - RW1
+     - A result that the tracker refuses is still sending beats when the
+       flush of its accelerator starts. The writer counted it once in
+       ``STALE_RESULT`` at its decision and once more in ``FLUSH_RESULT``
+       at the flush start.
+     - wrong count
+     - A refused result counts in ``STALE_RESULT`` alone, as the interface
+       specification now states. A result whose checks are still open at
+       the flush start is counted in ``FLUSH_RESULT`` at its decision,
+       unless it is refused. The new test failed on a copy of the writer
+       with the old count, with ``FLUSH_RESULT`` counted 1 against 0.
+     - ``test_writer.py::test_flush_of_stale_result``
    * - RW2
      - A port one slot short of its buffer or queue limit takes no beat
        while a read or a pop frees a slot, because the room check of its

@@ -1222,7 +1222,9 @@ Accelerators
        ``FLUSH_RESULT``, and its tag ends missing after the B of its last
        issued burst. Its tag is checked before the flush ends any tile of the
        accelerator, so a result that was valid when its header was taken is
-       not counted in ``STALE_RESULT``. A result whose ``tlast`` was taken before the flush
+       not counted in ``STALE_RESULT``. A result that the tracker refuses is
+       counted in ``STALE_RESULT`` alone, even when the flush starts before
+       its ``tlast``. A result whose ``tlast`` was taken before the flush
        start is not affected and ends by its own B responses.
    * - a timeout and a result header of the same tile
      - A header presented before the wait reaches ``TIMEOUT`` stops the

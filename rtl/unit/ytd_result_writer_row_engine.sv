@@ -581,8 +581,11 @@ module ytd_result_writer_row_engine
   // FLUSH START
   // A packet whose header was taken and whose tlast was not yet taken is in progress.
   logic flushing_last;
+  logic flush_start;
   logic in_progress;
   logic flush_cut;
+  logic flush_owed;  // the flush started while the packet waited for its decision
+  logic stale_packet;
   logic abandon_match;
   logic reset_seen;  // the accelerator's reset cut the packet, so no tlast will come
 
@@ -608,7 +611,8 @@ module ytd_result_writer_row_engine
   // A flush cuts the packet in progress at once, so that no beat the port takes during the flush
   // reaches memory and the port never waits on the tracker's report. The report's abandon is
   // then only honoured for the packet it names, because it can arrive after the next header.
-  assign flush_cut = flushing && !flushing_last && in_progress
+  assign flush_start = flushing && !flushing_last;
+  assign flush_cut = flush_start && in_progress
       && (state inside {PORT_CHECK, PORT_ROWS, PORT_FINAL, PORT_TOKEN});
   assign abandon_match = abandon && (abandon_tag_id == header_tag);
 
@@ -624,6 +628,8 @@ module ytd_result_writer_row_engine
       packet_id <= '0;
       geom_valid <= 1'b0;
       kill <= '0;
+      flush_owed <= 1'b0;
+      stale_packet <= 1'b0;
     end else begin
       if (geom_load) begin
         geom_valid <= 1'b1;
@@ -642,6 +648,9 @@ module ytd_result_writer_row_engine
       if (timed_out) begin
         abandon_pending <= 1'b1;
       end
+      if (flush_start && in_progress && (state == PORT_CHECK)) begin
+        flush_owed <= 1'b1;
+      end
 
       // Kill of queued bursts ends with the packet token
       if (queue_pop && queue_head.token) begin
@@ -654,6 +663,8 @@ module ytd_result_writer_row_engine
         PORT_IDLE: begin
           saw_flush <= 1'b0;
           reset_seen <= 1'b0;
+          flush_owed <= 1'b0;
+          stale_packet <= 1'b0;
           // An abandon that met the token's last cycle came too late for that packet
           abandon_pending <= 1'b0;
           if (header_take) begin
@@ -672,6 +683,8 @@ module ytd_result_writer_row_engine
           if (decide) begin
             geom_valid <= 1'b0;
             abandon_pending <= 1'b0;
+            flush_owed <= 1'b0;
+            stale_packet <= decide_kind == DECIDE_STALE;
             discard_after <= !packet_ended;
             packet_id <= packet_id + 1'b1;
             unique case (decide_kind)
@@ -875,7 +888,11 @@ module ytd_result_writer_row_engine
   end
 
   // EVENTS
-  assign flush_result = flush_take || (flushing && !flushing_last && in_progress);
+  // A flush counts the packet in progress, unless the packet is stale, which counts it in
+  // STALE_RESULT alone. A packet still waiting for its decision is counted at the decision.
+  assign flush_result = flush_take
+      || (flush_start && in_progress && (state != PORT_CHECK) && !stale_packet)
+      || (decide && (flush_owed || (flush_start && in_progress)) && (decide_kind != DECIDE_STALE));
   assign result_error = row_take && tlast && packet_last_beat && tuser;
   assign result_length = early_last || late_last || (start_rows && packet_ended);
 

@@ -169,6 +169,7 @@ class WriterBench:
         self.model_counts = {name: 0 for name in COUNTERS}
         self.in_packet = [False] * NUM_ACCS
         self.packet_tile = [None] * NUM_ACCS
+        self.check_ok = [None] * NUM_ACCS  # tracker answer for the packet on the port
         self.packet_beats = [0] * NUM_ACCS
         self.wait_run = [0] * NUM_ACCS
         self.tready_last = [None] * NUM_ACCS
@@ -469,6 +470,7 @@ class WriterBench:
                 self.error(f"result check for tag {tag} from port {acc} while it is flushed")
             tile = self.dispatched.get(tag)
             ok = tile is not None and tile.gen == gen and tile.acc == acc
+            self.check_ok[acc] = ok
             if ok:
                 del self.dispatched[tag]
                 tile.tracker_ok = True
@@ -586,8 +588,9 @@ class WriterBench:
                 if not self.read("result_header_valid") >> port & 1 or reported != due:
                     self.error(f"port {port}: header {due:#06x} taken but not reported")
 
-            # A flush counts the packet in progress when it starts
-            if started >> port & 1 and self.in_packet[port]:
+            # A flush counts the packet in progress when it starts, unless the tracker refused
+            # it, which counts it in STALE_RESULT alone
+            if started >> port & 1 and self.in_packet[port] and self.check_ok[port] is not False:
                 self.model_counts["FLUSH_RESULT"] += 1
 
             # Waits of an accepted result in progress
@@ -623,6 +626,7 @@ class WriterBench:
                 tile = None
             self.in_packet[port] = not last
             self.packet_tile[port] = tile
+            self.check_ok[port] = None
             self.packet_beats[port] = 0
             self.wait_run[port] = 0
 
@@ -1200,6 +1204,53 @@ async def test_flush_cut_late_abandon(dut):
                     f"({following.ends}, {following.bytes_written} of {following.core_size()})")
     bench.check_final(tiles)
     bench.check_counts("FLUSH_RESULT")
+    bench.finish()
+
+
+@cocotb.test()
+async def test_flush_of_stale_result(dut):
+    """A stale result still in progress when its port's flush starts counts in STALE_RESULT alone."""
+    bench = await make_bench(dut)
+    bench.add_stream(3, 4, [Level(150, 12, 290, 30, 0x5_0000_0000 + 4096 - 12, 0x40000, 2048)])
+    await bench.release_reset()
+    port = 1
+    bench.sources[port].set_pause_generator(held_pause(bench, port))
+    level = bench.levels[(3, 0)]
+    tiles = [bench.make_tile(3, 0, 0, x, y, acc=port)
+             for y in range(level.tiles_y) for x in range(level.tiles_x)]
+    tiles.sort(key=lambda tile: tile.row_beats * tile.height, reverse=True)
+    victim = tiles[0]
+    await bench.send_grants()
+
+    # A copy of another generation is refused and discarded. Its beats stop after two rows,
+    # once the refusal has been decided, and the flush starts while it is open.
+    await bench.send_stale(victim, "generation")
+    bench.model_counts["STALE_RESULT"] += 1
+    waited = 0
+    while not (bench.in_packet[port] and bench.packet_beats[port] >= 2 * victim.row_beats):
+        waited += 1
+        if waited > 5000:
+            raise CheckError("watchdog: the stale result took no two rows in 5000 cycles")
+        await bench.step()
+    bench.hold[port] = True
+    await bench.run(2)
+    if bench.check_ok[port] is not False:
+        raise CheckError(f"the stale result was answered {bench.check_ok[port]} by the tracker")
+    bench.flushing |= 1 << port
+    await bench.run(4)
+    if not bench.in_packet[port]:
+        raise CheckError("the stale result ended before the flush started")
+    bench.hold[port] = False
+    while not bench.sources[port].idle():
+        await bench.step()
+    await bench.run(20)
+    bench.flushing = 0
+    await bench.run(4)
+
+    await start_traffic(bench, tiles)
+    await bench.run_until_idle(100000)
+    bench.check_final(tiles)
+    bench.check_counts(*COUNTERS)
     bench.finish()
 
 
