@@ -93,32 +93,49 @@ module ytd_result_writer_admission
   assign read_desc = read_word;
 
   // HEADER ARBITER
+  // Round robin from the port after the last pick, which is held as the mask of the ports
+  // above it. The pick is one-hot, so the take and the header select need no decoder.
   logic check_busy;
   logic check_done;
-  acc_t last_port;
+  logic [NUM_ACCS-1:0] above_last;
+  logic [NUM_ACCS-1:0] masked_request;
+  logic [NUM_ACCS-1:0] pool;
+  logic [NUM_ACCS-1:0] above_pick;
+  logic [NUM_ACCS-1:0] pick;
   acc_t pick_port;
   logic pick_valid;
+  logic [STREAM_DATA_W-1:0] picked_header;
+
+  assign masked_request = header_request & above_last;
+  assign pool = (masked_request != '0) ? masked_request : header_request;
+
+  // Ports above the lowest one in a set
+  function automatic logic [NUM_ACCS-1:0] above_lowest(logic [NUM_ACCS-1:0] ports);
+    logic [NUM_ACCS-1:0] above;
+    above[0] = 1'b0;
+    for (int port = 1; port < NUM_ACCS; port++) begin
+      above[port] = above[port-1] || ports[port-1];
+    end
+    return above;
+  endfunction
+
+  assign above_pick = above_lowest(pool);
+
+  assign pick = pool & ~above_pick;
+  assign pick_valid = header_request != '0;
 
   always_comb begin
-    pick_valid = 1'b0;
-    pick_port  = '0;
-    for (int offset = 1; offset <= NUM_ACCS; offset++) begin
-      acc_t candidate;
-      candidate = acc_t'(last_port + acc_t'(offset));
-      if (!pick_valid && header_request[candidate]) begin
-        pick_valid = 1'b1;
-        pick_port  = candidate;
-      end
+    pick_port = '0;
+    picked_header = '0;
+    for (int port = 0; port < NUM_ACCS; port++) begin
+      pick_port |= pick[port] ? acc_t'(port) : '0;
+      picked_header |= pick[port] ? header_data[port] : '0;
     end
   end
 
   assign header_read = pick_valid && (!check_busy || check_done);
-  assign header_tag  = header_data[pick_port][TAG_W-1:0];
-
-  always_comb begin
-    header_take = '0;
-    header_take[pick_port] = header_read;
-  end
+  assign header_tag  = picked_header[TAG_W-1:0];
+  assign header_take = pick & {NUM_ACCS{header_read}};
 
   // CHECK REQUESTS
   logic check_new;
@@ -145,14 +162,14 @@ module ytd_result_writer_admission
       check_new   <= 1'b0;
       result_sent <= 1'b0;
       frame_sent  <= 1'b0;
-      last_port   <= acc_t'(NUM_ACCS - 1);
+      above_last  <= '0;
     end else begin
       check_new <= header_read;
       if (header_read) begin
         check_busy  <= 1'b1;
         result_sent <= 1'b0;
         frame_sent  <= 1'b0;
-        last_port   <= pick_port;
+        above_last  <= above_pick;
       end else if (check_done) begin
         check_busy <= 1'b0;
       end else begin
@@ -165,7 +182,7 @@ module ytd_result_writer_admission
   always_ff @(posedge clk) begin
     if (header_read) begin
       check_port   <= pick_port;
-      check_tag_id <= header_data[pick_port][TAG_ID_W-1:0];
+      check_tag_id <= picked_header[TAG_ID_W-1:0];
     end
   end
 
@@ -348,6 +365,39 @@ module ytd_result_writer_admission
   logic [ROW_COUNT_W-1:0] geom3_core_row_start;
   logic [ROW_COUNT_W-1:0] geom3_core_row_end;
 
+  // The rows above are summed from their partial products in carry-select halves, because
+  // they select the row offset's partial products in stage 4.
+  localparam int unsigned ROWS_LOW_W = GRID_PIXEL_W / 2;
+  localparam int unsigned ROWS_HIGH_W = GRID_PIXEL_W - ROWS_LOW_W;
+
+  logic [GRID_PIXEL_W-1:0] rows_above;
+
+  always_comb begin
+    logic [GRID_PIXEL_W-1:0] rows_sum;
+    logic [GRID_PIXEL_W-1:0] rows_carry;
+    logic [GRID_PIXEL_W-1:0] rows_term;
+    logic [GRID_PIXEL_W-1:0] next_sum;
+    logic [ROWS_LOW_W:0] low;
+    logic [ROWS_HIGH_W-1:0] high;
+    /* verilator lint_off UNUSEDSIGNAL */  // bit 0 only makes the carry in
+    logic [ROWS_HIGH_W:0] high_plus;
+    /* verilator lint_on UNUSEDSIGNAL */
+    rows_sum   = '0;
+    rows_carry = '0;
+    for (int y_bit = 0; y_bit < GRID_W; y_bit++) begin
+      rows_term = geom2_desc.tile_y[y_bit] ?
+          (GRID_PIXEL_W'(geom2_level.tile_height) << y_bit) : '0;
+      next_sum = rows_sum ^ rows_carry ^ rows_term;
+      rows_carry = ((rows_sum & rows_carry) | (rows_sum & rows_term) | (rows_carry & rows_term)) << 1;
+      rows_sum = next_sum;
+    end
+    low = {1'b0, rows_sum[ROWS_LOW_W-1:0]} + {1'b0, rows_carry[ROWS_LOW_W-1:0]};
+    high = rows_sum[GRID_PIXEL_W-1:ROWS_LOW_W] + rows_carry[GRID_PIXEL_W-1:ROWS_LOW_W];
+    high_plus = {rows_sum[GRID_PIXEL_W-1:ROWS_LOW_W], 1'b1} +
+        {rows_carry[GRID_PIXEL_W-1:ROWS_LOW_W], 1'b1};
+    rows_above = {low[ROWS_LOW_W] ? high_plus[ROWS_HIGH_W:1] : high, low[ROWS_LOW_W-1:0]};
+  end
+
   always_comb begin
     addr_t term;
     left_sum   = '0;
@@ -372,7 +422,7 @@ module ytd_result_writer_admission
     if (geom2_valid) begin
       geom3_port <= geom2_port;
       geom3_bpp <= geom2_bpp;
-      geom3_rows_above <= GRID_PIXEL_W'(geom2_desc.tile_y) * GRID_PIXEL_W'(geom2_level.tile_height);
+      geom3_rows_above <= rows_above;
       geom3_left_sum <= left_sum;
       geom3_left_carry <= left_carry;
       geom3_pitch_once <= geom2_desc.frame[0] ? addr_t'(geom2_level.buffer_pitch) : '0;

@@ -177,9 +177,18 @@ module ytd_result_writer_issue
     end
   end
 
-  assign pick_token = pick_live && !pick[RECORD_SOURCE] && pick_entry.token;
-  assign pick_killed = pick_live && !pick[RECORD_SOURCE] && !pick_entry.token &&
-      kill[pick_port][pick_entry.packet_id];
+  // The kind of a port's pick is taken from its own head, not through the entry select
+  logic [NUM_ACCS-1:0] head_token;
+
+  always_comb begin
+    for (int port = 0; port < NUM_ACCS; port++) begin
+      head_token[port] = queue_head[port].token;
+    end
+  end
+
+  assign pick_token = (pick[NUM_ACCS-1:0] & request[NUM_ACCS-1:0] & head_token) != '0;
+  assign pick_killed =
+      (pick[NUM_ACCS-1:0] & request[NUM_ACCS-1:0] & ~head_token & head_killed) != '0;
   assign pick_burst = pick_live && !pick_token && !pick_killed;
   assign grant = pick_live && (aw_free || !pick_burst);
   assign send_aw = pick_burst && aw_free;

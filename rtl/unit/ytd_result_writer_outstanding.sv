@@ -78,10 +78,9 @@ module ytd_result_writer_outstanding
     end
   end
 
+  // Loaded in every cycle, because it is only read with push_held
   always_ff @(posedge clk) begin
-    if (table_push) begin
-      entry_held <= table_entry;
-    end
+    entry_held <= table_entry;
   end
 
   assign slot_in = '{token: entry_held.token, record: entry_held.record, port: entry_held.port};

@@ -137,6 +137,22 @@ package ytd_result_writer_pkg;
     return {low[STEP_LOW_W] ? middle_carried : middle, low[STEP_LOW_W-1:0]};
   endfunction
 
+  // ADDRESS INCREMENT
+  // Plus one in carry-select halves, because synthesis builds a ripple chain for an
+  // incrementer this wide.
+  localparam int unsigned INCREMENT_LOW_W = AXI_ADDR_W / 2;
+  localparam int unsigned INCREMENT_HIGH_W = AXI_ADDR_W - INCREMENT_LOW_W;
+
+  function automatic addr_t add_one(addr_t value);
+    logic [INCREMENT_LOW_W:0] low;
+    logic [INCREMENT_HIGH_W-1:0] high;
+    logic [INCREMENT_HIGH_W-1:0] high_carried;
+    low = {1'b0, value[INCREMENT_LOW_W-1:0]} + 1'b1;
+    high = value[AXI_ADDR_W-1:INCREMENT_LOW_W];
+    high_carried = high + 1'b1;
+    return {low[INCREMENT_LOW_W] ? high_carried : high, low[INCREMENT_LOW_W-1:0]};
+  endfunction
+
   // Result beat as written into a port buffer
   typedef struct packed {
     logic [AXI_DATA_W-1:0] data;

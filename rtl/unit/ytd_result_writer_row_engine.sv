@@ -117,6 +117,7 @@ module ytd_result_writer_row_engine
   logic row_ready;  // tready in PORT_ROWS, kept apart from the header arbiter's path to tready
   logic row_take;
   logic position_load;
+  logic checking;  // state is PORT_CHECK, in a flop of its own for the position loads
   logic position_step;
   logic [LANE_W-1:0] shift;
   logic [LANE_W-1:0] shift_next;
@@ -131,7 +132,7 @@ module ytd_result_writer_row_engine
 
   assign row_next = row + 1'b1;
   assign beat_next = beat + 1'b1;
-  assign position_load = state == PORT_CHECK;
+  assign position_load = checking;
   assign position_step = row_take;
 
   always_comb begin
@@ -270,9 +271,11 @@ module ytd_result_writer_row_engine
   // Only addresses and the choice of beats are decided here. Strobes and bytes follow one
   // cycle later in the data stage below, which keeps the lane muxes off the emit decision.
   logic [BEAT_ADDR_W-1:0] beat_index;
+  logic [BEAT_ADDR_W-1:0] following_index;  // the output beat after beat_index
   logic same_beat;
 
   assign beat_index = beat_addr[AXI_ADDR_W-1:LANE_W];
+  assign following_index = BEAT_ADDR_W'(add_one(addr_t'(beat_index)));
   assign same_beat  = acc_open && (acc_addr == beat_index);
 
   // STREAM HANDSHAKE
@@ -348,7 +351,7 @@ module ytd_result_writer_row_engine
         emit = merged_any;
         emit_select = EMIT_MERGED;
         next_open = 1'b1;
-        next_addr = beat_index + 1'b1;
+        next_addr = following_index;
         next_select = NEXT_HIGH;
         next_any = 1'b1;
       end else begin
@@ -392,7 +395,7 @@ module ytd_result_writer_row_engine
     emit_page_end = acc_page_end;
     if ((state != PORT_FINAL) && !(acc_open && !same_beat)) begin
       if (high_any && !merged_any) begin
-        emit_addr = beat_index + 1'b1;
+        emit_addr = following_index;
         emit_page_end = following_page_end;
       end else begin
         emit_addr = beat_index;
@@ -557,13 +560,12 @@ module ytd_result_writer_row_engine
   // abandon starts in the cycle in which the wait reaches the limit and no later beat is taken.
   time_t wait_next;
 
+  // Not reset, because every cycle outside PORT_ROWS loads it
   always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      wait_next <= time_t'(1);
-    end else if (state != PORT_ROWS || tvalid) begin
+    if (state != PORT_ROWS || tvalid) begin
       wait_next <= time_t'(1);
     end else if (row_ready) begin
-      wait_next <= wait_next + 1'b1;
+      wait_next <= time_t'(add_one(addr_t'(wait_next)));
     end
   end
 
@@ -627,6 +629,7 @@ module ytd_result_writer_row_engine
       reset_seen <= 1'b0;
       packet_id <= '0;
       geom_valid <= 1'b0;
+      checking <= 1'b0;
       kill <= '0;
       flush_owed <= 1'b0;
       stale_packet <= 1'b0;
@@ -669,6 +672,7 @@ module ytd_result_writer_row_engine
           abandon_pending <= 1'b0;
           if (header_take) begin
             packet_ended <= tlast;
+            checking <= 1'b1;
             state <= PORT_CHECK;
           end else if (flush_take) begin
             packet_ended <= tlast;
@@ -681,6 +685,7 @@ module ytd_result_writer_row_engine
 
         PORT_CHECK: begin
           if (decide) begin
+            checking <= 1'b0;
             geom_valid <= 1'b0;
             abandon_pending <= 1'b0;
             flush_owed <= 1'b0;
@@ -827,11 +832,7 @@ module ytd_result_writer_row_engine
   assign following_low = add_stride(next_low, geom.stride);
 
   always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      next_low <= '0;
-      next_high <= '0;
-      next_carry <= 1'b0;
-    end else if (position_load) begin
+    if (position_load) begin
       next_low <= first_low;
       next_high <= first_high;
       next_carry <= first_carry;
@@ -841,38 +842,39 @@ module ytd_result_writer_row_engine
     end
   end
 
+  logic [AXI_ADDR_W-IN_BYTE_W-1:0] beat_step;  // beat_addr plus one input beat, in input beats
+
+  assign beat_step = (AXI_ADDR_W - IN_BYTE_W)'(add_one(beat_addr >> IN_BYTE_W));
+
+  // The position's decode bits are reset, its counts and addresses are loaded in PORT_CHECK
+  // before any use. Leaving the reset off the wide registers keeps it out of their enables.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      row <= '0;
       core_row <= 1'b0;
-      beat <= '0;
-      start_rem <= '0;
-      end_rem <= '0;
       row_last_beat <= 1'b0;
       last_row <= 1'b0;
-      row_addr <= '0;
-      beat_addr <= '0;
-      shift <= '0;
-    end else if (position_load) begin
+    end else if (position_load || position_step) begin
+      core_row <= core_row_next;
+      row_last_beat <= row_last_next;
+      last_row <= last_row_next;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (position_load) begin
       shift <= shift_next;
       row <= '0;
-      core_row <= core_row_next;
       beat <= '0;
       start_rem <= start_rem_next;
       end_rem <= end_rem_next;
-      row_last_beat <= row_last_next;
-      last_row <= last_row_next;
       row_addr <= geom.row_origin;
       beat_addr <= geom.row_origin;
     end else if (position_step) begin
       shift <= shift_next;
       start_rem <= start_rem_next;
       end_rem <= end_rem_next;
-      row_last_beat <= row_last_next;
-      last_row <= last_row_next;
       if (row_last_beat) begin
         row <= row_next;
-        core_row <= core_row_next;
         beat <= '0;
         if (core_row) begin
           row_addr <= row_addr_next;
@@ -882,7 +884,7 @@ module ytd_result_writer_row_engine
         end
       end else begin
         beat <= beat_next;
-        beat_addr <= beat_addr + addr_t'(IN_BYTES);
+        beat_addr <= {beat_step, beat_addr[IN_BYTE_W-1:0]};
       end
     end
   end
