@@ -42,6 +42,10 @@ cycles in which a scheduler decision reads its inputs, and the register
 timing stays inside the interface specification, section Registers, so they
 did not get a check from the documents alone.
 
+RW1 was found by reading the result writer, and RW2 is the port cycle that
+moved when the writer's row engines were pipelined for the clock. Neither
+got a check from the documents alone.
+
 The last column names the tests that exist for a case, at the unit or the
 top level. Where a test shows only part of a case, the row says which part
 has no test yet. A test that fails is listed under Known issues in the
@@ -639,3 +643,25 @@ Yvetot-TDF test plan.
      - ``test_top.py::test_r14_tile_limit`` checks the limit, but its
        ``ENABLE`` write comes six writes after the last grid write, so the
        back-to-back case has no test yet
+   * - RW1
+     - A result that the tracker refuses is still sending beats when the
+       flush of its accelerator starts. The writer counted it once in
+       ``STALE_RESULT`` at its decision and once more in ``FLUSH_RESULT``
+       at the flush start.
+     - wrong count
+     - A refused result counts in ``STALE_RESULT`` alone, as the interface
+       specification now states. A result whose checks are still open at
+       the flush start is counted in ``FLUSH_RESULT`` at its decision,
+       unless it is refused. The new test failed on a copy of the writer
+       with the old count, with ``FLUSH_RESULT`` counted 1 against 0.
+     - ``test_writer.py::test_flush_of_stale_result``
+   * - RW2
+     - A port one slot short of its buffer or queue limit takes no beat
+       while a read or a pop frees a slot, because the room check of its
+       take is now a register that counts that slot one cycle later. The
+       port's ``res_tready`` stays low for that cycle.
+     - none, the specification allows it
+     - No rule changed. Bursts, tile ends, frame done and records keep
+       their cycles for the beats that are taken.
+     - ``test_writer.py::test_surfaces_random_geometry`` (with result, AW,
+       W and B backpressure), ``test_writer.py::test_short_rows_latency_bound``
