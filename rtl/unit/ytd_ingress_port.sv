@@ -32,6 +32,7 @@ module ytd_ingress_port
   localparam int unsigned STAGE_COUNT_W = $clog2(STAGE_DEPTH + 1);
   localparam int unsigned WORD_W = $clog2(WORDS_PER_CELL);
   localparam int unsigned BEAT_COUNT_W = LEN_W - 4 + 1;
+  localparam int unsigned ORIGIN_SPLIT = 3;
 
   typedef enum logic [2:0] {
     FRONT_HEADER,
@@ -95,8 +96,10 @@ module ytd_ingress_port
   logic column_last;
   logic row_last;
   logic [TILE_IDX_W-1:0] index_offset;
-  logic [DIM_W-1:0] origin_x;
-  logic [DIM_W-1:0] origin_y;
+  logic [DIM_W-1:0] origin_x_low;  // origin from the low three bits of the tile number
+  logic [DIM_W-1:0] origin_x_high;  // and from the bits above
+  logic [DIM_W-1:0] origin_y_low;
+  logic [DIM_W-1:0] origin_y_high;
 
   // ADMISSION
   logic request_valid;
@@ -161,9 +164,10 @@ module ytd_ingress_port
   assign stage_push = build_full && (stage_count < STAGE_COUNT_W'(STAGE_DEPTH));
 
   // CORE SIZE AT THE FRAME EDGE
-  // Only the low bits matter because a clipped core is never wider than its tile.
-  assign core_width_full = DIM_W'(level_sel.frame_width) - origin_x;
-  assign core_height_full = DIM_W'(level_sel.frame_height) - origin_y;
+  // Only the low bits matter because a clipped core is never wider than its tile. The tile origin
+  // is kept as two partial products, because the whole multiply does not fit one check step.
+  assign core_width_full = DIM_W'(level_sel.frame_width) - origin_x_low - origin_x_high;
+  assign core_height_full = DIM_W'(level_sel.frame_height) - origin_y_low - origin_y_high;
 
   // FRONT END
   always_ff @(posedge clk) begin
@@ -294,8 +298,12 @@ module ytd_ingress_port
           column_last <= GRID_COUNT_W'(header.tile_x) + GRID_COUNT_W'(1) == level_sel.tiles_x;
           row_last <= GRID_COUNT_W'(header.tile_y) + GRID_COUNT_W'(1) == level_sel.tiles_y;
           index_offset <= TILE_IDX_W'(header.tile_y) * TILE_IDX_W'(level_sel.tiles_x);
-          origin_x <= DIM_W'(header.tile_x) * level_sel.tile_width;
-          origin_y <= DIM_W'(header.tile_y) * level_sel.tile_height;
+          origin_x_low <= DIM_W'(header.tile_x[ORIGIN_SPLIT-1:0]) * level_sel.tile_width;
+          origin_x_high <= DIM_W'({header.tile_x[GRID_W-1:ORIGIN_SPLIT], ORIGIN_SPLIT'(0)})
+              * level_sel.tile_width;
+          origin_y_low <= DIM_W'(header.tile_y[ORIGIN_SPLIT-1:0]) * level_sel.tile_height;
+          origin_y_high <= DIM_W'({header.tile_y[GRID_W-1:ORIGIN_SPLIT], ORIGIN_SPLIT'(0)})
+              * level_sel.tile_height;
         end
 
         default: begin
