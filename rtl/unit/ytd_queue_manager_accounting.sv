@@ -187,31 +187,46 @@ module ytd_queue_manager_accounting
   end
 
   // ADMISSION RULE
+  // The request is compared against the rooms of every class, and its class then picks the
+  // outcome, because the class arrives as late as the cell count.
   sum_t request;
-  sum_t request_reserve_room;
   sum_t take;
+  logic [NUM_CLASSES-1:0] fits_reserve;
+  logic [NUM_CLASSES-1:0] fits_limit;
+  logic [NUM_CLASSES-1:0] fits_shared;
+  logic [NUM_CLASSES-1:0] admit_class;
+  sum_t [NUM_CLASSES-1:0] class_take;
   logic within_reserve;
   logic within_limit;
   logic within_shared;
   logic admit;
   admit_status_e status;
 
-  always_comb begin
-    request = sum_t'(req_cells);
-    request_reserve_room = reserve_room[req_class];
-    within_reserve = request <= request_reserve_room;
-    within_limit = request <= limit_room[req_class];
-    within_shared = request <= shared_room[req_class];
+  assign request = sum_t'(req_cells);
 
-    if (within_reserve) begin
-      take = '0;
-    end else if (request_reserve_room < 0) begin
-      take = request;
-    end else begin
-      take = fast_add(request, ~request_reserve_room, 1'b1);
+  always_comb begin
+    for (int class_index = 0; class_index < NUM_CLASSES; class_index++) begin
+      fits_reserve[class_index] = request <= reserve_room[class_index];
+      fits_limit[class_index] = request <= limit_room[class_index];
+      fits_shared[class_index] = request <= shared_room[class_index];
+      admit_class[class_index] = req_valid && (req_class == class_t'(class_index))
+          && (fits_reserve[class_index] || (fits_limit[class_index] && fits_shared[class_index]));
+
+      if (fits_reserve[class_index]) begin
+        class_take[class_index] = '0;
+      end else if (reserve_room[class_index] < 0) begin
+        class_take[class_index] = request;
+      end else begin
+        class_take[class_index] = fast_add(request, ~reserve_room[class_index], 1'b1);
+      end
     end
 
-    admit = req_valid && (within_reserve || (within_limit && within_shared));
+    within_reserve = fits_reserve[req_class];
+    within_limit = fits_limit[req_class];
+    within_shared = fits_shared[req_class];
+    take = class_take[req_class];
+    admit = admit_class != '0;
+
     if (within_reserve || (within_limit && within_shared)) begin
       status = ADMIT_OK;
     end else if (!within_limit) begin
@@ -268,7 +283,7 @@ module ytd_queue_manager_accounting
       used <= '0;
     end else begin
       for (int class_index = 0; class_index < NUM_CLASSES; class_index++) begin
-        if (admit && (req_class == class_t'(class_index))) begin
+        if (admit_class[class_index]) begin
           used[class_index] <= used_grown[class_index][CELL_COUNT_W-1:0];
         end else begin
           used[class_index] <= used_kept[class_index][CELL_COUNT_W-1:0];

@@ -275,13 +275,15 @@ module ytd_queue_manager_ready_lists
       count  <= '0;
     end else begin
       for (int stream = 0; stream < NUM_STREAMS; stream++) begin
-        logic  dequeue;
-        logic  landing;
-        logic  appending;
-        logic  all_cached;
-        logic  direct;
+        logic dequeue;
+        logic landing;
+        logic appending;
+        logic all_cached;
+        logic direct;
         head_t first_entry;
         head_t next_entry;
+        logic [TAG_COUNT_W-1:0] flip_up;  // bits that an append flips in the count
+        logic [TAG_COUNT_W-1:0] flip_down;  // and a dequeue
 
         dequeue = deq_valid && (deq_stream == stream_t'(stream));
         landing = land && (land_stream == stream_t'(stream));
@@ -321,7 +323,20 @@ module ytd_queue_manager_ready_lists
           front[stream] <= land_tag;
         end
         busy[stream] <= (busy[stream] && !landing) || (request && (request_stream == stream_t'(stream)));
-        count[stream] <= count[stream] + TAG_COUNT_W'(appending) - TAG_COUNT_W'(dequeue);
+
+        // The append and the dequeue only pick the bits to flip, because synthesis turns a pick
+        // between the count and the count plus or minus one into an add behind the late append
+        flip_up[0]   = 1'b1;
+        flip_down[0] = 1'b1;
+        for (int bit_index = 1; bit_index < TAG_COUNT_W; bit_index++) begin
+          flip_up[bit_index]   = flip_up[bit_index-1] && count[stream][bit_index-1];
+          flip_down[bit_index] = flip_down[bit_index-1] && !count[stream][bit_index-1];
+        end
+        if (appending && !dequeue) begin
+          count[stream] <= count[stream] ^ flip_up;
+        end else if (dequeue && !appending) begin
+          count[stream] <= count[stream] ^ flip_down;
+        end
       end
     end
   end
