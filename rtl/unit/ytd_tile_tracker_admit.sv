@@ -67,6 +67,8 @@ module ytd_tile_tracker_admit
   port_t r_port;
   desc_t r_desc;
   tag_id_t r_tag;
+  class_t r_reserve_class;  // copies of r_desc fields, for the queue manager alone
+  tile_cells_t r_reserve_cells;
 
   logic g_valid;
   port_t g_port;
@@ -96,14 +98,16 @@ module ytd_tile_tracker_admit
   admit_status_e o_status;
   context_t o_context;
   time_t o_deadline;
-  time_t o_late_time;
+  logic o_late_borrow;  // from the low half of the late time
+  logic [LATE_SPLIT-1:0] o_late_low;
+  logic [TIME_W-LATE_SPLIT-1:0] o_late_high;
+  logic [TIME_W-LATE_SPLIT-1:0] o_late_high_borrow;
 
   // TAG COUNTS
   logic [NUM_CLASSES-1:0][TAG_COUNT_W-1:0] used;
   logic [NUM_CLASSES-1:0][TAG_COUNT_W-1:0] reserve_plus_one;
   logic [TAG_COUNT_W-1:0] shared_sum;  // shared tags taken, one cycle old
   logic signed [3:0] shared_step_last;  // change of the shared tags in that cycle
-  logic [TAG_COUNT_W-1:0] shared_used;
   logic signed [SHARED_W-1:0] shared_total;
 
   // PICK
@@ -157,7 +161,9 @@ module ytd_tile_tracker_admit
     if (pick) begin
       r_port <= pick_port;
       r_desc <= req_desc[pick_port];
-      r_tag  <= tag_head;
+      r_tag <= tag_head;
+      r_reserve_class <= req_desc[pick_port].tile_class;
+      r_reserve_cells <= req_desc[pick_port].cells;
     end
   end
 
@@ -183,8 +189,11 @@ module ytd_tile_tracker_admit
   assign r_class = r_desc.tile_class;
   assign r_below_reserve = below_reserve[r_class];
   assign r_below_limit = below_limit[r_class];
-  assign shared_used = shared_sum + TAG_COUNT_W'(shared_step_last);
-  assign r_shared_room = $signed({3'b000, shared_used}) < shared_total;
+  // The shared tags in use, the sum and its step, are compared with the shared total in one
+  // three-input sum, so that only one carry chain stands before the tag rule
+  assign r_shared_room = $signed(
+      SHARED_W'(shared_sum) + SHARED_W'(shared_step_last) - shared_total
+  ) < 0;
 
   always_comb begin
     if (r_below_reserve) begin
@@ -199,8 +208,10 @@ module ytd_tile_tracker_admit
   end
 
   assign reserve_req_valid = r_valid;
-  assign reserve_req_class = r_desc.tile_class;
-  assign reserve_req_cells = r_desc.cells;
+  // The queue manager compares the request late in its cycle, so its class and cells come from
+  // registers of their own, without the load of the tag rule on r_desc.
+  assign reserve_req_class = r_reserve_class;
+  assign reserve_req_cells = r_reserve_cells;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -291,17 +302,14 @@ module ytd_tile_tracker_admit
   end
 
   // LATE TIME
-  // The deadline less the estimate is split at bit 16 with both high results formed, because a
-  // 32-bit carry chain from the sequencer's answer does not fit the cycle.
+  // The deadline less the estimate is split at bit 16, and both high results are registered
+  // beside the low half and its borrow. The borrow picks the high half after the register,
+  // because synthesis joins the halves into one 32-bit carry chain from the sequencer's answer
+  // when the pick comes first.
   logic [LATE_SPLIT:0] late_low;  // with the borrow on top
-  logic [TIME_W-LATE_SPLIT-1:0] late_high;
-  logic [TIME_W-LATE_SPLIT-1:0] late_high_borrow;
 
   assign late_low = {1'b0, window_resp_deadline[LATE_SPLIT-1:0]}
       - {1'b0, h_min_estimate[LATE_SPLIT-1:0]};
-  assign late_high = window_resp_deadline[TIME_W-1:LATE_SPLIT]
-      - (TIME_W - LATE_SPLIT)'(h_min_estimate[ESTIMATE_W-1:LATE_SPLIT]);
-  assign late_high_borrow = window_resp_deadline[TIME_W-1:LATE_SPLIT] - h_estimate_high_next;
 
   always_ff @(posedge clk) begin
     if (h_valid) begin
@@ -314,7 +322,11 @@ module ytd_tile_tracker_admit
       o_status <= h_status;
       o_context <= window_resp_context;
       o_deadline <= window_resp_deadline;
-      o_late_time <= {late_low[LATE_SPLIT] ? late_high_borrow : late_high, late_low[LATE_SPLIT-1:0]};
+      o_late_borrow <= late_low[LATE_SPLIT];
+      o_late_low <= late_low[LATE_SPLIT-1:0];
+      o_late_high <= window_resp_deadline[TIME_W-1:LATE_SPLIT]
+          - (TIME_W - LATE_SPLIT)'(h_min_estimate[ESTIMATE_W-1:LATE_SPLIT]);
+      o_late_high_borrow <= window_resp_deadline[TIME_W-1:LATE_SPLIT] - h_estimate_high_next;
     end
   end
 
@@ -338,7 +350,7 @@ module ytd_tile_tracker_admit
   assign grant_desc = o_desc;
   assign grant_frame_context = o_context;
   assign grant_deadline = o_deadline;
-  assign grant_late_time = o_late_time;
+  assign grant_late_time = {o_late_borrow ? o_late_high_borrow : o_late_high, o_late_low};
   assign grant_admit_time = now;
 
   // CLASS TAG COUNTS
@@ -359,13 +371,21 @@ module ytd_tile_tracker_admit
         ? used[class_index] - class_cfg[class_index].tag_reserve : '0;
   end
 
-  // The count less the ends is formed beside the tag rule, which only selects the final add
+  // The count less the ends is formed beside the tag rule, with the bits that a take flips. The
+  // take only picks the flip, because synthesis turns a pick between the count and the count
+  // plus one into an add behind the late take.
   logic [NUM_CLASSES-1:0][TAG_COUNT_W-1:0] used_ended;
+  logic [NUM_CLASSES-1:0][TAG_COUNT_W-1:0] used_carry;  // bits that a take flips in used_ended
 
   always_comb begin
     for (int class_index = 0; class_index < NUM_CLASSES; class_index++) begin
       used_ended[class_index] = used[class_index] - TAG_COUNT_W'(give_class[class_index])
           - TAG_COUNT_W'(end_class[class_index]);
+      used_carry[class_index][0] = 1'b1;
+      for (int bit_index = 1; bit_index < TAG_COUNT_W; bit_index++) begin
+        used_carry[class_index][bit_index] = used_carry[class_index][bit_index-1]
+            && used_ended[class_index][bit_index-1];
+      end
     end
   end
 
@@ -421,8 +441,8 @@ module ytd_tile_tracker_admit
       shared_total <= '0;
     end else begin
       for (int class_index = 0; class_index < NUM_CLASSES; class_index++) begin
-        used[class_index] <= take_class[class_index] ? used_ended[class_index] + 1'b1
-            : used_ended[class_index];
+        used[class_index] <= used_ended[class_index]
+            ^ (take_class[class_index] ? used_carry[class_index] : '0);
         reserve_plus_one[class_index] <= class_cfg[class_index].tag_reserve + 1'b1;
       end
       shared_step_last <= shared_step;
