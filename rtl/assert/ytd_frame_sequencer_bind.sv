@@ -26,6 +26,7 @@ bind ytd_frame_sequencer ytd_frame_sequencer_checker u_checker (
     .record_frame       (record_frame),
     .w_open             (w_open),
     .w_open_mask        (w_open_mask),
+    .ctx_opening        (ctx_opening),
     .d1_valid           (d1_valid),
     .d1_context         (d1_context),
     .sweep_release      (sweep_release),

@@ -35,6 +35,7 @@ module ytd_frame_sequencer_checker
     input frame_t [NUM_STREAMS-1:0] record_frame,
     input logic w_open,
     input logic [CONTEXTS_PER_STREAM-1:0] w_open_mask,
+    input logic [NUM_CONTEXTS-1:0] ctx_opening,
     input logic d1_valid,
     input context_t d1_context,
     input logic sweep_release,
@@ -64,10 +65,15 @@ module ytd_frame_sequencer_checker
   assert property (@(posedge clk) disable iff (!rst_n) window_resp_valid == $past(window_req_valid))
   else $error("window answer not in the cycle after the request");
 
+  // An open is written into its context in the cycle after the answer
   assert property (@(posedge clk) disable iff (!rst_n)
-      window_resp_valid && window_resp_status == WINDOW_OK |->
-      ctx_state[window_resp_context] != CTX_FREE && ctx_frame[window_resp_context] == $past(
-      window_req_frame
+      window_resp_valid && window_resp_status == WINDOW_OK |=>
+      ctx_state[$past(
+      window_resp_context
+  )] != CTX_FREE && ctx_frame[$past(
+      window_resp_context
+  )] == $past(
+      window_req_frame, 2
   ))
   else $error("window admitted a frame that its context does not hold");
 
@@ -79,7 +85,8 @@ module ytd_frame_sequencer_checker
 
   for (genvar slot = 0; slot < CONTEXTS_PER_STREAM; slot++) begin : g_open_slot
     assert property (@(posedge clk) disable iff (!rst_n)
-        w_open && w_open_mask[slot] |-> ctx_state[{window_req_stream, SLOT_W'(slot)}] == CTX_FREE)
+        w_open && w_open_mask[slot] |-> ctx_state[{window_req_stream, SLOT_W'(slot)}] == CTX_FREE
+        && !ctx_opening[{window_req_stream, SLOT_W'(slot)}])
     else $error("opened a context that is still held");
   end
 

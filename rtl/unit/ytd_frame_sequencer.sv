@@ -25,6 +25,9 @@ module ytd_frame_sequencer
   localparam logic signed [FRAME_W-1:0] WINDOW_LAST = FRAME_W'(CONTEXTS_PER_STREAM - 1);
   localparam int unsigned TIME_LOW_W = TIME_W / 2;
   localparam int unsigned TIME_HIGH_W = TIME_W - TIME_LOW_W;
+  localparam int unsigned FRAME_HIGH_W = FRAME_W - SLOT_W;
+  localparam int unsigned DEADLINE_PART_W = 4;
+  localparam int unsigned DEADLINE_PARTS = TIME_W / DEADLINE_PART_W;
 
   typedef enum logic [2:0] {
     CTX_FREE = 3'd0,
@@ -37,6 +40,20 @@ module ytd_frame_sequencer
   typedef logic [BITMAP_WORD_W-1:0] bitmap_word_t;
   typedef logic [TILE_COUNT_W-1:0] tile_count_t;
   typedef logic [RING_IDX_W-1:0] ring_idx_t;
+  typedef logic [2:0][FRAME_HIGH_W-1:0] frame_highs_t;  // high bits of a frame, plus one, minus one
+
+  // Window check of the request against one stream
+  typedef struct packed {
+    logic [CONTEXTS_PER_STREAM-1:0] open_mask;
+    logic holding;
+    logic restart;
+    logic fresh;  // the request opens its own frame
+    logic old;
+    logic ahead;
+    logic held;  // frame held already, closed unless its context is open
+    logic skip;
+  } window_view_t;
+  typedef logic [DEADLINE_PART_W:0] deadline_part_t;  // part of a sum, with its carry on top
 
   // CONTEXT STATE
   context_state_e [NUM_CONTEXTS-1:0] ctx_state;
@@ -58,161 +75,330 @@ module ytd_frame_sequencer
   ring_idx_t [NUM_STREAMS-1:0] ring_issue;
   ring_idx_t [NUM_STREAMS-1:0] ring_write;
 
+  // OPEN WRITE STAGE
+  logic opening;  // open answered in the previous cycle, written in this one
+  stream_t opening_stream;
+  frame_t opening_frame;
+  frame_t opening_frame_next;
+  frame_highs_t opening_next_high;
+  logic [CONTEXTS_PER_STREAM-1:0][FRAME_HIGH_W-1:0] opening_slot_high;  // frame of each slot
+  logic [SLOT_W-1:0] opening_start_low;  // low bits of the new window start, if not holding
+  logic [CONTEXTS_PER_STREAM-1:0] opening_mask;
+  logic opening_holding;
+  logic opening_restart;
+  time_t opening_deadline;
+  deadline_part_t [DEADLINE_PARTS-1:0] opening_part;  // parts of the deadline, carry in clear
+  deadline_part_t [DEADLINE_PARTS-1:1] opening_part_carry;  // and set
+  logic [NUM_STREAMS-1:0] stream_opening;  // opening_stream, one-hot
+  logic [NUM_CONTEXTS-1:0] ctx_opening;
+  frame_t [NUM_STREAMS-1:0] window_start_seen;  // as the status shows it, with the open
+
+  // An open is answered in the cycle of its request and written into the context and stream
+  // state in the next cycle, because its enables come too late for the wide context registers.
+  // The window check of a request in that cycle takes its stream's state from the pending open.
+  for (genvar s = 0; s < NUM_STREAMS; s++) begin : g_stream_seen
+    assign window_start_seen[s] = (stream_opening[s] && !opening_holding)
+        ? (opening_restart ? opening_frame : next_frame[s]) : window_start[s];
+
+    for (genvar slot = 0; slot < CONTEXTS_PER_STREAM; slot++) begin : g_slot
+      assign ctx_opening[s*CONTEXTS_PER_STREAM+slot] = stream_opening[s] && opening_mask[slot];
+    end
+  end
+
   // WINDOW CHECK
   stream_t w_stream;
   frame_t w_frame;
   context_t w_context;
-  logic w_holding;
-  logic signed [FRAME_W-1:0] w_from_oldest;
-  logic signed [FRAME_W-1:0] w_from_next;
   window_status_e w_status;
   logic [CONTEXTS_PER_STREAM-1:0] w_open_mask;
-  logic w_restart;
   logic w_skipped;
-  time_t w_open_deadline;
+  time_t w_budget;
+  deadline_part_t [DEADLINE_PARTS-1:0] w_deadline_part;
+  deadline_part_t [DEADLINE_PARTS-1:1] w_deadline_part_carry;
   logic w_open;
+  logic w_opening;  // the request's context is written in this cycle
 
-  assign w_stream = window.req_stream;
-  assign w_frame = window.req_frame;
+  assign w_stream  = window.req_stream;
+  assign w_frame   = window.req_frame;
   assign w_context = {w_stream, w_frame[SLOT_W-1:0]};
-  assign w_holding = window_start[w_stream] != next_frame[w_stream];
-  assign w_from_oldest = w_frame - window_start[w_stream];
-  assign w_from_next = w_frame - next_frame[w_stream];
-  assign w_open_deadline = cfg.now + cfg.stream_cfg[w_stream].budget;
+  assign w_opening = opening && opening_stream == w_stream && opening_mask[w_frame[SLOT_W-1:0]];
+  assign w_budget  = cfg.stream_cfg[w_stream].budget;
 
-  always_comb begin
-    w_status = WINDOW_OK;
-    w_restart = 1'b0;
-    w_skipped = 1'b0;
-    w_open_mask = '0;
-
-    if (w_holding) begin
-      if (w_from_oldest < 0) begin
-        w_status = WINDOW_OLD;
-      end else if (w_from_oldest > WINDOW_LAST) begin
-        w_status = WINDOW_AHEAD;
-      end else if (w_from_next >= 0) begin
-        for (int slot = 0; slot < CONTEXTS_PER_STREAM; slot++) begin
-          w_open_mask[slot] = SLOT_W'(slot - next_frame[w_stream]) <= w_from_next[SLOT_W-1:0];
-        end
-      end else if (ctx_state[w_context] != CTX_OPEN) begin
-        w_status = WINDOW_CLOSED;
-      end
-    end else if (!started[w_stream]) begin
-      w_restart = 1'b1;
-    end else if (w_from_next < 0) begin
-      w_status = WINDOW_OLD;
-    end else if (w_from_next <= WINDOW_LAST) begin
-      for (int slot = 0; slot < CONTEXTS_PER_STREAM; slot++) begin
-        w_open_mask[slot] = SLOT_W'(slot - next_frame[w_stream]) <= w_from_next[SLOT_W-1:0];
-      end
-    end else begin
-      w_restart = 1'b1;
-      w_skipped = 1'b1;
-    end
-
-    if (w_restart) begin
-      w_open_mask[w_frame[SLOT_W-1:0]] = 1'b1;
+  for (genvar part = 0; part < DEADLINE_PARTS; part++) begin : g_deadline_part
+    assign w_deadline_part[part] = {1'b0, cfg.now[part*DEADLINE_PART_W+:DEADLINE_PART_W]}
+        + {1'b0, w_budget[part*DEADLINE_PART_W+:DEADLINE_PART_W]};
+    if (part > 0) begin : g_carry
+      assign w_deadline_part_carry[part] = {1'b0, cfg.now[part*DEADLINE_PART_W+:DEADLINE_PART_W]}
+          + {1'b0, w_budget[part*DEADLINE_PART_W+:DEADLINE_PART_W]} + 1'b1;
     end
   end
 
-  assign w_open = window.req_valid && (w_open_mask != '0);
+  // WINDOW VIEWS
+  // The window start enters only through the held count, which is 1 to 4 while a stream holds.
+  localparam int unsigned BELOW_LEAVES = FRAME_W / 2;
 
-  // PREFIX SUBTRACTOR
-  // Synthesis builds a ripple-carry subtractor here, which is too slow in front of the opens
-  function automatic frame_t frame_minus(frame_t a, frame_t b);
-    frame_t half_sum;
-    frame_t carry_generate;
-    frame_t carry_propagate;
+  logic [FRAME_HIGH_W-1:0] w_frame_high;
+  logic [SLOT_W-1:0] w_frame_low;
 
-    half_sum = a ^ ~b;
-    carry_generate = a & ~b;
-    carry_propagate = half_sum;
-    carry_generate[0] = carry_generate[0] | carry_propagate[0];
-    for (int distance = 1; distance < FRAME_W; distance = distance * 2) begin
-      for (int bit_index = FRAME_W - 1; bit_index >= distance; bit_index--) begin
-        carry_generate[bit_index] = carry_generate[bit_index]
-            | (carry_propagate[bit_index] & carry_generate[bit_index-distance]);
-        carry_propagate[bit_index] = carry_propagate[bit_index]
-            & carry_propagate[bit_index-distance];
+  // Unsigned a < b as a tree of less and equal flags, two bits at a leaf
+  function automatic logic frame_below(logic [FRAME_W-2:0] a, logic [FRAME_W-2:0] b);
+    logic [  BELOW_LEAVES-1:0] below;
+    logic [  BELOW_LEAVES-1:0] equal;
+    logic [2*BELOW_LEAVES-1:0] a_wide;
+    logic [2*BELOW_LEAVES-1:0] b_wide;
+
+    a_wide = (2 * BELOW_LEAVES)'(a);
+    b_wide = (2 * BELOW_LEAVES)'(b);
+    for (int leaf = 0; leaf < BELOW_LEAVES; leaf++) begin
+      below[leaf] = a_wide[2*leaf+:2] < b_wide[2*leaf+:2];
+      equal[leaf] = a_wide[2*leaf+:2] == b_wide[2*leaf+:2];
+    end
+    for (int span = 1; span < BELOW_LEAVES; span = span * 2) begin
+      for (int leaf = 0; leaf + span < BELOW_LEAVES; leaf = leaf + 2 * span) begin
+        below[leaf] = below[leaf+span] || (equal[leaf+span] && below[leaf]);
+        equal[leaf] = equal[leaf+span] && equal[leaf];
       end
     end
-    return half_sum ^ {carry_generate[FRAME_W-2:0], 1'b1};
+    return below[0];
   endfunction
 
-  // OPENS PER CONTEXT
-  // The open mask is worked out for every stream in parallel and picked by the request's stream
-  // at each context, because the mask taken through the stream mux above is too late to enable
-  // the wide context registers.
-  logic [NUM_STREAMS-1:0][CONTEXTS_PER_STREAM-1:0] stream_open_mask;
-  logic [NUM_STREAMS-1:0] stream_open;
-  logic [NUM_STREAMS-1:0] stream_holding;
-  logic [NUM_STREAMS-1:0] stream_restart;
-  logic [NUM_CONTEXTS-1:0] ctx_open;
+  // Request frame less base is negative
+  function automatic logic frame_behind(frame_t request, frame_t base);
+    return request[FRAME_W-1] ^ base[FRAME_W-1] ^
+        frame_below(request[FRAME_W-2:0], base[FRAME_W-2:0]);
+  endfunction
 
-  for (genvar s = 0; s < NUM_STREAMS; s++) begin : g_stream_open
-    logic signed [FRAME_W-1:0] from_oldest;
-    logic signed [FRAME_W-1:0] from_next;
-    logic holding;
-    logic restart;
+  assign w_frame_high = w_frame[FRAME_W-1:SLOT_W];
+  assign w_frame_low  = w_frame[SLOT_W-1:0];
 
-    assign holding = window_start[s] != next_frame[s];
-    assign from_oldest = frame_minus(w_frame, window_start[s]);
-    assign from_next = frame_minus(w_frame, next_frame[s]);
-    assign stream_holding[s] = holding;
-    assign stream_restart[s] = restart;
+  // Next frame after an open of w_frame, and its high bits with the same plus one and minus one
+  frame_t w_next;
+  frame_highs_t w_next_high;
+  logic w_low_last;  // w_frame + 1 carries into the high bits
 
-    always_comb begin
-      stream_open_mask[s] = '0;
-      restart = 1'b0;
-      if (holding) begin
-        if (from_oldest >= 0 && from_oldest <= WINDOW_LAST && from_next >= 0) begin
-          for (int slot = 0; slot < CONTEXTS_PER_STREAM; slot++) begin
-            stream_open_mask[s][slot] = SLOT_W'(slot - next_frame[s]) <= from_next[SLOT_W-1:0];
-          end
-        end
-      end else if (!started[s] || from_next > WINDOW_LAST) begin
-        restart = 1'b1;
-      end else if (from_next >= 0) begin
-        for (int slot = 0; slot < CONTEXTS_PER_STREAM; slot++) begin
-          stream_open_mask[s][slot] = SLOT_W'(slot - next_frame[s]) <= from_next[SLOT_W-1:0];
-        end
-      end
-      if (restart) begin
-        stream_open_mask[s][w_frame[SLOT_W-1:0]] = 1'b1;
-      end
+  assign w_next = w_frame + 1'b1;
+  assign w_low_last = w_frame_low == '1;
+  assign w_next_high[0] = w_frame_high + FRAME_HIGH_W'(w_low_last);
+  assign w_next_high[1] = w_frame_high + FRAME_HIGH_W'(w_low_last) + 1'b1;
+  assign w_next_high[2] = w_low_last ? w_frame_high : w_frame_high - 1'b1;
+
+  // Window check of w_frame against a stream's next frame, its high bits plus one and minus one,
+  // whether it holds frames, how many (0 for four) and whether it has started
+  function automatic window_view_t window_view(frame_t request, frame_t next,
+                                               frame_highs_t next_high, logic holding,
+                                               logic [SLOT_W-1:0] held, logic started_now);
+    window_view_t view;
+    logic [SLOT_W-1:0] next_low;
+    logic [SLOT_W-1:0] request_low;
+    logic [SLOT_W-1:0] ahead;  // low bits of request - next
+    logic [2:0] same;  // request high bits equal to next_high in all but the top bit
+    logic [2:0] same_top;  // and in the top bit
+    logic low_above;  // request low bits not below those of next
+    logic near;  // request - next is 0 to 3
+    logic near_back;  // -4 to -1
+    logic near_top;  // 2^15 - 4 to 2^15 - 1, where adding the held count wraps
+    logic behind;  // negative
+    logic [SLOT_W:0] back;  // next - request, for near_back and near_top
+    logic [SLOT_W:0] held_count;
+    logic room;  // the window still holds the request frame
+    logic opens;  // slots from next to the request frame open
+    logic in_window;  // request - window start is 0 to 3
+    logic old_held;  // request - window start is negative
+
+    next_low = next[SLOT_W-1:0];
+    request_low = request[SLOT_W-1:0];
+    ahead = request_low - next_low;
+    low_above = request_low >= next_low;
+    for (int offset = 0; offset < 3; offset++) begin
+      same[offset] = request[FRAME_W-2:SLOT_W] == next_high[offset][FRAME_HIGH_W-2:0];
+      same_top[offset] = request[FRAME_W-1] == next_high[offset][FRAME_HIGH_W-1];
+    end
+    near = low_above ? same[0] && same_top[0] : same[1] && same_top[1];
+    near_back = low_above ? same[2] && same_top[2] : same[0] && same_top[0];
+    near_top = low_above ? same[2] && !same_top[2] : same[0] && !same_top[0];
+    behind = frame_behind(request, next);
+
+    // Held counts and distances back run 1 to 4, with 4 written as 0 in the low bits
+    back = {next_low == request_low, SLOT_W'(next_low - request_low)};
+    held_count = {held == '0, held};
+    room = (held != '0) && ({1'b0, ahead} + {1'b0, held} <= (SLOT_W + 1)'(WINDOW_LAST));
+
+    opens = holding ? near && room : started_now && near;
+    view.holding = holding;
+    view.restart = !holding && (!started_now || (!near && !behind));
+    view.fresh = opens || view.restart;
+    for (int slot = 0; slot < CONTEXTS_PER_STREAM; slot++) begin
+      view.open_mask[slot] = opens && (SLOT_W'(slot - next_low) <= ahead);
+    end
+    if (view.restart) begin
+      view.open_mask[request_low] = 1'b1;
     end
 
-    assign stream_open[s] = window.req_valid && (w_stream == stream_t'(s));
+    // Status from the oldest held frame, where request - window start is request - next + held
+    old_held   = near_back ? back > held_count : (near_top ? back <= held_count : behind);
+    in_window  = (near && room) || (near_back && back <= held_count);
+    view.old   = holding ? old_held : started_now && behind;
+    view.ahead = holding && !old_held && !in_window;
+    view.held  = holding && near_back && back <= held_count;
+    view.skip  = !holding && started_now && !near && !behind;
+    return view;
+  endfunction
 
-    for (genvar slot = 0; slot < CONTEXTS_PER_STREAM; slot++) begin : g_slot
-      assign ctx_open[s*CONTEXTS_PER_STREAM+slot] = stream_open[s] && stream_open_mask[s][slot];
+  // Every stream checks the request against its registered state, and the pending open is
+  // checked once more for its own stream. The request's stream then picks one view. Equality
+  // compares stand in for a subtract of the late request frame, which was too slow in front of
+  // the opens.
+  window_view_t [NUM_STREAMS-1:0] stream_view;
+  window_view_t opening_view;
+  logic [SLOT_W-1:0] opening_start_seen;
+  window_view_t w_view;
+  logic [NUM_STREAMS-1:0] stream_open;
+  logic w_pending;  // the request's stream has an open pending
+
+  for (genvar s = 0; s < NUM_STREAMS; s++) begin : g_stream_view
+    assign stream_view[s] = window_view(
+        w_frame,
+        next_frame[s],
+        {
+          next_frame[s][FRAME_W-1:SLOT_W] - 1'b1,
+          next_frame[s][FRAME_W-1:SLOT_W] + 1'b1,
+          next_frame[s][FRAME_W-1:SLOT_W]
+        },
+        window_start[s] != next_frame[s],
+        next_frame[s][SLOT_W-1:0] - window_start[s][SLOT_W-1:0],
+        started[s]
+    );
+    assign stream_open[s] = window.req_valid && (w_stream == stream_t'(s));
+  end
+
+  // A pending open leaves its stream holding at least the frame that it opens. A stream that held
+  // frames keeps its window start, which a release may move in the meantime.
+  assign opening_start_seen = opening_holding ? window_start[opening_stream][SLOT_W-1:0]
+                                              : opening_start_low;
+  assign opening_view = window_view(
+      w_frame,
+      opening_frame_next,
+      opening_next_high,
+      1'b1,
+      opening_frame_next[SLOT_W-1:0] - opening_start_seen,
+      1'b1
+  );
+  assign w_pending = opening && (opening_stream == w_stream);
+  assign w_view = w_pending ? opening_view : stream_view[w_stream];
+
+  assign w_open_mask = w_view.open_mask;
+  assign w_open = window.req_valid && (w_open_mask != '0);
+  assign w_skipped = w_view.skip;
+
+  always_comb begin
+    if (w_view.old) begin
+      w_status = WINDOW_OLD;
+    end else if (w_view.ahead) begin
+      w_status = WINDOW_AHEAD;
+    end else if (w_view.held && ctx_state[w_context] != CTX_OPEN && !w_opening) begin
+      w_status = WINDOW_CLOSED;
+    end else begin
+      w_status = WINDOW_OK;
     end
   end
+
+  // WINDOW ANSWER
+  // The deadline of a frame that the request opens is picked after the register, because the
+  // pick comes late from the open logic and would steer the whole 32-bit context read.
+  logic  resp_fresh;
+  time_t resp_held_deadline;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       window.resp_valid <= 1'b0;
       window.resp_status <= WINDOW_OK;
       window.resp_context <= '0;
-      window.resp_deadline <= '0;
+      resp_fresh <= 1'b0;
+      resp_held_deadline <= '0;
     end else begin
       window.resp_valid <= window.req_valid;
       window.resp_status <= w_status;
       window.resp_context <= w_context;
-      window.resp_deadline <= w_open_mask[w_frame[SLOT_W-1:0]] ? w_open_deadline
-                                                                 : ctx_deadline[w_context];
+      resp_fresh <= w_view.fresh;
+      resp_held_deadline <= w_opening ? opening_deadline : ctx_deadline[w_context];
+    end
+  end
+
+  assign window.resp_deadline = resp_fresh ? opening_deadline : resp_held_deadline;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      opening <= 1'b0;
+      stream_opening <= '0;
+      opening_stream <= '0;
+      opening_frame <= '0;
+      opening_frame_next <= '0;
+      opening_next_high <= '0;
+      opening_slot_high <= '0;
+      opening_start_low <= '0;
+      opening_mask <= '0;
+      opening_holding <= 1'b0;
+      opening_restart <= 1'b0;
+      opening_part <= '0;
+      opening_part_carry <= '0;
+    end else begin
+      opening <= w_open;
+      for (int s = 0; s < NUM_STREAMS; s++) begin
+        stream_opening[s] <= stream_open[s] && w_open;
+      end
+      opening_stream <= w_stream;
+      opening_frame <= w_frame;
+      opening_frame_next <= w_next;
+      opening_next_high <= w_next_high;
+      for (int slot = 0; slot < CONTEXTS_PER_STREAM; slot++) begin
+        opening_slot_high[slot] <= (w_frame_low < SLOT_W'(slot)) ? w_frame_high - 1'b1 : w_frame_high;
+      end
+      opening_mask <= w_open_mask;
+      opening_holding <= w_view.holding;
+      opening_restart <= w_view.restart;
+      opening_start_low <= w_view.restart ? w_frame_low : next_frame[w_stream][SLOT_W-1:0];
+      opening_part <= w_deadline_part;
+      opening_part_carry <= w_deadline_part_carry;
+    end
+  end
+
+  // The open deadline, now + BUDGET, is added in bytes with both sums of each upper byte
+  // registered, and the carries pick the bytes after the register. The budget comes through the
+  // late stream select, and synthesis joins the bytes into one carry chain when the picks come
+  // first.
+  always_comb begin
+    logic carry;
+    carry = opening_part[0][DEADLINE_PART_W];
+    opening_deadline[DEADLINE_PART_W-1:0] = opening_part[0][DEADLINE_PART_W-1:0];
+    for (int part = 1; part < DEADLINE_PARTS; part++) begin
+      opening_deadline[part*DEADLINE_PART_W+:DEADLINE_PART_W] =
+          carry ? opening_part_carry[part][DEADLINE_PART_W-1:0]
+                : opening_part[part][DEADLINE_PART_W-1:0];
+      carry = carry ? opening_part_carry[part][DEADLINE_PART_W]
+                    : opening_part[part][DEADLINE_PART_W];
     end
   end
 
   // RESULT FRAME CHECK
   context_t c_context;
-  logic     c_ok;
+  logic c_ok;
+  logic [NUM_CONTEXTS-1:0] c_here;  // check of an open context and its frame, one-hot
 
   assign frame.check_ready = 1'b1;
   assign c_context = {frame.check_stream, frame.check_frame[SLOT_W-1:0]};
-  assign c_ok = frame.check_valid && ctx_state[c_context] == CTX_OPEN &&
-      ctx_frame[c_context] == frame.check_frame;
+
+  // Each context compares its own frame, because a read of the frame through the context mux
+  // comes too late for the count of writes in flight. A context whose open is being written
+  // takes the check as open.
+  for (genvar c = 0; c < NUM_CONTEXTS; c++) begin : g_check
+    assign c_here[c] = frame.check_valid && c_context == context_t'(c) && (
+        (ctx_state[c] == CTX_OPEN
+         && ctx_frame[c][FRAME_W-1:SLOT_W] == frame.check_frame[FRAME_W-1:SLOT_W])
+        || (ctx_opening[c]
+            && opening_slot_high[c%CONTEXTS_PER_STREAM] == frame.check_frame[FRAME_W-1:SLOT_W]));
+  end
+
+  assign c_ok = c_here != '0;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -270,8 +456,8 @@ module ytd_frame_sequencer
 
   // The word valid bit and the forward match are looked up a cycle early. An open in this cycle
   // clears the valid bit, and a bitmap write in this cycle is taken over by the forward path.
-  assign done_open = w_open && w_stream == done_context[CONTEXT_W-1:SLOT_W] &&
-      w_open_mask[done_context[SLOT_W-1:0]];
+  assign done_open = opening && opening_stream == done_context[CONTEXT_W-1:SLOT_W] &&
+      opening_mask[done_context[SLOT_W-1:0]];
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -308,8 +494,8 @@ module ytd_frame_sequencer
   logic                             d1_counted;  // previous tile of this context not yet counted
 
   assign d1_addr = {d1_context, d1_word};
-  assign d1_open = w_open && w_stream == d1_context[CONTEXT_W-1:SLOT_W] &&
-      w_open_mask[d1_context[SLOT_W-1:0]];
+  assign d1_open = opening && opening_stream == d1_context[CONTEXT_W-1:SLOT_W] &&
+      opening_mask[d1_context[SLOT_W-1:0]];
   assign d1_mask = bitmap_word_t'(1) << d1_bit;
   assign d1_counted = d2_valid && ((d2_here & d1_here) != '0);
 
@@ -400,12 +586,12 @@ module ytd_frame_sequencer
       + {{(TIME_HIGH_W - 2) {s2_borrow[1]}}, s2_borrow};
   assign s2_stream = s2_context[CONTEXT_W-1:SLOT_W];
   assign s3_stream = s3_context[CONTEXT_W-1:SLOT_W];
-  assign s0_open = w_open && w_stream == sweep_pointer[CONTEXT_W-1:SLOT_W] &&
-      w_open_mask[sweep_pointer[SLOT_W-1:0]];
-  assign s1_open = w_open && w_stream == s1_context[CONTEXT_W-1:SLOT_W] &&
-      w_open_mask[s1_context[SLOT_W-1:0]];
-  assign s2_open = w_open && w_stream == s2_context[CONTEXT_W-1:SLOT_W] &&
-      w_open_mask[s2_context[SLOT_W-1:0]];
+  assign s0_open = opening && opening_stream == sweep_pointer[CONTEXT_W-1:SLOT_W] &&
+      opening_mask[sweep_pointer[SLOT_W-1:0]];
+  assign s1_open = opening && opening_stream == s1_context[CONTEXT_W-1:SLOT_W] &&
+      opening_mask[s1_context[SLOT_W-1:0]];
+  assign s2_open = opening && opening_stream == s2_context[CONTEXT_W-1:SLOT_W] &&
+      opening_mask[s2_context[SLOT_W-1:0]];
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -547,14 +733,14 @@ module ytd_frame_sequencer
       for (int c = 0; c < NUM_CONTEXTS; c++) begin
         automatic logic [SLOT_W-1:0] slot = SLOT_W'(c);
         automatic stream_t stream = stream_t'(c >> SLOT_W);
-        automatic logic check_here = c_ok && c_context == context_t'(c);
+        automatic logic check_here = c_here[c];
         automatic logic done_here = d1_here[c];
 
         // open
-        if (ctx_open[c]) begin
+        if (ctx_opening[c]) begin
           ctx_state[c] <= CTX_OPEN;
-          ctx_frame[c] <= w_frame - frame_t'(SLOT_W'(w_frame[SLOT_W-1:0] - slot));
-          ctx_deadline[c] <= w_open_deadline;
+          ctx_frame[c] <= opening_frame - frame_t'(SLOT_W'(opening_frame[SLOT_W-1:0] - slot));
+          ctx_deadline[c] <= opening_deadline;
           ctx_expected[c] <= cfg.stream_cfg[stream].expected_tiles;
           ctx_written[c] <= '0;
           ctx_in_flight[c] <= '0;
@@ -608,7 +794,7 @@ module ytd_frame_sequencer
       word_valid <= '0;
     end else begin
       for (int c = 0; c < NUM_CONTEXTS; c++) begin
-        if (ctx_open[c]) begin
+        if (ctx_opening[c]) begin
           word_valid[c] <= '0;
         end
         if (d1_here[c] && d1_written) begin
@@ -629,18 +815,18 @@ module ytd_frame_sequencer
       ring_write <= '0;
     end else begin
       for (int s = 0; s < NUM_STREAMS; s++) begin
-        automatic logic open_here = stream_open[s] && (stream_open_mask[s] != '0);
+        automatic logic open_here = stream_open[s] && w_open;
 
         started[s] <= cfg.stream_cfg[s].enable && (started[s] || open_here);
 
-        if (open_here) begin
-          next_frame[s] <= w_frame + 1'b1;
+        if (stream_opening[s]) begin
+          next_frame[s] <= opening_frame_next;
         end
 
         // A stream that holds nothing starts its window at the first frame opened
-        if (open_here && !stream_holding[s]) begin
-          window_start[s] <= stream_restart[s] ? w_frame : next_frame[s];
-          record_frame[s] <= stream_restart[s] ? w_frame : next_frame[s];
+        if (stream_opening[s] && !opening_holding) begin
+          window_start[s] <= opening_restart ? opening_frame : next_frame[s];
+          record_frame[s] <= opening_restart ? opening_frame : next_frame[s];
         end else if (sweep_release && s3_stream == stream_t'(s)) begin
           window_start[s] <= window_start[s] + 1'b1;
         end
@@ -667,12 +853,13 @@ module ytd_frame_sequencer
     end
   end
 
+  // The status shows a pending open as written, so that it changes in the cycle after the request
   assign status.ring_write   = ring_write;
-  assign status.window_start = window_start;
+  assign status.window_start = window_start_seen;
 
   for (genvar c = 0; c < NUM_CONTEXTS; c++) begin : g_busy
     assign status.context_busy[c/CONTEXTS_PER_STREAM][c%CONTEXTS_PER_STREAM] =
-        ctx_state[c] != CTX_FREE;
+        ctx_state[c] != CTX_FREE || ctx_opening[c];
     assign status.frame_closed[c] = ctx_state[c] != CTX_FREE && ctx_state[c] != CTX_OPEN;
   end
 

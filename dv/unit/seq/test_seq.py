@@ -454,3 +454,41 @@ async def test_reopen_during_sweep(dut):
         raise CheckError(f"{len(model.records)} records, expected 6")
     if model.errors:
         raise ModelError(model.errors[0])
+
+
+# WINDOW REQUESTS IN BACK-TO-BACK CYCLES
+@cocotb.test()
+async def test_window_back_to_back(dut):
+    """Window requests in nearly every cycle on four streams, mostly on the stream of the request
+    before, at frames around each stream's next frame, half the frame range away and across the
+    frame number wrap. Each request meets the open of the one before it, and short budgets close
+    and return contexts all the time."""
+    bench = await make_bench(dut, seed=31)
+    rng = bench.rng
+    streams = [2, 3, 6, 7]
+    for index in streams:
+        bench.configure(index, StreamConfig(enable=True, budget=rng.randint(30, 90), grace=rng.randint(0, 10),
+                                            expected=4, ring_log2=3, ring_base=0x3_0000_0000 + index * 0x1_0000))
+    offsets = list(range(-6, 7)) + [0x7FFB, 0x7FFC, 0x7FFE, 0x7FFF, 0x8000, 0x8001, 0x8004, 40, -40]
+    index = streams[0]
+    first_frames = {2: 0, 3: 0xFFFD, 6: 0x7FFE, 7: 0x8002}
+    answers = {}
+    for _ in range(6000):
+        if rng.random() < 0.08:
+            await bench.step()
+            continue
+        if rng.random() < 0.35:
+            index = rng.choice(streams)
+        stream = bench.model.streams[index]
+        base = stream.next if stream.started else first_frames[index]
+        frame = (base + rng.choice(offsets)) & 0xFFFF
+        await bench.step(window=(index, frame))
+        status = bench.pending_window[0]
+        answers[status] = answers.get(status, 0) + 1
+    await bench.idle(4)
+    dut._log.info("window answers by status: %s, frames skipped %d", answers, bench.model.skipped)
+    for status in range(4):
+        if answers.get(status, 0) < 20:
+            raise CheckError(f"window status {status} answered {answers.get(status, 0)} times, the test needs 20")
+    if bench.model.errors:
+        raise ModelError(bench.model.errors[0])
