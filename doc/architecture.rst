@@ -283,6 +283,12 @@ the other classes' counts two cycles old and the last two admissions added
 back, and sees a whole release one cycle after the used count. Cell frees
 reach the counts a few cycles late. Both delays can only refuse more.
 
+The request is compared with the rooms of all four classes at once, and its
+class then picks the outcome and the count to update, because the class
+arrives from the tracker as late as the cell count. A ready list count
+changes by flipping the bits of its increment or decrement, picked by the
+append and the dequeue.
+
 Scheduler
 ---------
 
@@ -434,6 +440,14 @@ asks the queue manager for the cells and the sequencer for the window, and
 gives the tag back when the tile is refused. A grant writes the descriptor
 into each reader's own RAM copy.
 
+The cell request goes to the queue manager from its own copy of the class
+and cell count, apart from the descriptor that the tag rule reads. The late
+time, the deadline less the smallest estimate of the model, is formed from
+the sequencer's answer in 16-bit halves. Both upper results are registered,
+and the borrow of the lower half picks one on the way to the grant. In the
+tag rule, the shared tags in use are compared with the shared total in one
+three-input sum, and a take only picks which bits of the class count flip.
+
 Each accelerator has a table of 16 job slots, taken at commit and freed when
 the tile's result has been received or the tile ends missing.
 
@@ -559,6 +573,34 @@ window. A tile up to three frames after the last one opened opens the frames
 in between, and a tile further on opens its own frame only and counts a
 skip, so a stream that fell behind is never locked out. The first tile after
 a stream is enabled opens its own frame.
+
+The window check answers in the cycle after the request. Every stream checks
+the request frame against its own state in parallel, and the request's
+stream picks one answer. We use equality compares of the high frame bits
+against the stream's next frame, that value plus one and minus one, and a
+comparator tree for the sign, because a subtract of the late request frame
+did not fit in front of the opens. The window start enters only through the
+number of frames held, which is 1 to 4 while a stream holds any.
+
+An open is written into its contexts and into the stream's next frame and
+window start one cycle after the request, from registers, because the
+decision comes too late in its cycle to enable the wide context registers.
+In the cycle of that write:
+
+- A request of the same stream is checked against the pending open instead
+  of the stream's registers, with the window start as the registers hold it
+  when the stream already held frames, since a release may move it.
+- The window answer and a result frame check take a context whose open is
+  pending as open, and the answer gives the pending deadline.
+- The busy contexts and window starts of the status show the pending open,
+  so nothing changes at the ports.
+- Tile outcomes and the deadline sweep treat a context as opened in the
+  cycle in which it is written, as before.
+
+The open deadline ``now + BUDGET`` is added in 4-bit parts with both sums of
+each part registered, and the carries pick the parts after the register,
+so the answer's deadline comes through two muxes after its register. Each
+context compares its own frame for a result frame check.
 
 Each context has a 1,024-bit bitmap in a 1R1W RAM of 4,096 by 32 bits,
 updated by read-modify-write with forwarding and cleared at open through

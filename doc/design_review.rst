@@ -30,6 +30,13 @@ the mechanism and the assertion that now holds it.
 Cases marked U come from a later review of the documents alone, made after
 the scheduler's slack and deficit arithmetic was pipelined.
 
+FS3, FS4, QM3, T10 and IP1 came from closing the admission paths of the
+ingress port, the tracker, the queue manager and the frame sequencer in
+synthesis. The sequencer now writes an open one cycle after its window
+answer, inside the unit and with no change at its ports. We worked the cases
+of FS4 through the RTL. No review from the documents alone was made for
+them.
+
 The last column names the tests that exist for a case, at the unit or the
 top level. Where a test shows only part of a case, the row says which part
 has no test yet. A test that fails is listed under Known issues in the
@@ -495,3 +502,79 @@ Yvetot-TDF test plan.
        when the tags match, so back-to-back requests for one tag see each
        other's writes.
      - assertion ``a_cas_reads_last_write``, run in every top-level test
+   * - FS3
+     - An open was decided and written in the cycle of its request. The
+       request frame fanned out to two subtractors per stream, and the open
+       mask then enabled the stream and context registers (``ctx_expected``,
+       20 levels, -144.5 ps at 600 MHz).
+     - timing
+     - Each stream compares the request frame for equality with its next
+       frame, plus one and minus one in the high bits, with a comparator
+       tree for the sign, and the window start enters through the held
+       count. The open is written one cycle after the request from
+       registers. The open deadline is added in 4-bit parts that are picked
+       after the register, and each context compares its own frame for a
+       frame check. The window answer keeps its cycle.
+     - ``make synth`` (worst frame sequencer path +10.5 ps, the request
+       frame into ``started``, short of the 80 ps margin that we aim for),
+       ``test_seq.py``
+   * - FS4
+     - With the open written a cycle late, a request of the same stream in
+       that cycle is checked against the old next frame and window start,
+       so an open frame is answered as old or opened twice. A frame check
+       in that cycle finds the context free, and the status shows a context
+       free for a cycle after its answer.
+     - none, the RTL handles it
+     - A request of the stream whose open is pending is checked against
+       that open, with the window start from the registers when the stream
+       already held frames, because a release may move it. A pending
+       context counts as open for the window answer, its deadline and the
+       frame check, and the status shows the pending open. Only free
+       contexts are opened, and a tile outcome needs a write in flight, so
+       no outcome meets a pending open.
+     - ``test_seq.py::test_window_back_to_back`` (requests in back-to-back
+       cycles, each answer checked against the model, run once against a
+       copy of the RTL without the pending next frame, where it failed),
+       ``test_seq.py::test_records_under_outcome_stream`` (a frame check in
+       the cycle after the open), ``test_seq.py::test_reopen_during_sweep``,
+       checker assertions that an open finds its contexts free and not
+       pending and that an admitted frame is held by its context in the
+       cycle after the answer
+   * - QM3
+     - The cell request reached the class rooms through a mux by the late
+       class and a ripple compare before the used count (``used``, 29
+       levels, -94.2 ps).
+     - timing
+     - The request is compared with the rooms of all four classes and the
+       class picks the outcome. The tracker drives the class and the cell
+       count from registers of their own. The shared room behind is one
+       five-term sum. A ready list count flips the bits of its increment or
+       decrement, because synthesis turned the pick between the count and
+       the count plus one into an add behind the late append.
+     - ``make synth`` (no admission path is the queue manager's worst any
+       more, which is -88.8 ps from the scheduler's commit into the ready
+       list head file), ``test_cbqm.py``
+   * - T10
+     - Synthesis joined the two halves of the late time subtract into one
+       32-bit carry chain behind the sequencer's deadline answer
+       (``o_late_time``, 34 levels, -52.3 ps). With that fixed, the tag rule
+       came next, with two carry chains around the shared room test
+       (``used``, -77.5 ps in one run).
+     - timing
+     - Both upper results and the lower half with its borrow are
+       registered, and the borrow picks the upper half on the way to the
+       grant. The shared tags in use are compared with the shared total in
+       one three-input sum, and a take only flips bits of the class count.
+     - ``make synth`` (no admission path is the tracker's worst any more,
+       which moved between runs from -15.8 ps in the timer to -172.6 ps in
+       the tag state), ``test_top.py::test_deadlines``
+   * - IP1
+     - The tile origin, tile number times tile width, was multiplied after
+       the level select in one check step (``origin_y``, 19 levels, -18.3
+       ps).
+     - timing
+     - The origin is registered as two partial products in the third check
+       step and summed in the fourth with the subtract from the frame edge.
+       The port keeps its four check steps.
+     - ``make synth`` (worst ingress port path +368.5 ps),
+       ``test_corners.py::test_edge_tiles_odd_offsets``

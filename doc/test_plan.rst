@@ -176,6 +176,11 @@ writer alone (``test_writer.py``), and the frame sequencer alone
    * - ``test_seq.py::test_reopen_during_sweep``
      - a context reopened while the deadline sweep reads it closes on its
        new deadline
+   * - ``test_seq.py::test_window_back_to_back``
+     - window requests in nearly every cycle, mostly on the stream of the
+       request before, around the next frame, half the frame range away and
+       across the frame number wrap, each answer checked against the model
+       and each status answered at least 20 times
 
 The queue manager's checker backs the ready list tests in every bench that
 holds the unit. It keeps a flag per tag from its append to its dequeue, and
