@@ -599,8 +599,9 @@ In the cycle of that write:
 
 The open deadline ``now + BUDGET`` is added in 4-bit parts with both sums of
 each part registered, and the carries pick the parts after the register,
-so the answer's deadline comes through two muxes after its register. Each
-context compares its own frame for a result frame check.
+so the answer's deadline comes through seven carry picks and one more mux
+after its registers. Each context compares its own frame for a result frame
+check.
 
 Each context has a 1,024-bit bitmap in a 1R1W RAM of 4,096 by 32 bits,
 updated by read-modify-write with forwarding and cleared at open through
