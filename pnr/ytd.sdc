@@ -10,12 +10,27 @@ set port_max_delay 333
 set input_min_delay 40
 set output_hold_time 30
 
+# The neighbour's registers sit on the same clock tree as the unit's own, so
+# the delays count from the clock's arrival at one register of the unit, the
+# first clock pin in name order. Against the ideal clock, the whole insertion
+# delay of the unit's tree would count against input hold and output setup,
+# and for input setup and output hold. Before the tree is built the clock is
+# ideal at that pin as well.
+set register_clock_pins {}
+foreach pin [all_registers -clock_pins] {
+  lappend register_clock_pins [get_full_name $pin]
+}
+set reference {}
+if {[llength $register_clock_pins] > 0} {
+  set reference [list -reference_pin [get_pins [lindex [lsort $register_clock_pins] 0]]]
+}
+
 set data_inputs [all_inputs -no_clocks]
 
-set_input_delay -max $port_max_delay -clock clk $data_inputs
-set_input_delay -min $input_min_delay -clock clk $data_inputs
-set_output_delay -max $port_max_delay -clock clk [all_outputs]
-set_output_delay -min [expr {-$output_hold_time}] -clock clk [all_outputs]
+set_input_delay -max $port_max_delay -clock clk {*}$reference $data_inputs
+set_input_delay -min $input_min_delay -clock clk {*}$reference $data_inputs
+set_output_delay -max $port_max_delay -clock clk {*}$reference [all_outputs]
+set_output_delay -min [expr {-$output_hold_time}] -clock clk {*}$reference [all_outputs]
 
 # RESET BEFORE PLACEMENT
 # The reset input drives every register of a unit through one unbuffered net
