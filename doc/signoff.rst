@@ -48,12 +48,31 @@ neighbouring block on the same clock.
      - -30 ps
      - hold time of the neighbour
 
-There is one timing exception. Paths from ``rst_n`` are not timed through
-floorplan and global placement, because the reset reaches every register of a
-unit through one unbuffered net until placement builds its buffer tree.
-``pnr/time_resets.tcl`` takes the exception back before the clock tree is
-built, so the clock tree, every later repair and the sign-off timing include
-``rst_n`` with the delays above.
+The delays count from the clock's arrival at one register of the unit, the
+first register clock pin in name order, and not from the ideal clock edge.
+The neighbour's registers hang on the same clock tree as the unit's own, so
+their launch and capture carry the same insertion delay. Against the ideal
+clock, the whole insertion delay of a unit's tree would count against input
+hold and output setup, and in favour of input setup and output hold. The
+scheduler's tree reaches its registers about 420 ps after the edge at WC, so
+the error is a quarter of the period. Before the clock tree is built, the
+clock is ideal at the reference pin too. The spread of latencies of a unit's
+tree bounds how far the reference can differ from any other register or
+macro: 2.3 ps in the egress engine, 17.0 ps in the scheduler and 220.6 ps in
+the bank, whose macros are reached later than its registers (figures of the
+clock tree step).
+
+Two settings change what is timed, each for the reason given:
+
+- Port delays are given against the clock at a register of the unit, for
+  the reason above (``-reference_pin`` of the port delays in
+  ``pnr/ytd.sdc``).
+- Paths from ``rst_n`` are not timed through floorplan and global placement,
+  because the reset reaches every register of a unit through one unbuffered
+  net until placement builds its buffer tree. ``pnr/time_resets.tcl`` takes
+  the exception back before the clock tree is built, so the clock tree, every
+  later repair and the sign-off timing include ``rst_n`` with the delays
+  above.
 
 Units
 ~~~~~
@@ -75,11 +94,10 @@ Units
      - ``ytd_scheduler``, whole
      - ``make pnr-scheduler``
 
-Results of ``make pnr`` in ps at 1,667 ps. These layouts, their equivalence
-checks and the netlist simulations below ran on the RTL before this
+Results of ``make pnr`` in ps at 1,667 ps, on the RTL of this branch as it
+stood after the commit "Merge branch 'schedfix'", which carries this
 release's timing changes to the tile tracker, result writer, scheduler,
-queue manager and frame sequencer, and were not run again on the merged
-RTL, which still misses the clock in ``make synth``:
+queue manager and frame sequencer:
 
 .. list-table::
    :header-rows: 1
@@ -95,57 +113,57 @@ RTL, which still misses the clock in ``make synth``:
      - Router DRC
      - Layout time
    * - bank
-     - 6,924
+     - 3,629
      - 16
-     - 144.5
-     - 96.3
-     - 736.2
-     - 88.4
-     - 9,115 of 9,115
+     - 393.2
+     - 62.3
+     - 855.5
+     - 33.6
+     - 5,820 of 5,820
      - 0
-     - 189 s
+     - 116 s
    * - egress
-     - 11,164
+     - 10,216
      - 0
-     - 674.8
-     - 34.9
-     - 942.2
-     - 21.3
-     - 11,467 of 11,467
+     - 699.6
+     - 47.7
+     - 950.4
+     - 14.2
+     - 10,519 of 10,519
      - 0
-     - 176 s
+     - 62 s
    * - scheduler
-     - 136,405
+     - 119,329
      - 0
-     - -120.8
-     - -324.6
-     - 648.4
-     - -197.6
-     - 145,502 of 145,502
+     - 156.9
+     - 37.1
+     - 694.6
+     - 18.4
+     - 130,068 of 130,068
      - 0
-     - 3,082 s
+     - 1,626 s
 
 Cells count logic, buffers and clock tree cells, without taps, fillers and
-decaps. Layout time is the sum of the flow's steps on two cores of a shared
-machine.
+decaps. Layout time is the sum of the flow's steps on a shared machine,
+with three cores for the bank and the egress engine and two for the
+scheduler.
 
-The bank and the egress engine pass. The scheduler is routed with no router
-DRC violation but misses both setup and hold, after one layout.
+All three units pass. The scheduler's ports carry the whole configuration
+and head interfaces, 36,712 bits of which most are never read. Their pins,
+one track apart, still set its die at 470 um square, and its clock tree
+reaches the registers 413 ps to 430 ps after the edge at WC. With the port
+delays given against the clock at a register of the unit, hold repair
+inserted 94 buffers in the scheduler. The layout before this change, on the
+RTL before the timing changes, timed the same ports against the ideal clock,
+missed hold by 324.6 ps at WC and 197.6 ps at BC on paths from input ports,
+and stopped at its limit of 22,515 hold buffers. Its setup figure of
+-120.8 ps had 412 ps of tree latency in its favour on the path from
+``cfg.now``, so it was not a measure of that path either.
 
-- Setup misses by 120.8 ps at WC on the slack subtraction, from ``cfg.now``
-  through a ripple carry chain into ``snap_remain``. The unit's own synthesis
-  misses by 171.4 ps on the same logic, and ``make synth`` of the full design
-  by 116.5 ps into ``leaf_key``. This must be fixed in the RTL.
-- Hold misses by 324.6 ps at WC and 197.6 ps at BC on paths from input ports
-  (``head.head`` into ``snap_remain``). The scheduler's ports carry the whole
-  configuration and head interfaces, 36,712 bits of which most are never
-  read. Their pins, one track apart, set the die at 470 um square, far larger
-  than the cells need, and its clock tree reaches the registers 436 ps after
-  the edge at WC. The port delays are given against the ideal clock, so an
-  input's 40 ps minimum delay is met against that whole latency. Hold repair
-  stopped at its limit of 22,515 buffers. In the full design these inputs come
-  from registers on the same tree, so we expect this miss to come from laying
-  the unit out alone. No run has checked that.
+The least setup slack is on the path from ``cfg.now`` into ``drop_flag`` at
+both corners. The least hold slack is on a path from ``head.head`` straight
+into ``snap_class`` at WC, and from the register ``events`` to its output
+port at BC.
 
 What the layout leaves out
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -157,6 +175,10 @@ What the layout leaves out
   manager and frame sequencer miss the clock in ``make synth``.
 - The wiring between units and across the top level is not laid out, so no
   path between units is timed after layout.
+- A unit laid out alone stands in for its neighbours with one of its own
+  registers. In the full design the neighbours sit elsewhere on a larger
+  tree, and the skew between units is not known until the top level is laid
+  out.
 - The flow's router DRC is the only layout rule check. No LVS, no DRC deck
   beyond the router's and no IR drop analysis was run.
 
@@ -173,7 +195,8 @@ Netlist checks
        cycles on ``rst_n`` (the bank has no reset), macros compared at their
        pins
      - ``make pnr-equiv``
-     - equivalent for all three units
+     - equivalent for all three units, on the layouts above (5 s for the
+       bank, 13 s for the egress engine, 5.5 minutes for the scheduler)
    * - The full synthesized netlist runs ``test_registers_after_reset`` of the
        top-level bench in the simulator
      - ``make netlist-test``
