@@ -153,7 +153,10 @@ and head interfaces, 36,712 bits of which most are never read. Their pins,
 one track apart, still set its die at 470 um square, and its clock tree
 reaches the registers 413 ps to 430 ps after the edge at WC. With the port
 delays given against the clock at a register of the unit, hold repair
-inserted 94 buffers in the scheduler. The layout before this change, on the
+inserted 94 buffers in the scheduler. Timed once more by hand with the port
+delays against the ideal clock, the same routed scheduler misses hold by
+319.1 ps at WC and 179.8 ps at BC, and shows 106.6 ps more setup slack at WC
+than it has. The layout before this change, on the
 RTL before the timing changes, timed the same ports against the ideal clock,
 missed hold by 324.6 ps at WC and 197.6 ps at BC on paths from input ports,
 and stopped at its limit of 22,515 hold buffers. Its setup figure of
