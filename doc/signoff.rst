@@ -203,12 +203,20 @@ Netlist checks
    * - The full synthesized netlist runs ``test_registers_after_reset`` of the
        top-level bench in the simulator
      - ``make netlist-test``
-     - passed (12,385 ns simulated, in 30 minutes)
+     - passed (12,385 ns simulated in 1,344 s, 24 minutes for the target)
    * - The full synthesized netlist, started from unknown state with unknown
        data inputs, leaves a 16-cycle reset with every control output known
        for 64 cycles
      - ``make netlist-reset-x``
-     - passed
+     - passed (18 s for the target)
+
+Both netlist simulations ran on the netlist of ``make synth`` of the RTL of
+this branch as it stood after the commit "Merge branch 'schedfix'", before
+the scheduler change merged from "Scheduler: local copy of now, late test in
+byte slices, trees carry stream numbers only". That synthesis misses the
+clock by 257.2 ps (785,081 cells) and took 18 minutes on one thread of a
+shared machine. It exits with an error because of the miss, but writes the
+netlist first, so the simulations can run on it.
 
 Both netlist simulations need the netlist of ``make synth`` and run without
 timing checks, with the platform's cell models and the RAM macro models of
@@ -217,8 +225,9 @@ timing checks, with the platform's cell models and the RAM macro models of
 ``m_axi_awvalid``, ``m_axi_wvalid``, ``m_axi_bready``, ``pready``,
 ``pslverr`` and ``irq``. Data, keep, last, IDs and the AW fields other than
 valid are left out, because they only count while their valid is asserted.
-To see that the check can fail, we ran a copy of the testbench with the reset
-left out by hand. It reported unknown control outputs in all 64 cycles.
+To see that the check can fail, we ran a copy of the testbench, outside the
+repository, in which ``rst_n`` is high from the start, on the same netlist.
+It reported unknown control outputs in all 64 cycles and exited 1.
 
 No simulation of a routed netlist, and none with back-annotated delays, was
 run.
