@@ -54,11 +54,11 @@ The neighbour's registers hang on the same clock tree as the unit's own, so
 their launch and capture carry the same insertion delay. Against the ideal
 clock, the whole insertion delay of a unit's tree would count against input
 hold and output setup, and in favour of input setup and output hold. The
-scheduler's tree reaches its registers about 420 ps after the edge at WC, so
+scheduler's tree reaches its registers about 400 ps after the edge at WC, so
 the error is a quarter of the period. Before the clock tree is built, the
 clock is ideal at the reference pin too. The spread of latencies of a unit's
 tree bounds how far the reference can differ from any other register or
-macro: 2.3 ps in the egress engine, 17.0 ps in the scheduler and 220.6 ps in
+macro: 2.3 ps in the egress engine, 23.1 ps in the scheduler and 220.6 ps in
 the bank, whose macros are reached later than its registers (figures of the
 clock tree step).
 
@@ -94,10 +94,13 @@ Units
      - ``ytd_scheduler``, whole
      - ``make pnr-scheduler``
 
-Results of ``make pnr`` in ps at 1,667 ps, on the RTL of this branch as it
-stood after the commit "Merge branch 'schedfix'", which carries this
-release's timing changes to the tile tracker, result writer, scheduler,
-queue manager and frame sequencer:
+Results of ``make pnr`` in ps at 1,667 ps, on the RTL of this branch. The
+scheduler was laid out after the merge of "Scheduler: local copy of now,
+late test in byte slices, trees carry stream numbers only". The bank and the
+egress engine were laid out before that merge, on the RTL as it stood after
+"Merge branch 'schedfix'", which carries this release's timing changes to
+the tile tracker, result writer, scheduler, queue manager and frame
+sequencer. The later merge changed only the scheduler's files.
 
 .. list-table::
    :header-rows: 1
@@ -133,40 +136,46 @@ queue manager and frame sequencer:
      - 0
      - 62 s
    * - scheduler
-     - 119,329
+     - 115,630
      - 0
-     - 156.9
-     - 37.1
-     - 694.6
-     - 18.4
-     - 130,068 of 130,068
+     - 220.2
+     - 20.4
+     - 814.1
+     - 16.9
+     - 126,651 of 126,651
      - 0
-     - 1,626 s
+     - 946 s
 
 Cells count logic, buffers and clock tree cells, without taps, fillers and
 decaps. Layout time is the sum of the flow's steps on a shared machine,
 with three cores for the bank and the egress engine and two for the
 scheduler.
 
-All three units pass. The scheduler's ports carry the whole configuration
-and head interfaces, 36,712 bits of which most are never read. Their pins,
-one track apart, still set its die at 470 um square, and its clock tree
-reaches the registers 413 ps to 430 ps after the edge at WC. With the port
-delays given against the clock at a register of the unit, hold repair
-inserted 94 buffers in the scheduler. Timed once more by hand with the port
-delays against the ideal clock, the same routed scheduler misses hold by
-319.1 ps at WC and 179.8 ps at BC, and shows 106.6 ps more setup slack at WC
-than it has. The layout before this change, on the
-RTL before the timing changes, timed the same ports against the ideal clock,
-missed hold by 324.6 ps at WC and 197.6 ps at BC on paths from input ports,
-and stopped at its limit of 22,515 hold buffers. Its setup figure of
--120.8 ps had 412 ps of tree latency in its favour on the path from
-``cfg.now``, so it was not a measure of that path either.
+All three units pass. The least setup slack of the scheduler is between
+registers at WC (``winner_copy`` of a min-tree into ``class_charge``), and
+from ``cfg.class_cfg`` into ``pair_less`` at BC. The least hold slack is on
+a path from ``head.head`` straight into ``snap_model`` at WC, and between
+two ``tree_cells`` registers at BC.
 
-The least setup slack is on the path from ``cfg.now`` into ``drop_flag`` at
-both corners. The least hold slack is on a path from ``head.head`` straight
-into ``snap_class`` at WC, and from the register ``events`` to its output
-port at BC.
+The scheduler's ports carry the whole configuration and head interfaces,
+36,712 bits of which most are never read. Their pins, one track apart, still
+set its die at 470 um square, and its clock tree reaches the registers
+384 ps to 408 ps after the edge at WC. With the port delays given against
+the clock at a register of the unit, hold repair inserted 277 buffers. We
+did not shrink the die. The PDN of the platform brings its M6 straps out as
+pins on the left and right edges, so signal pins on M6 were not tried.
+
+The scheduler was also laid out once on the RTL before the merge, with the
+same constraints. It passed as well: 119,329 cells, setup 156.9 ps and hold
+37.1 ps at WC, setup 694.6 ps and hold 18.4 ps at BC, 130,068 of 130,068
+nets routed, no router DRC violation, 1,626 s. Timed once more by hand with
+the port delays against the ideal clock, that routed scheduler misses hold
+by 319.1 ps at WC and 179.8 ps at BC, and shows 106.6 ps more setup slack at
+WC than it has. The layout before the change of constraints, on the RTL
+before this release's timing changes, missed hold by 324.6 ps at WC and
+197.6 ps at BC on paths from input ports and stopped at its limit of 22,515
+hold buffers. Its setup figure of -120.8 ps had 412 ps of tree latency in
+its favour on the path from ``cfg.now``.
 
 What the layout leaves out
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -199,7 +208,9 @@ Netlist checks
        pins
      - ``make pnr-equiv``
      - equivalent for all three units, on the layouts above (5 s for the
-       bank, 13 s for the egress engine, 5.5 minutes for the scheduler)
+       bank, 13 s for the egress engine, 5 minutes for the scheduler). The
+       scheduler's layout on the RTL before the merge was proved equivalent
+       as well.
    * - The full synthesized netlist runs ``test_registers_after_reset`` of the
        top-level bench in the simulator
      - ``make netlist-test``
