@@ -50,6 +50,8 @@ neighbouring block on the same clock.
 
 The delays count from the clock's arrival at one register of the unit, the
 first register clock pin in name order, and not from the ideal clock edge.
+The RAM macros count as registers here, so the bank's reference is the
+clock pin of its first macro.
 The neighbour's registers hang on the same clock tree as the unit's own, so
 their launch and capture carry the same insertion delay. Against the ideal
 clock, the whole insertion delay of a unit's tree would count against input
@@ -59,8 +61,9 @@ the error is a quarter of the period. Before the clock tree is built, the
 clock is ideal at the reference pin too. The spread of latencies of a unit's
 tree bounds how far the reference can differ from any other register or
 macro: 2.3 ps in the egress engine, 23.1 ps in the scheduler and 220.6 ps in
-the bank, whose macros are reached later than its registers (figures of the
-clock tree step).
+the bank (figures of the clock tree step). The bank's tree reaches its
+macros about 250 ps before its registers at WC, so its inputs are timed
+against the early end of its tree.
 
 Two settings change what is timed, each for the reason given:
 

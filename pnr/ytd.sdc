@@ -15,7 +15,8 @@ set output_hold_time 30
 # first clock pin in name order. Against the ideal clock, the whole insertion
 # delay of the unit's tree would count against input hold and output setup,
 # and for input setup and output hold. Before the tree is built the clock is
-# ideal at that pin as well.
+# ideal at that pin as well. RAM macros count as registers here, and a unit
+# with neither keeps the ideal clock.
 set register_clock_pins {}
 foreach pin [all_registers -clock_pins] {
   lappend register_clock_pins [get_full_name $pin]
