@@ -186,8 +186,15 @@ What the layout leaves out
 - The registers, the ingress ports, the rest of the cell buffer (chain RAMs,
   free lists, readers and the slot rotation), the queue manager, the tile
   tracker, the dispatcher outside its engines, the result writer and the
-  frame sequencer were not laid out. The tile tracker, result writer, queue
-  manager and frame sequencer miss the clock in ``make synth``.
+  frame sequencer were not laid out.
+- In ``make synth`` of the full design the scheduler misses the clock by
+  100.3 ps (``snap_remain_low`` into ``leaf_order``), although it meets it
+  when synthesized and laid out alone. The result writer (63.6 ps), tile
+  tracker (59.0 ps) and queue manager (26.6 ps) miss it too. These paths
+  must be fixed in the RTL. The two runs of ``make synth`` on this branch
+  differ only in the scheduler's RTL, yet the result writer's worst slack
+  moved from -257.2 ps to -63.6 ps between them, so a figure per unit from
+  one run is a sample.
 - The wiring between units and across the top level is not laid out, so no
   path between units is timed after layout.
 - A unit laid out alone stands in for its neighbours with one of its own
@@ -217,20 +224,21 @@ Netlist checks
    * - The full synthesized netlist runs ``test_registers_after_reset`` of the
        top-level bench in the simulator
      - ``make netlist-test``
-     - passed (12,385 ns simulated in 1,344 s, 24 minutes for the target)
+     - passed (12,385 ns simulated in 922 s, 17 minutes for the target)
    * - The full synthesized netlist, started from unknown state with unknown
        data inputs, leaves a 16-cycle reset with every control output known
        for 64 cycles
      - ``make netlist-reset-x``
-     - passed (18 s for the target)
+     - passed (25 s for the target)
 
 Both netlist simulations ran on the netlist of ``make synth`` of the RTL of
-this branch as it stood after the commit "Merge branch 'schedfix'", before
-the scheduler change merged from "Scheduler: local copy of now, late test in
+this branch after the merge of "Scheduler: local copy of now, late test in
 byte slices, trees carry stream numbers only". That synthesis misses the
-clock by 257.2 ps (785,081 cells) and took 18 minutes on one thread of a
+clock by 100.3 ps (789,957 cells) and took 19 minutes on one thread of a
 shared machine. It exits with an error because of the miss, but writes the
-netlist first, so the simulations can run on it.
+netlist first, so the simulations can run on it. Both simulations also
+passed on the netlist of the RTL before that merge (24 minutes and 18 s, while
+a layout ran beside them).
 
 Both netlist simulations need the netlist of ``make synth`` and run without
 timing checks, with the platform's cell models and the RAM macro models of
@@ -240,7 +248,7 @@ timing checks, with the platform's cell models and the RAM macro models of
 ``pslverr`` and ``irq``. Data, keep, last, IDs and the AW fields other than
 valid are left out, because they only count while their valid is asserted.
 To see that the check can fail, we ran a copy of the testbench, outside the
-repository, in which ``rst_n`` is high from the start, on the same netlist.
+repository, in which ``rst_n`` is high from the start, on both netlists.
 It reported unknown control outputs in all 64 cycles and exited 1.
 
 No simulation of a routed netlist, and none with back-annotated delays, was
