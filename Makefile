@@ -182,14 +182,20 @@ NETLIST = $(SYNTH_DIR)/$(TOP).v
 NETLIST_TEST ?= test_registers_after_reset
 NETLIST_SOURCES = $(ROOT)/rtl/pkg/ytd_pkg.sv $(NETLIST) $(NETLIST_CELL_MODELS) $(ROOT)/dv/gate/ytd_macro_models.sv
 
+# A netlist older than the RTL is refused. make synth writes the netlist even
+# when it fails on a missed clock, so a stale one is easy to keep by mistake.
+NETLIST_STALE = find $(ROOT)/rtl -name '*.sv' -newer $(NETLIST)
+
 netlist-test: venv
 	@test -f $(NETLIST) || { echo "netlist-test: $(NETLIST) is missing, run make synth"; exit 1; }
+	@test -z "$$($(NETLIST_STALE))" || { echo "netlist-test: the RTL is newer than $(NETLIST), run make synth"; exit 1; }
 	rm -rf $(BUILD)/netlist/test && mkdir -p $(BUILD)/netlist/test
 	$(call netlist_cocotb,$(BUILD)/netlist/test,$(NETLIST_SOURCES) $(ROOT)/dv/tb/ytd_tb_top.sv)
 	$(PYTHON) dv/gate/results.py $(BUILD)/netlist/test
 
 netlist-reset-x:
 	@test -f $(NETLIST) || { echo "netlist-reset-x: $(NETLIST) is missing, run make synth"; exit 1; }
+	@test -z "$$($(NETLIST_STALE))" || { echo "netlist-reset-x: the RTL is newer than $(NETLIST), run make synth"; exit 1; }
 	rm -rf $(BUILD)/netlist/reset_x && mkdir -p $(BUILD)/netlist/reset_x
 	$(call netlist_sim,ytd_reset_x_tb,$(BUILD)/netlist/reset_x,$(NETLIST_SOURCES) $(ROOT)/dv/gate/ytd_reset_x_tb.sv)
 	tail -5 $(BUILD)/netlist/reset_x/sim.log
