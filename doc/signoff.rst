@@ -240,7 +240,8 @@ netlist first, so the simulations can run on it. Both simulations also
 passed on the netlist of the RTL before that merge (24 minutes and 18 s, while
 a layout ran beside them).
 
-Both netlist simulations need the netlist of ``make synth`` and run without
+Both netlist simulations need the netlist of ``make synth`` and refuse one
+that is older than any RTL file. They run without
 timing checks, with the platform's cell models and the RAM macro models of
 ``dv/gate/ytd_macro_models.sv``. The control outputs checked after reset are
 ``in_tready``, ``acc_tvalid``, ``res_tready``, ``acc_reset_req``,
