@@ -9,7 +9,7 @@ given in ``tools/README.rst``.
 Layout
 ------
 
-At about 785,000 cells the full design is too large to lay out whole, so we
+At about 790,000 cells the full design is too large to lay out whole, so we
 lay it out unit by unit. Each unit is synthesized alone with the layout
 constraints, then placed and routed under the stock OpenROAD flow scripts for
 ASAP7 from one configuration (``pnr/config.mk``, with the units in
