@@ -15,10 +15,13 @@ PNR_UTILIZATION_egress = 50
 
 # The scheduler's ports carry whole configuration and head interfaces, 36,712
 # bits of which most are never read. Their pins, one track apart, set the die.
+# Vertical pins also go on M7, so the die is 350 um and not 470 um. M6 takes
+# no pins because the power grid brings its M6 straps out on the side edges.
 PNR_TOP_scheduler = ytd_scheduler
 PNR_PARAMETERS_scheduler =
-PNR_DIE_scheduler = 0 0 470 470
-PNR_CORE_scheduler = 2 2 468 468
+PNR_DIE_scheduler = 0 0 350 350
+PNR_CORE_scheduler = 2 2 348 348
+PNR_VERTICAL_PIN_LAYERS_scheduler = M5 M7
 PNR_PIN_ARGS_scheduler = -min_distance 1 -min_distance_in_tracks
 PNR_DENSITY_scheduler = 0.60
 
