@@ -56,11 +56,11 @@ The neighbour's registers hang on the same clock tree as the unit's own, so
 their launch and capture carry the same insertion delay. Against the ideal
 clock, the whole insertion delay of a unit's tree would count against input
 hold and output setup, and in favour of input setup and output hold. The
-scheduler's tree reaches its registers about 400 ps after the edge at WC, so
-the error is a quarter of the period. Before the clock tree is built, the
+scheduler's tree reaches its registers about 340 ps after the edge at WC, so
+the error is a fifth of the period. Before the clock tree is built, the
 clock is ideal at the reference pin too. The spread of latencies of a unit's
 tree bounds how far the reference can differ from any other register or
-macro: 2.3 ps in the egress engine, 23.1 ps in the scheduler and 220.6 ps in
+macro: 2.3 ps in the egress engine, 10.6 ps in the scheduler and 220.6 ps in
 the bank (figures of the clock tree step). The bank's tree reaches its
 macros about 250 ps before its registers at WC, so its inputs are timed
 against the early end of its tree.
@@ -139,39 +139,45 @@ sequencer. The later merge changed only the scheduler's files.
      - 0
      - 62 s
    * - scheduler
-     - 115,630
+     - 114,681
      - 0
-     - 220.2
-     - 20.4
-     - 814.1
-     - 16.9
-     - 126,651 of 126,651
+     - 319.9
+     - 26.7
+     - 828.8
+     - 16.4
+     - 125,700 of 125,700
      - 0
-     - 946 s
+     - 590 s
 
 Cells count logic, buffers and clock tree cells, without taps, fillers and
 decaps. Layout time is the sum of the flow's steps on a shared machine,
 with three cores for the bank and the egress engine and two for the
 scheduler.
 
-All three units pass. The least setup slack of the scheduler is between
-registers at WC (``winner_copy`` of a min-tree into ``class_charge``), and
-from ``cfg.class_cfg`` into ``pair_less`` at BC. The least hold slack is on
-a path from ``head.head`` straight into ``snap_model`` at WC, and between
-two ``tree_cells`` registers at BC.
+All three units pass. The least setup slack of the scheduler is on a path
+from ``cfg.class_cfg`` into ``pair_less`` at both corners. The least hold
+slack is on a path from ``head.head`` straight into ``snap_model`` at WC,
+and from the register ``events`` to its output port at BC.
 
 The scheduler's ports carry the whole configuration and head interfaces,
-36,712 bits of which most are never read. Their pins, one track apart, still
-set its die at 470 um square, and its clock tree reaches the registers
-384 ps to 408 ps after the edge at WC. With the port delays given against
-the clock at a register of the unit, hold repair inserted 277 buffers. We
-did not shrink the die. The PDN of the platform brings its M6 straps out as
-pins on the left and right edges, so signal pins on M6 were not tried.
+36,712 bits of which most are never read (8,103 have a load). Their pins,
+one track apart, set its die. Horizontal pins go on M4 and vertical pins on
+M5 and M7, which gives 39,926 places on a die of 350 um square. M6 takes no
+pins, because the platform's power grid brings its M6 straps out as pins on
+the left and right edges. The clock tree reaches the registers 331 ps to
+342 ps after the edge at WC, and hold repair inserted 92 buffers.
+
+On the same RTL and constraints, with vertical pins on M5 alone and a die of
+470 um square, the scheduler passed too: 115,630 cells, setup 220.2 ps and
+hold 20.4 ps at WC, setup 814.1 ps and hold 16.9 ps at BC, 126,651 of
+126,651 nets routed, no router DRC violation, 946 s. Its tree reached the
+registers 384 ps to 408 ps after the edge, and hold repair inserted 277
+buffers.
 
 The scheduler was also laid out once on the RTL before the merge, with the
-same constraints. It passed as well: 119,329 cells, setup 156.9 ps and hold
-37.1 ps at WC, setup 694.6 ps and hold 18.4 ps at BC, 130,068 of 130,068
-nets routed, no router DRC violation, 1,626 s. Timed once more by hand with
+same constraints and the 470 um die. It passed as well: 119,329 cells,
+setup 156.9 ps and hold 37.1 ps at WC, setup 694.6 ps and hold 18.4 ps at
+BC, 130,068 of 130,068 nets routed, no router DRC violation, 1,626 s. Timed once more by hand with
 the port delays against the ideal clock, that routed scheduler misses hold
 by 319.1 ps at WC and 179.8 ps at BC, and shows 106.6 ps more setup slack at
 WC than it has. The layout before the change of constraints, on the RTL
@@ -218,9 +224,9 @@ Netlist checks
        pins
      - ``make pnr-equiv``
      - equivalent for all three units, on the layouts above (5 s for the
-       bank, 13 s for the egress engine, 5 minutes for the scheduler). The
-       scheduler's layout on the RTL before the merge was proved equivalent
-       as well.
+       bank, 13 s for the egress engine, 3 minutes for the scheduler). The
+       scheduler's two layouts on the 470 um die, before and after the
+       merge, were proved equivalent as well.
    * - The full synthesized netlist runs ``test_registers_after_reset`` of the
        top-level bench in the simulator
      - ``make netlist-test``
