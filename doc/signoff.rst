@@ -51,8 +51,8 @@ neighbouring block on the same clock.
 The delays count from the clock's arrival at one register of the unit, the
 first register clock pin in name order, and not from the ideal clock edge.
 The RAM macros count as registers here, so the bank's reference is the
-clock pin of its first macro.
-The neighbour's registers hang on the same clock tree as the unit's own, so
+clock pin of its first macro. The neighbour's registers hang on the same
+clock tree as the unit's own, so
 their launch and capture carry the same insertion delay. Against the ideal
 clock, the whole insertion delay of a unit's tree would count against input
 hold and output setup, and in favour of input setup and output hold. The
