@@ -56,11 +56,11 @@ clock tree as the unit's own, so
 their launch and capture carry the same insertion delay. Against the ideal
 clock, the whole insertion delay of a unit's tree would count against input
 hold and output setup, and in favour of input setup and output hold. The
-scheduler's tree reaches its registers about 340 ps after the edge at WC, so
+scheduler's tree reaches its registers about 350 ps after the edge at WC, so
 the error is a fifth of the period. Before the clock tree is built, the
 clock is ideal at the reference pin too. The spread of latencies of a unit's
 tree bounds how far the reference can differ from any other register or
-macro: 2.3 ps in the egress engine, 10.6 ps in the scheduler and 220.6 ps in
+macro: 2.3 ps in the egress engine, 13.7 ps in the scheduler and 220.6 ps in
 the bank (figures of the clock tree step). The bank's tree reaches its
 macros about 250 ps before its registers at WC, so its inputs are timed
 against the early end of its tree.
@@ -98,12 +98,12 @@ Units
      - ``make pnr-scheduler``
 
 Results of ``make pnr`` in ps at 1,667 ps, on the RTL of this branch. The
-scheduler was laid out after the merge of "Scheduler: local copy of now,
-late test in byte slices, trees carry stream numbers only". The bank and the
-egress engine were laid out before that merge, on the RTL as it stood after
-"Merge branch 'schedfix'", which carries this release's timing changes to
-the tile tracker, result writer, scheduler, queue manager and frame
-sequencer. The later merge changed only the scheduler's files.
+scheduler was laid out after the merge of "Scheduler: saturation cleared at
+the first tree level, cells looked up at the tree roots". The bank and the
+egress engine were laid out on the RTL as it stood after "Merge branch
+'schedfix'", which carries this release's timing changes to the tile
+tracker, result writer, scheduler, queue manager and frame sequencer. The
+later merges changed only the scheduler's and the register block's files.
 
 .. list-table::
    :header-rows: 1
@@ -139,15 +139,15 @@ sequencer. The later merge changed only the scheduler's files.
      - 0
      - 62 s
    * - scheduler
-     - 114,681
+     - 113,293
      - 0
-     - 319.9
-     - 26.7
-     - 828.8
-     - 16.4
-     - 125,700 of 125,700
+     - 373.5
+     - 29.6
+     - 858.4
+     - 14.9
+     - 124,313 of 124,313
      - 0
-     - 590 s
+     - 509 s
 
 Cells count logic, buffers and clock tree cells, without taps, fillers and
 decaps. Layout time is the sum of the flow's steps on a shared machine,
@@ -157,18 +157,22 @@ scheduler.
 All three units pass. The least setup slack of the scheduler is on a path
 from ``cfg.class_cfg`` into ``pair_less`` at both corners. The least hold
 slack is on a path from ``head.head`` straight into ``snap_model`` at WC,
-and from the register ``events`` to its output port at BC.
+and from ``leaf_cells`` into ``tree_cells`` at BC.
 
 The scheduler's ports carry the whole configuration and head interfaces,
 36,712 bits of which most are never read (8,103 have a load). Their pins,
 one track apart, set its die. Horizontal pins go on M4 and vertical pins on
 M5 and M7, which gives 39,926 places on a die of 350 um square. M6 takes no
 pins, because the platform's power grid brings its M6 straps out as pins on
-the left and right edges. The clock tree reaches the registers 331 ps to
-342 ps after the edge at WC, and hold repair inserted 92 buffers.
+the left and right edges. The clock tree reaches the registers 341 ps to
+354 ps after the edge at WC, and hold repair inserted 455 buffers.
 
-On the same RTL and constraints, with vertical pins on M5 alone and a die of
-470 um square, the scheduler passed too: 115,630 cells, setup 220.2 ps and
+The scheduler of the previous merge ("Scheduler: local copy of now, late
+test in byte slices, trees carry stream numbers only") passed on the same
+die: 114,681 cells, setup 319.9 ps and hold 26.7 ps at WC, setup 828.8 ps
+and hold 16.4 ps at BC, 125,700 of 125,700 nets routed, no router DRC
+violation, 590 s. On that RTL, with vertical pins on M5 alone and a die of
+470 um square, it passed too: 115,630 cells, setup 220.2 ps and
 hold 20.4 ps at WC, setup 814.1 ps and hold 16.9 ps at BC, 126,651 of
 126,651 nets routed, no router DRC violation, 946 s. Its tree reached the
 registers 384 ps to 408 ps after the edge, and hold repair inserted 277
@@ -193,14 +197,14 @@ What the layout leaves out
   free lists, readers and the slot rotation), the queue manager, the tile
   tracker, the dispatcher outside its engines, the result writer and the
   frame sequencer were not laid out.
-- In ``make synth`` of the full design the scheduler misses the clock by
-  100.3 ps (``snap_remain_low`` into ``leaf_order``), although it meets it
-  when synthesized and laid out alone. The result writer (63.6 ps), tile
-  tracker (59.0 ps) and queue manager (26.6 ps) miss it too. These paths
-  must be fixed in the RTL. The two runs of ``make synth`` on this branch
-  differ only in the scheduler's RTL, yet the result writer's worst slack
-  moved from -257.2 ps to -63.6 ps between them, so a figure per unit from
-  one run is a sample.
+- In ``make synth`` of the full design the tile tracker misses the clock
+  by 156.1 ps (from ``window.resp_deadline`` of the frame sequencer into
+  ``o_late_time``), the result writer by 136.9 ps and the frame sequencer by
+  27.0 ps. These paths must be fixed in the RTL. The three runs of
+  ``make synth`` on this branch differ only in the scheduler's and the
+  register block's RTL, yet the result writer's worst slack was -257.2 ps,
+  -63.6 ps and -136.9 ps, and the tile tracker's -52.3 ps, -59.0 ps and
+  -156.1 ps, so a figure per unit from one run is a sample.
 - The wiring between units and across the top level is not laid out, so no
   path between units is timed after layout.
 - A unit laid out alone stands in for its neighbours with one of its own
@@ -224,27 +228,30 @@ Netlist checks
        pins
      - ``make pnr-equiv``
      - equivalent for all three units, on the layouts above (5 s for the
-       bank, 13 s for the egress engine, 3 minutes for the scheduler). The
-       scheduler's two layouts on the 470 um die, before and after the
-       merge, were proved equivalent as well.
+       bank, 13 s for the egress engine, 2 minutes for the scheduler). The scheduler's
+       three earlier layouts of this branch were proved equivalent as
+       well.
    * - The full synthesized netlist runs ``test_registers_after_reset`` of the
        top-level bench in the simulator
      - ``make netlist-test``
-     - passed (12,385 ns simulated in 922 s, 17 minutes for the target)
+     - passed on the netlist of the previous merge (12,385 ns simulated in
+       922 s, 17 minutes for the target)
    * - The full synthesized netlist, started from unknown state with unknown
        data inputs, leaves a 16-cycle reset with every control output known
        for 64 cycles
      - ``make netlist-reset-x``
-     - passed (25 s for the target)
+     - passed (9 s for the target)
 
 Both netlist simulations ran on the netlist of ``make synth`` of the RTL of
-this branch after the merge of "Scheduler: local copy of now, late test in
-byte slices, trees carry stream numbers only". That synthesis misses the
-clock by 100.3 ps (789,957 cells) and took 19 minutes on one thread of a
+this branch after the merge of "Scheduler: saturation cleared at the first
+tree level, cells looked up at the tree roots". That synthesis misses the
+clock by 156.1 ps (777,303 cells) and took 9 minutes on one thread of a
 shared machine. It exits with an error because of the miss, but writes the
-netlist first, so the simulations can run on it. Both simulations also
-passed on the netlist of the RTL before that merge (24 minutes and 18 s, while
-a layout ran beside them).
+netlist first, so the simulations can run on it. ``make netlist-test`` was still running on this netlist
+when these notes were written, and its result here is that of the netlist
+of the previous merge. Both simulations passed on the netlists of the two
+earlier merges of this branch, where ``make netlist-test`` took 17 and 24
+minutes and ``make netlist-reset-x`` 18 s to 25 s.
 
 Both netlist simulations need the netlist of ``make synth`` and refuse one
 that is older than any RTL file. They run without
