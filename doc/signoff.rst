@@ -228,9 +228,9 @@ Netlist checks
        pins
      - ``make pnr-equiv``
      - equivalent for all three units, on the layouts above (5 s for the
-       bank, 13 s for the egress engine, 2 minutes for the scheduler). The scheduler's
-       three earlier layouts of this branch were proved equivalent as
-       well.
+       bank, 13 s for the egress engine, 2 minutes for the scheduler). The
+       scheduler's three earlier layouts of this branch were proved
+       equivalent as well.
    * - The full synthesized netlist runs ``test_registers_after_reset`` of the
        top-level bench in the simulator
      - ``make netlist-test``
@@ -262,7 +262,7 @@ timing checks, with the platform's cell models and the RAM macro models of
 ``pslverr`` and ``irq``. Data, keep, last, IDs and the AW fields other than
 valid are left out, because they only count while their valid is asserted.
 To see that the check can fail, we ran a copy of the testbench, outside the
-repository, in which ``rst_n`` is high from the start, on both netlists.
+repository, in which ``rst_n`` is high from the start, on each of the three netlists.
 It reported unknown control outputs in all 64 cycles and exited 1.
 
 No simulation of a routed netlist, and none with back-annotated delays, was
