@@ -9,7 +9,7 @@ given in ``tools/README.rst``.
 Layout
 ------
 
-At about 790,000 cells the full design is too large to lay out whole, so we
+At about 780,000 cells the full design is too large to lay out whole, so we
 lay it out unit by unit. Each unit is synthesized alone with the layout
 constraints, then placed and routed under the stock OpenROAD flow scripts for
 ASAP7 from one configuration (``pnr/config.mk``, with the units in
@@ -234,8 +234,8 @@ Netlist checks
    * - The full synthesized netlist runs ``test_registers_after_reset`` of the
        top-level bench in the simulator
      - ``make netlist-test``
-     - passed on the netlist of the previous merge (12,385 ns simulated in
-       922 s, 17 minutes for the target)
+     - passed (12,385 ns simulated in 543 s, 10 minutes for the
+       target)
    * - The full synthesized netlist, started from unknown state with unknown
        data inputs, leaves a 16-cycle reset with every control output known
        for 64 cycles
@@ -247,11 +247,9 @@ this branch after the merge of "Scheduler: saturation cleared at the first
 tree level, cells looked up at the tree roots". That synthesis misses the
 clock by 156.1 ps (777,303 cells) and took 9 minutes on one thread of a
 shared machine. It exits with an error because of the miss, but writes the
-netlist first, so the simulations can run on it. ``make netlist-test`` was still running on this netlist
-when these notes were written, and its result here is that of the netlist
-of the previous merge. Both simulations passed on the netlists of the two
-earlier merges of this branch, where ``make netlist-test`` took 17 and 24
-minutes and ``make netlist-reset-x`` 18 s to 25 s.
+netlist first, so the simulations can run on it. Both simulations also passed on the netlists of the two earlier merges of
+this branch, where ``make netlist-test`` took 17 and 24 minutes and
+``make netlist-reset-x`` 18 s to 25 s.
 
 Both netlist simulations need the netlist of ``make synth`` and refuse one
 that is older than any RTL file. They run without
