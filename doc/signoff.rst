@@ -172,17 +172,18 @@ test in byte slices, trees carry stream numbers only") passed on the same
 die: 114,681 cells, setup 319.9 ps and hold 26.7 ps at WC, setup 828.8 ps
 and hold 16.4 ps at BC, 125,700 of 125,700 nets routed, no router DRC
 violation, 590 s. On that RTL, with vertical pins on M5 alone and a die of
-470 um square, it passed too: 115,630 cells, setup 220.2 ps and
-hold 20.4 ps at WC, setup 814.1 ps and hold 16.9 ps at BC, 126,651 of
+470 um square, it passed too: 115,630 cells, setup 220.2 ps and hold
+20.4 ps at WC, setup 814.1 ps and hold 16.9 ps at BC, 126,651 of
 126,651 nets routed, no router DRC violation, 946 s. Its tree reached the
 registers 384 ps to 408 ps after the edge, and hold repair inserted 277
 buffers.
 
-The scheduler was also laid out once on the RTL before the merge, with the
-same constraints and the 470 um die. It passed as well: 119,329 cells,
-setup 156.9 ps and hold 37.1 ps at WC, setup 694.6 ps and hold 18.4 ps at
-BC, 130,068 of 130,068 nets routed, no router DRC violation, 1,626 s. Timed once more by hand with
-the port delays against the ideal clock, that routed scheduler misses hold
+The scheduler was also laid out once on the RTL after "Merge branch
+'schedfix'", with the same constraints and the 470 um die. It passed as
+well: 119,329 cells, setup 156.9 ps and hold 37.1 ps at WC, setup 694.6 ps
+and hold 18.4 ps at BC, 130,068 of 130,068 nets routed, no router DRC
+violation, 1,626 s. Timed once more by hand with the port delays against
+the ideal clock, that routed scheduler misses hold
 by 319.1 ps at WC and 179.8 ps at BC, and shows 106.6 ps more setup slack at
 WC than it has. The layout before the change of constraints, on the RTL
 before this release's timing changes, missed hold by 324.6 ps at WC and
@@ -247,9 +248,10 @@ this branch after the merge of "Scheduler: saturation cleared at the first
 tree level, cells looked up at the tree roots". That synthesis misses the
 clock by 156.1 ps (777,303 cells) and took 9 minutes on one thread of a
 shared machine. It exits with an error because of the miss, but writes the
-netlist first, so the simulations can run on it. Both simulations also passed on the netlists of the two earlier merges of
-this branch, where ``make netlist-test`` took 17 and 24 minutes and
-``make netlist-reset-x`` 18 s to 25 s.
+netlist first, so the simulations can run on it. Both simulations also
+passed on the netlists of the two earlier merges of this branch, where
+``make netlist-test`` took 17 and 24 minutes and ``make netlist-reset-x``
+18 s to 25 s.
 
 Both netlist simulations need the netlist of ``make synth`` and refuse one
 that is older than any RTL file. They run without
