@@ -647,9 +647,11 @@ Yvetot-TDF test plan.
      - The tile counts take the grid from the access cycle, as before the
        write stage was added, so they settle before the next access can
        check ``ENABLE``.
-     - ``test_top.py::test_r14_tile_limit`` checks the limit, but its
-       ``ENABLE`` write comes six writes after the last grid write, so the
-       back-to-back case has no test yet
+     - ``test_top.py::test_rg1_grid_then_enable``, where the
+       ``LEVEL_GRID`` write is the access just before ``ENABLE``, once
+       taking the stream over the limit (refused) and once back under it
+       (accepted, 996 tiles). It was not run against a copy with the fault.
+       ``test_top.py::test_r14_tile_limit`` checks the limit itself
    * - RW1
      - A result that the tracker refuses is still sending beats when the
        flush of its accelerator starts. The writer counted it once in

@@ -289,6 +289,9 @@ it at its first read with a decided tile.
        20,000 cycles after warm-up, with 4 to 24 KiB tiles on all four ports
    * - ``test_top.py::test_r14_tile_limit``
      - a stream whose levels hold more than 1,024 tiles cannot be enabled
+   * - ``test_top.py::test_rg1_grid_then_enable``
+     - a ``LEVEL_GRID`` write in the access just before ``ENABLE`` is seen
+       by the tile limit, over the limit and back under it
    * - ``test_top.py::test_s1_window_restart``
      - window drops (old, ahead, closed), four frames in flight across the
        wrap, a restart after a stall and deadline closes

@@ -15,7 +15,7 @@ from model.spec import (
     ACC_CTRL, CLASS_WEIGHT, COUNTER_NAMES, LEVEL_BASE, NUM_ACCS, NUM_COUNTERS, NUM_MODELS, NUM_STREAMS, NUM_TAGS,
     REG_CTRL, REG_ID, REG_IRQ_STATUS, REG_NOW, REG_STATUS, REG_TIMEOUT, RING_READ, STREAM_CTRL, STREAM_STATUS,
     AccConfig, ClassConfig, Header, LevelConfig, StreamConfig, payload_beats, reg_acc, reg_class, reg_counter,
-    reg_level, reg_stream,
+    LEVEL_GRID, reg_level, reg_stream,
 )
 from model.service import ADMISSION_ORDER, SLACK_ORDER, Arrival, Server, on_time, replay
 from model.ytd_model import ADMITTED, MALFORMED
@@ -637,6 +637,45 @@ class ReviewR14StreamOverTileLimit(TopTest):
             env.model.error(f"STREAM_CTRL {control:#x} after a refused enable")
         await env.send(0, tile_header(12, 0, 0, 0, length=64))
         await env.wait_ingress_idle()
+        await ClockCycles(env.dut.clk, 50)
+
+
+class ReviewRG1GridThenEnable(TopTest):
+
+    settings = Settings(seed="rg1", watchdog=30_000)
+
+    def configuration(self):
+        classes, accs, _ = super().configuration()
+        return classes, accs, [None] * NUM_STREAMS
+
+    async def program_grid_last(self, index, config, level, error):
+        """Programs the stream with one level's LEVEL_GRID as the access just before STREAM_CTRL."""
+        writes = config.register_writes(index)
+        grid = (reg_level(index, level, LEVEL_GRID), config.levels[level].tiles_x | config.levels[level].tiles_y << 8)
+        await self.env.regs.write_all([write for write in writes[:-1] if write != grid] + [grid])
+        await self.env.regs.write(*writes[-1], error=error)
+
+    async def scenario(self):
+        env = self.env
+        small = LevelConfig.from_frame(32, 32, 16, 16, surface=0x3_1000_0000, buffer_pitch=0x10000, stride=64)
+        full = LevelConfig.from_frame(512, 512, 16, 16, surface=0x3_0000_0000, buffer_pitch=0x100000, stride=512)
+        under = LevelConfig.from_frame(496, 512, 16, 16, surface=0x3_0000_0000, buffer_pitch=0x100000, stride=512)
+
+        # Grid that passes the limit, then ENABLE in the next access
+        over = StreamConfig(last_level=1, levels=[full, small], ring_base=0xF0_0000_0000)
+        await self.program_grid_last(12, over, 1, error=True)
+        control = await env.regs.read(reg_stream(12, STREAM_CTRL))
+        if control & 1:
+            env.model.error(f"STREAM_CTRL {control:#x} after ENABLE with 1,028 tiles")
+
+        # Grid that brings the stream back under the limit, then ENABLE
+        fits = StreamConfig(last_level=1, levels=[under, small], ring_base=0xF0_0000_0000)
+        await self.program_grid_last(12, fits, 0, error=False)
+        env.model.set_stream(12, fits)
+        env.surface.add_stream(12, fits)
+        status = await env.regs.read(reg_stream(12, STREAM_STATUS))
+        if status >> 20 & 0x7FF != 996:
+            env.model.error(f"STREAM_STATUS {status:#x} with 996 tiles enabled")
         await ClockCycles(env.dut.clk, 50)
 
 
@@ -1305,6 +1344,12 @@ async def test_r10_throughput(dut):
 async def test_r14_tile_limit(dut):
     """R14: ENABLE is refused with PSLVERR when the levels up to LAST_LEVEL hold more than 1,024 tiles."""
     await uvm_root().run_test(ReviewR14StreamOverTileLimit)
+
+
+@cocotb.test()
+async def test_rg1_grid_then_enable(dut):
+    """RG1: a LEVEL_GRID write in the access before ENABLE is seen by the 1,024-tile check, both ways."""
+    await uvm_root().run_test(ReviewRG1GridThenEnable)
 
 
 @cocotb.test()

@@ -90,6 +90,13 @@ module ytd_frame_sequencer_checker
     else $error("opened a context that is still held");
   end
 
+  // The result check compares only the high frame bits of a context
+  for (genvar c = 0; c < NUM_CONTEXTS; c++) begin : g_context_slot
+    assert property (@(posedge clk) disable iff (!rst_n)
+        ctx_state[c] != CTX_FREE |-> ctx_frame[c][SLOT_W-1:0] == SLOT_W'(c % CONTEXTS_PER_STREAM))
+    else $error("context holds a frame of another slot");
+  end
+
   for (genvar stream = 0; stream < NUM_STREAMS; stream++) begin : g_stream
     assert property (@(posedge clk) disable iff (!rst_n)
         frame_t'(next_frame[stream] - window_start[stream]) <= frame_t'(CONTEXTS_PER_STREAM))
