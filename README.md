@@ -73,7 +73,7 @@ C register header is `sw/include/ytd_regs.h`.
 The test command is
 
 ```
-make lint elab test coverage formal mutants-ci
+make lint elab test coverage formal mutants
 ```
 
 `make lint` runs Verilator `-Wall` and slang on the design with and without
@@ -83,7 +83,9 @@ driven nets. `make test` runs the reference model's own checks, then every
 cocotb bench of `dv/benches.txt` once on Verilator, with assertions on, a
 random start state and coverage collection on, and the reset tests again on
 the team's simulator from an unknown start state. It prints
-`N passed, N failed`. Which benches run where, and why, is in the test plan.
+`N passed, N failed`, and fails on any failed test that `dv/known_failures.txt`
+does not list with its reason. Which benches run where, and why, is in the
+test plan.
 `make coverage` merges the coverage data that the Verilator run kept, and
 fails if lines or branches of the design, or of any unit, fall under 90%,
 if a cover point of the test plan is not hit, or if a data file is missing
@@ -95,15 +97,16 @@ sizes and assumptions are in the test plan, and their checkers are also
 bound in every simulation.
 
 `make mutants` runs the planted faults of `dv/mutants/` (deliberate test
-bugs, each in a copy of the RTL), each against its own test, and runs every
-answer of `dv/mutants/survivors.csv`, the killing test or the proof of
-equivalence. It fails unless every row is killed, proved equivalent or one
-of at most two waivers. `make mutants-ci` runs the rows that a test kills,
-and leaves the rows answered by a proof or a waiver to `make mutants`,
-because a proof takes up to half an hour. Outside CI, `make mutants`,
-`make synth` (the full design for ASAP7), `make model` (the protocol
-models) and `make mutants-prove` (the mutants' proofs alone, with their
-controls) are run by hand.
+bugs, each in a copy of the RTL), each against its own test, then every
+answer of `dv/mutants/survivors.csv` (the killing test or the proof of
+equivalence) and two proof controls, mutants that are not equivalent and
+whose proofs must fail. It fails unless every row is killed, proved
+equivalent or one of at most two waivers, and it stops before any build when
+a row's line is gone from the RTL. `make mutants-draw` then retires such
+rows and tops the table up to 30. `make mutants-ci` runs only the rows that
+a test kills. Outside CI, `make synth` (the full design for ASAP7),
+`make model` (the protocol models) and `make mutants-prove` (the mutants'
+proofs alone, with their controls) are run by hand.
 
 `make pnr` lays out units alone under the OpenROAD flow scripts for ASAP7
 (`FLOW_HOME` must name them), times each at the slow and fast corner, proves
