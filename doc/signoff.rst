@@ -97,13 +97,9 @@ Units
      - ``ytd_scheduler``, whole
      - ``make pnr-scheduler``
 
-Results of ``make pnr`` in ps at 1,667 ps, on the RTL of this branch. The
-scheduler was laid out after the merge of "Scheduler: saturation cleared at
-the first tree level, cells looked up at the tree roots". The bank and the
-egress engine were laid out on the RTL as it stood after "Merge branch
-'schedfix'", which carries this release's timing changes to the tile
-tracker, result writer, scheduler, queue manager and frame sequencer. The
-later merges changed only the scheduler's and the register block's files.
+Results of ``make pnr`` in ps at 1,667 ps, on this release's RTL. The
+scheduler, the egress engine and the bank macro wrapper have no change of RTL
+since these layouts.
 
 .. list-table::
    :header-rows: 1
@@ -167,7 +163,7 @@ pins, because the platform's power grid brings its M6 straps out as pins on
 the left and right edges. The clock tree reaches the registers 341 ps to
 354 ps after the edge at WC, and hold repair inserted 455 buffers.
 
-The scheduler of the previous merge ("Scheduler: local copy of now, late
+The scheduler one change earlier ("Scheduler: local copy of now, late
 test in byte slices, trees carry stream numbers only") passed on the same
 die: 114,681 cells, setup 319.9 ps and hold 26.7 ps at WC, setup 828.8 ps
 and hold 16.4 ps at BC, 125,700 of 125,700 nets routed, no router DRC
@@ -178,8 +174,8 @@ violation, 590 s. On that RTL, with vertical pins on M5 alone and a die of
 registers 384 ps to 408 ps after the edge, and hold repair inserted 277
 buffers.
 
-The scheduler was also laid out once on the RTL after "Merge branch
-'schedfix'", with the same constraints and the 470 um die. It passed as
+The scheduler was also laid out once on its RTL before this release's
+scheduler timing changes, with the same constraints and the 470 um die. It passed as
 well: 119,329 cells, setup 156.9 ps and hold 37.1 ps at WC, setup 694.6 ps
 and hold 18.4 ps at BC, 130,068 of 130,068 nets routed, no router DRC
 violation, 1,626 s. Timed once more by hand with the port delays against
@@ -198,14 +194,14 @@ What the layout leaves out
   free lists, readers and the slot rotation), the queue manager, the tile
   tracker, the dispatcher outside its engines, the result writer and the
   frame sequencer were not laid out.
-- In ``make synth`` of the full design the tile tracker misses the clock
-  by 156.1 ps (from ``window.resp_deadline`` of the frame sequencer into
-  ``o_late_time``), the result writer by 136.9 ps and the frame sequencer by
-  27.0 ps. These paths must be fixed in the RTL. The three runs of
-  ``make synth`` on this branch differ only in the scheduler's and the
-  register block's RTL, yet the result writer's worst slack was -257.2 ps,
-  -63.6 ps and -136.9 ps, and the tile tracker's -52.3 ps, -59.0 ps and
-  -156.1 ps, so a figure per unit from one run is a sample.
+- In ``make synth`` of the full design on this release's RTL the frame
+  sequencer misses the clock by 116.8 ps (its record builder's context
+  pick), the queue manager by 40.0 ps, the tile tracker by 33.0 ps and the
+  result writer by 15.6 ps. These paths must be fixed in the RTL. Runs of
+  ``make synth`` that differ only in other units' RTL have moved a unit's
+  worst slack by more than 100 ps (the tile tracker read -52.3, -59.0 and
+  -156.1 ps in three such runs), so a figure per unit from one run is a
+  sample.
 - The wiring between units and across the top level is not laid out, so no
   path between units is timed after layout.
 - A unit laid out alone stands in for its neighbours with one of its own
@@ -230,8 +226,8 @@ Netlist checks
      - ``make pnr-equiv``
      - equivalent for all three units, on the layouts above (5 s for the
        bank, 13 s for the egress engine, 2 minutes for the scheduler). The
-       scheduler's three earlier layouts of this branch were proved
-       equivalent as well.
+       scheduler's three earlier layouts on earlier versions of its RTL were
+       proved equivalent as well.
    * - The full synthesized netlist runs ``test_registers_after_reset`` of the
        top-level bench in the simulator
      - ``make netlist-test``
@@ -243,15 +239,12 @@ Netlist checks
      - ``make netlist-reset-x``
      - passed (9 s for the target)
 
-Both netlist simulations ran on the netlist of ``make synth`` of the RTL of
-this branch after the merge of "Scheduler: saturation cleared at the first
-tree level, cells looked up at the tree roots". That synthesis misses the
-clock by 156.1 ps (777,303 cells) and took 9 minutes on one thread of a
-shared machine. It exits with an error because of the miss, but writes the
-netlist first, so the simulations can run on it. Both simulations also
-passed on the netlists of the two earlier merges of this branch, where
-``make netlist-test`` took 17 and 24 minutes and ``make netlist-reset-x``
-18 s to 25 s.
+Both netlist simulations ran on the netlist of ``make synth`` of this
+release's RTL. That synthesis misses the clock by 116.8 ps (771,769 cells).
+It exits with an error because of the miss, but writes the netlist first, so
+the simulations can run on it. Both simulations also passed on the netlists
+of three earlier versions of this release's RTL, where ``make netlist-test``
+took 10 to 24 minutes and ``make netlist-reset-x`` 9 s to 25 s.
 
 Both netlist simulations need the netlist of ``make synth`` and refuse one
 that is older than any RTL file. They run without

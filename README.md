@@ -123,28 +123,30 @@ netlist of `make synth` in the simulator. What was run and what was not is in
 
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
-| Ingress, four ports, back-to-back tiles | at least 95% of 64 bytes per cycle | 63.44 bytes per cycle over 20,000 cycles (99.1%) | `make test` (`test_r10_throughput`) |
+| Ingress, four ports, back-to-back tiles | at least 95% of 64 bytes per cycle | {INGRESS} | `make test` (`test_r10_throughput`) |
 | Cell buffer writers after the fresh rows are used | 16 bytes per cycle per port | 16.0 | `make test` (`test_bandwidth`) |
 | Writer with 128-byte rows and 300-cycle memory latency | about 64 x 128 / 300 = 27.3 bytes per cycle | 27.39 | `make test` (`test_short_rows_latency_bound`) |
-| Deadlines, 85% load in bursts of loose and tight frames, feasible budgets | at least 99% on time | 99.09% (1,522 of 1,536, 14 misses on one tight stream). Admission order would reach 84.11% on the same arrivals | `make test` (`test_deadlines`) |
-| Sharing, 4:2:1 at 150% load | every class within 3 points per 8,192-cell window | worst window 0.59 points off | `make test` (`test_sharing_weights`) |
+| Deadlines, 85% load in bursts of loose and tight frames, feasible budgets | at least 99% on time | {DEADLINES} | `make test` (`test_deadlines`) |
+| Sharing, 4:2:1 at 150% load | every class within 3 points per 8,192-cell window | {SHARING} | `make test` (`test_sharing_weights`) |
 | Scheduler, eight accelerators deciding back to back | one decision per cycle, at most one per accelerator in the pipeline | 0.798 dispatches per cycle | `make test` (`test_decisions_in_flight`) |
-| Completion records with a tile outcome in every cycle | records are not held back | 11 to 26 cycles from due to the writer | `make test` (`test_records_under_outcome_stream`) |
-| Synthesis, ASAP7 slow corner, 1,667 ps | no negative slack | -257.2 ps worst slack, total negative slack -57,670 ps, 785,081 cells, 172,437 registers and 482 macros (known issue, per unit below) | `make synth` |
-| Layout of one cell buffer bank (4,096 x 128, 16 RAM macros) and one egress engine, WC and BC, RTL before this release's timing changes | every net routed, no router DRC violation, no negative setup or hold slack | both pass. Least slack 144.5 ps setup and 88.4 ps hold (bank), 674.8 ps and 21.3 ps (egress) | `make pnr` |
-| Layout of the scheduler, WC and BC, RTL before this release's timing changes | as above | routed, no DRC violation, setup -120.8 ps at WC, hold -324.6 ps at WC and -197.6 ps at BC (known issue) | `make pnr-scheduler` |
-| Routed netlists against their RTL | equivalent | equivalent for all three units (same RTL as the layouts) | `make pnr-equiv` |
-| Synthesized netlist, top-level test | passes | `test_registers_after_reset` passes on the netlist of the RTL before this release's timing changes, not rerun | `make netlist-test` |
-| Synthesized netlist started from X | every control output known after reset | known in all 64 cycles after a 16-cycle reset, same netlist as above | `make netlist-reset-x` |
-| Formal proofs, reduced sizes | every property proved or held to its stated depth | free lists, tag state and credit counters proved, tag pool held for 14 cycles, ready lists for 15 and the writer's outcome order for 12, in 27 s (record order in the sequencer and scheduler progress not proved, known issue) | `make formal` |
+| Completion records with a tile outcome in every cycle | records are not held back | {RECORDS} | `make test` (`test_records_under_outcome_stream`) |
+| Synthesis, ASAP7 slow corner, 1,667 ps | no negative slack | -116.8 ps worst slack, total negative slack -6,509 ps, 771,769 cells, 170,173 registers and 482 macros (known issue, per unit below) | `make synth` |
+| Layout of one cell buffer bank (4,096 x 128, 16 RAM macros) and one egress engine, WC and BC | every net routed, no router DRC violation, no negative setup or hold slack | both pass. Least slack 393.2 ps setup and 33.6 ps hold (bank), 699.6 ps and 14.2 ps (egress) | `make pnr-bank`, `make pnr-egress` |
+| Layout of the scheduler, WC and BC, 350 um die | as above | passes. Setup 373.5 ps at WC and 858.4 ps at BC, hold 29.6 ps at WC and 14.9 ps at BC, 124,313 of 124,313 nets routed, no DRC violation | `make pnr-scheduler` |
+| Routed netlists against their RTL | equivalent | equivalent for all three units | `make pnr-equiv` |
+| Synthesized netlist, top-level test | passes | {NETLIST_TEST} | `make netlist-test` |
+| Synthesized netlist started from X | every control output known after reset | known in all 64 cycles after a 16-cycle reset | `make netlist-reset-x` |
+| Formal proofs, reduced sizes | every property proved or held to its stated depth | 37 properties in 131 s. Free lists, tag state and credit counters proved. Held for their depth: tag pool 14 cycles, ready lists 15, the writer's outcome order 12, one cell through free list, tile chain and walk 28, scheduler progress 18 (a dispatch within 13 cycles at the formal size, 25 at the shipped size) and record order in the sequencer 22 (known issues on their reach) | `make formal` |
 | Protocol models | no error | no error (12.2 million and 1.5 million states) | `make model` |
-| Mutants, 30 rows after the second draw (rows 16, 17, 18 and 27 left, their lines gone) | every mutant killed or proved equivalent, at most two waived | 24 rows killed (15 by their own test, 9 by the test that answers them), 3 proved equivalent (rows 15, 20 and 29, on the RTL before the last tracker and scheduler fixes), 2 waived, row 23 open (known issue) | `make mutants-ci` (the 24 rows), `make mutants` (the proofs) |
-| CI, `make lint elab test coverage formal mutants-ci` on a clean checkout | about half an hour | 27 min 29 s, 122 tests passed | `.ci/run` |
-| Line and branch coverage of the design, every bench on Verilator | at least 90% of lines and of branches, for the design and for each unit | 99.6% of lines (1,860 of 1,868) and 98.8% of branches (1,129 of 1,143), lowest unit `regs` with 96.9% of branches (per unit in the test plan) | `make coverage` |
-| Cover points of the test plan | every bin hit | 182 of 182 bins in 11 covergroups | `make coverage` |
+| Mutants, 30 rows (row 38 drawn when the line of row 32 left the RTL) | every mutant killed or proved equivalent, at most two waived | {MUTANTS} | `make mutants` |
+| CI, `make lint elab test coverage formal mutants` on a clean checkout | about half an hour | {CI} | `.ci/run` |
+| Line and branch coverage of the design, every bench on Verilator | at least 90% of lines and of branches, for the design and for each unit | {COVERAGE} | `make coverage` |
+| Cover points of the test plan | every bin hit | {BINS} | `make coverage` |
 
 The throughput, deadline, sharing and scheduler figures are printed by their
-tests in the `make test` run on Verilator.
+tests in the `make test` run on Verilator. The three layouts, their
+equivalence checks, the synthesis and the netlist simulations ran on this
+release's RTL.
 
 ## Synthesis
 
@@ -154,51 +156,59 @@ layout. The figures below are from one run on this release's RTL.
 
 | Unit | Cells | Registers | Macros | Worst slack (ps) | Worst path ends in |
 |---|---|---|---|---|---|
-| registers | 140,692 | 40,135 | 0 | -143.3 | the level block's read word, from `psel` |
-| ingress ports (four) | 47,539 | 9,372 | 0 | -18.3 | the tile origin, from the header |
-| cell buffer | 50,630 | 6,200 | 320 | +138.7 | a bank macro's write data |
-| queue manager | 36,180 | 9,098 | 36 | -94.2 | a class's used count, from the admission descriptor |
-| tile tracker | 53,195 | 12,727 | 6 | -52.3 | the admission late time, from the frame window's deadline |
-| scheduler | 101,224 | 21,071 | 0 | +38.3 | a min-tree node |
-| dispatcher engines (eight) | 72,798 | 20,776 | 0 | +205.2 | an engine's beat queue |
-| dispatcher | 3,808 | 940 | 16 | +214.5 | the cell room, from the commit |
-| result writer | 131,383 | 26,523 | 72 | -257.2 | a row engine's push, from its state |
-| frame sequencer | 123,522 | 26,077 | 32 | -144.5 | a context's expected count, from the admission descriptor |
-| top-level glue | 24,110 | 0 | 0 | +230.1 | `res_tready`, from `res_tvalid` |
+| registers | 146,140 | 40,228 | 0 | +95.5 | the estimate read word, from `paddr` |
+| ingress ports (four) | 47,355 | 9,444 | 0 | +296.0 | a level row, from the front state |
+| cell buffer | 50,415 | 6,200 | 320 | +80.3 | a free list entry, from a reader's window step |
+| queue manager | 36,371 | 9,098 | 36 | -40.0 | a ready list head, from the entry RAM |
+| tile tracker | 53,935 | 12,750 | 6 | -33.0 | the timer's request, from its start match |
+| scheduler | 100,863 | 19,255 | 0 | +50.2 | a min-tree node, from the saturation flag |
+| dispatcher engines (eight) | 72,196 | 20,776 | 0 | +74.7 | an engine's beat queue |
+| dispatcher | 3,811 | 940 | 16 | +122.6 | the cell room, from the commit |
+| result writer | 121,753 | 25,694 | 72 | -15.6 | a row engine's queue head, from another port's queue |
+| frame sequencer | 123,455 | 26,270 | 32 | -116.8 | the record builder's context pick, from its read context |
+| top-level glue | 15,475 | 0 | 0 | +244.2 | `res_tready`, from `res_tvalid` |
 
 Three units hold half the cells:
 
-- The registers keep the whole configuration map in 40,135 flops. The level
-  block alone (32 streams by 4 levels of geometry and surface settings) is
-  20,224 flops, then the stream block (4,704), the accelerator block (3,368)
-  and the service estimates with their offered copies (3,072). The APB read
-  multiplexer and the tables derived from the registers (smallest service
-  estimates, tile totals per level) make up the other cells.
-- The result writer's fifteen queues take about 33,000 cells and its eight
-  row engines about 28,000, with about 15,400 flops for byte rotation, beat
-  masks and addresses. The writer's own header and port logic takes about
-  26,600, the admission's geometry 16,600, and the data stages and burst
-  buffers about 9,000 each.
+- The registers keep the whole configuration map in about 40,000 flops.
+  The level block alone (32 streams by 4 levels of geometry and surface
+  settings) is 20,224 flops, then the stream block (4,704), the accelerator
+  block (3,368) and the service estimates with their offered copies
+  (3,072). The APB read multiplexer and the tables derived from the
+  registers (smallest service estimates, tile totals per level) make up the
+  other cells.
 - The frame sequencer keeps its 128 contexts in flops (deadline and close
   time, 4,096 each, the 4,096 word flags, frame numbers, counts and record
   indexes), about 105,000 cells with the logic that updates and selects
   them. The record builder is about 16,000 cells.
+- The result writer's fifteen queues and eight row engines take about half
+  of its cells, with their flops for byte rotation, beat masks and
+  addresses. The rest is its header and port logic, the admission's
+  geometry, the data stages and the burst buffers. This split was measured
+  before this release's writer changes, which took the writer from 131,383
+  to 121,753 cells.
+
+## Release status
+
+This is not release 1.0. The fabric has every feature of the interface
+specification and no known data corruption or hang, but it misses 600 MHz
+in synthesis of the full design (`make synth`, -116.8 ps worst slack), and a
+release must meet the clock.
 
 ## Known issues
 
-- 600 MHz is not met in synthesis after two attempts at each failing unit
-  (`make synth`, ASAP7 slow corner, ideal clocks, before layout): -257.2 ps
-  worst slack in the last run. The failing paths end in the result
-  writer's row engines, the frame sequencer's context counts and the queue
-  manager's class counts (both fed by the tracker's admission descriptor),
-  the register block's read word, the tracker's admission late time (fed
-  by the frame window) and the ingress tile origin. Figures move by 20 to
-  more than 200 ps between runs of nearly the same RTL (the register block
-  went from +92.0 to -143.3 ps with no change of its own), so each unit's
-  figure is one sample. Layout of the merged design waits on this.
-- `dv/run.py` exits 0 when a test fails in Python while the simulator
-  itself ends cleanly, so only the results files (`dv/summary.py`) show
-  such a failure.
+- 600 MHz is not met in synthesis after three rounds of timing work on the
+  failing units (`make synth`, ASAP7 slow corner, ideal clocks, before
+  layout): -116.8 ps worst slack and -6,509 ps total negative slack in the
+  last run. The failing paths end in the frame sequencer's record builder
+  (the context pick, -116.8 ps) and its tile counts in flight (from the
+  writer's descriptor RAM), a ready list head of the queue manager, the tile
+  tracker's timer request and admission late time, and a row engine queue of
+  the result writer. Figures move by 20 to more than 200 ps between runs of
+  nearly the same RTL (the tile tracker read -15.8, -66.7, -156.1 and
+  -172.6 ps in runs that changed only other units), so each unit's figure is
+  one sample. Only three units are laid out, so layout of the full design
+  waits on this.
 - A decision in flight takes the runner-up of its class when an earlier
   commit took the winner. A third decision on the same class in the
   pipeline loses its turn.
@@ -206,28 +216,45 @@ Three units hold half the cells:
 - The time to act on a timeout is 160 cycles only when commit cycles are
   left out. Commits are not held back for pending timeouts, so the bound in
   real time is 1,348 cycles (interface specification, section Timeouts).
-- `make formal` has no proof yet of scheduler progress (an eligible head
-  with a ready accelerator committed within a bound) or of record order in
-  the frame sequencer (records in frame order, each after every B of its
-  frame). Only the writer's half, outcomes after their B responses, is
-  held for 12 cycles. The cell proof
-  covers the free lists alone, with the tile chains and reclaim walks
-  outside it.
-- The tag pool and ready list proofs are bounded at 14 and 15 cycles, and
-  the writer's outcome order at 12. PDR did not close the first two within
-  four minutes and was not tried on the third, and k-induction needs
-  invariants of the buffers and list links that are not written yet.
-- In simulation each proof checker follows one row, tag or stream drawn at
-  reset, and the free list's repeat check probes one RAM address per
+- A late result still in progress when its accelerator's flush starts is
+  counted in both `LATE_RESULT` and `FLUSH_RESULT`. This was found by
+  reading the writer and has no test. The stale case of the same kind is
+  fixed and tested (`test_flush_of_stale_result`, `test_stale_result_at_flush`).
+- The interface specification gives no cycle by which a counter shows an
+  event at the ports (design review W2), so the tests compare counters only
+  after a case has settled.
+- `CAS_LOST` moves by one when a flush starts within a cycle of the last B
+  of a tile whose result was taken whole (`test_flush_at_tile_end`). The
+  tile still ends written once.
+- The proofs of `make formal` are bounded except those of the free lists,
+  tag state and credits. The cell proof holds for 28 cycles, which reach
+  one reuse of a cell and tiles of up to seven cells, and it assumes that
+  the queue manager hands each tile to exactly one reader or walker. An
+  induction of the cell property was left undecided after 20 minutes.
+- The progress proof holds for 18 cycles from reset, which reaches only
+  waits that start in the first four cycles. It bounds dispatches of the
+  fabric, not the wait of one head under the class shares, and its bound
+  assumes a decision of `STREAM_W + 5` cycles (a scheduler stage added later
+  must raise `DECISION_CYCLES` in its checker). In simulation its checker
+  counts only while every premise holds, and how much of each bench it sees
+  was not measured.
+- The record proof holds for 22 cycles, and a record first leaves at
+  cycle 21, so the proof never compares two records. Frame order between
+  records is checked only by the assertion in simulation. The link to the
+  writer's B responses is by argument and relies on the writer checking the
+  frame before it pushes a burst.
+- The tag pool, ready list and outstanding proofs are bounded at 14, 15 and
+  12 cycles. PDR did not close the first two within four minutes nor the
+  third within 274 s, and k-induction needs invariants of the buffers and
+  list links that are not written yet.
+- In simulation each proof checker follows one row, tag, cell or stream at
+  a time, and the free list's repeat check probes one RAM address per
   cycle, so a simulation samples these properties.
-- `test_deadlines` passes by a small margin (99.09% on Verilator in the
-  last run, 99.22% before this release's timing changes, and 99.15% on the
-  simulator before them). Its misses are tight tiles of one stream presented
-  up to 149 cycles late, while the model's least-slack replay
-  of the same arrivals meets every deadline. The replay has fixed service
-  times and no decision pipeline, so whether the fabric decided wrongly
-  there is not settled. With a class quantum of 1 cell the same workload
-  reached 97.20%, because each dispatch then waits one decision per cell.
+- `test_deadlines` passes by a small margin ({DEADLINES_SHORT} on Verilator
+  in the last run). Its misses are tight tiles of one stream presented
+  late, while the model's least-slack replay of the same arrivals meets
+  every deadline. The replay has fixed service times and no decision
+  pipeline, so whether the fabric decided wrongly there is not settled.
 - The reference model cannot tell a queued head dropped at its frame's
   close from a decision lost at a flush, when a flush of an eligible
   accelerator came after the tile ended. It then expects the counters of a
@@ -242,16 +269,12 @@ Three units hold half the cells:
   in `FLUSH_RESULT`. The testbench expects one count, as the fabric gives.
 - The credit check at `ACC_STATUS` reads saw decided tiles not yet presented
   in only 2 of the 119 reads of `test_reset_cuts_results`.
-- The scheduler misses 600 MHz after layout on its own: -120.8 ps setup at
-  WC on the slack subtraction from `cfg.now` into `snap_remain`
-  (`make pnr-scheduler`). The RTL must be fixed.
-- The scheduler laid out alone misses hold by 324.6 ps at WC and 197.6 ps at
-  BC on paths from its input ports. Its 36,712 port bits set a 470 um die
-  whose clock tree arrives 436 ps late, while port delays are given against
-  the ideal clock. Hold repair stopped at its buffer limit.
 - Only one cell buffer bank, one egress engine and the scheduler are laid
   out. The other units and the wiring between units have no layout, and the
   router's DRC is the only layout rule check (no LVS).
+- A unit laid out alone times its ports against the clock at one of its own
+  registers, because its neighbours share the clock tree. The skew between
+  units is not known until the top level is laid out.
 - Reachable logic that no test reaches, under the 10% that the target
   leaves: in the register block, writes to read-only or unused offsets of
   the accelerator, stream and level blocks, and a later accelerator with the
@@ -267,46 +290,30 @@ Three units hold half the cells:
 - `cg_tag_pool` takes a reservation as held when a class with a nonzero
   reserve has cells in use, which is weaker than the corner case of a class
   that has filled its reservation.
-- CI runs `make mutants-ci`, the 24 rows that a test kills, and not
-  `make mutants`. The four proofs of `make mutants` take 30 s to over
-  45 minutes each, and one of them (row 23) is open.
-- `make mutants` takes about 45 minutes at four jobs on a shared machine,
-  not the few minutes a CI target should take. Each top-level row builds the
-  whole design in 4 to 6 minutes, and the scheduler's induction proof (row
-  15) takes 17 minutes.
-- Mutant row 23 is open. Its induction proof on the merged frame sequencer
-  was stopped after 913 s with a quarter of its cells tried, and its own
-  test was not run again.
-- Mutant rows 31 and 36 are waived, not proved. Row 36 could be proved by
-  induction like row 15, but that proof was not run.
-- The mutant proofs' controls (rows 25 and 12) were not run on the merged
-  RTL, so no proof check was shown to fail on it.
+- `make mutants` takes {MUTANT_TIME}, more than a CI target should, so CI
+  as a whole takes longer than the half hour aimed at. Each top-level row
+  rebuilds part of the design, and three proofs take 3 to 11 minutes each.
+- Mutant rows 31 and 36 are waived, not proved. The induction of row 36 was
+  started and stopped unfinished, because `write_q` gates every register
+  write.
+- The lines of mutant rows 7 and 34 occur twice in their files. They are
+  found by line number and leave the table when an edit moves them.
 - The scheduler bench checks a drop against the head states of the 16
   cycles before it, because the interface specification gives no read cycle
   for a drop. A drop that reads its head a few cycles off is not caught.
-- The interface specification now starts the class round robin after
-  class 3, but the scheduler bench still accepts any start position after
-  reset.
 - The simulator runs only the reset tests of the top, faults, cell buffer
-  and writer benches in `make test`, to keep CI near half an hour. Every
-  other test runs on Verilator only.
-- The result writer's added output cycle (tile ends, frame done and record
-  ready one cycle later, its counters two cycles after their events) had no
-  fresh review from the documents.
-- A result that is stale anyway and still in progress when its
-  accelerator's flush starts is counted in both `FLUSH_RESULT` and
-  `STALE_RESULT`. This was found by reading the writer and has no test.
-- No directed test is shown to reach a timeout and a result check of one
-  tag in back-to-back cycles at the tag state port. Only the assertion
-  `a_cas_reads_last_write` covers that case in the random tests.
-- The scheduler's positive slack depends on a kept copy of its deficits,
-  because synthesis builds the deficit sums as ripple chains. The proof of
-  scheduler mutant row 15 was not run again after its flag logic changed.
+  and writer benches in `make test`, to keep CI short. Every other test runs
+  on Verilator only.
+- The timing changes of this release were checked by reasoning through the
+  RTL (design review rows SC1, RG1, RW1, RW2, FS3, FS4, QM3, T10 and IP1).
+  None of them had a review from the documents alone, and the sequencer's
+  open, now written one cycle after its window answer (FS4), is the one
+  that most needs it. `test_rg1_grid_then_enable` was not run against a
+  copy with the fault it looks for.
 
 ## Not built yet
 
-- Layout of this release's RTL. The three units laid out (one cell buffer
-  bank, one egress engine and the scheduler) ran on the RTL before its
-  timing changes, and the other units and the full design have no layout.
-- Proofs of scheduler progress, of record order in the frame sequencer, and
-  of the cells held in tile chains and reclaim walks.
+- Layout of the units other than the bank, the egress engine and the
+  scheduler, and of the full design.
+- Full proofs of scheduler progress, of record order, and of the cells held
+  in tile chains and reclaim walks.
