@@ -438,7 +438,7 @@ compare every counter with the model.
      - a second result for a written tile, held on the port after its
        first row, when ``acc_error`` or a register flush starts the flush
        of its accelerator. The result counts once, in ``STALE_RESULT`` or
-       in ``FLUSH_RESULT``, and writes nothing (known issue)
+       in ``FLUSH_RESULT``, and writes nothing
 
 Timeouts (``test_timeouts.py``) read the tag state port's commits and
 timeout writes inside the fabric to measure the time to act.
@@ -1085,10 +1085,6 @@ Known issues
 - ``test_deadlines`` meets 99 % by a small margin, with misses on the slow
   accelerators that the least-slack replay does not have. The cause is not
   settled.
-- ``test_faults.py::test_stale_result_at_flush`` fails. A stale result
-  that is still in progress when its accelerator's flush starts is counted
-  in both ``STALE_RESULT`` and ``FLUSH_RESULT``, after ``acc_error`` and
-  after a register flush. It is listed in ``dv/known_failures.txt``.
 - The interface specification gives no cycle by which a counter shows an
   event at the ports (W2), so the tests compare counters only after the
   traffic of a case has settled.
@@ -1097,9 +1093,8 @@ Known issues
   for a drop. A drop that reads its head a few cycles off is not caught.
 - The simulator runs only the reset tests of four benches in ``make test``
   (Simulators above), so the other tests have no second simulator in CI.
-- CI still runs the rows that a test kills (``make mutants-ci``). The whole
-  table with its proofs and controls (``make mutants``) is ready for CI but
-  not yet switched in.
+- ``make mutants`` runs in CI and takes longer than the rest of the CI run
+  together, so CI takes more than the half hour aimed at.
 - Mutant rows 31 and 36 are waived, not proved. The induction of row 36 was
   started and stopped unfinished, because ``write_q`` gates every register
   write and the whole register file lies in its fan-out.
