@@ -123,13 +123,13 @@ netlist of `make synth` in the simulator. What was run and what was not is in
 
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
-| Ingress, four ports, back-to-back tiles | at least 95% of 64 bytes per cycle | {INGRESS} | `make test` (`test_r10_throughput`) |
+| Ingress, four ports, back-to-back tiles | at least 95% of 64 bytes per cycle | 63.44 bytes per cycle over 20,000 cycles (99.1%) | `make test` (`test_r10_throughput`) |
 | Cell buffer writers after the fresh rows are used | 16 bytes per cycle per port | 16.0 | `make test` (`test_bandwidth`) |
 | Writer with 128-byte rows and 300-cycle memory latency | about 64 x 128 / 300 = 27.3 bytes per cycle | 27.39 | `make test` (`test_short_rows_latency_bound`) |
-| Deadlines, 85% load in bursts of loose and tight frames, feasible budgets | at least 99% on time | {DEADLINES} | `make test` (`test_deadlines`) |
-| Sharing, 4:2:1 at 150% load | every class within 3 points per 8,192-cell window | {SHARING} | `make test` (`test_sharing_weights`) |
+| Deadlines, 85% load in bursts of loose and tight frames, feasible budgets | at least 99% on time | 99.22% (1,524 of 1,536, 12 misses). Admission order would reach 84.11% on the same arrivals | `make test` (`test_deadlines`) |
+| Sharing, 4:2:1 at 150% load | every class within 3 points per 8,192-cell window | worst window 0.59 points off | `make test` (`test_sharing_weights`) |
 | Scheduler, eight accelerators deciding back to back | one decision per cycle, at most one per accelerator in the pipeline | 0.798 dispatches per cycle | `make test` (`test_decisions_in_flight`) |
-| Completion records with a tile outcome in every cycle | records are not held back | {RECORDS} | `make test` (`test_records_under_outcome_stream`) |
+| Completion records with a tile outcome in every cycle | records are not held back | 11 to 26 cycles from due to the writer | `make test` (`test_records_under_outcome_stream`) |
 | Synthesis, ASAP7 slow corner, 1,667 ps | no negative slack | -116.8 ps worst slack, total negative slack -6,509 ps, 771,769 cells, 170,173 registers and 482 macros (known issue, per unit below) | `make synth` |
 | Layout of one cell buffer bank (4,096 x 128, 16 RAM macros) and one egress engine, WC and BC | every net routed, no router DRC violation, no negative setup or hold slack | both pass. Least slack 393.2 ps setup and 33.6 ps hold (bank), 699.6 ps and 14.2 ps (egress) | `make pnr-bank`, `make pnr-egress` |
 | Layout of the scheduler, WC and BC, 350 um die | as above | passes. Setup 373.5 ps at WC and 858.4 ps at BC, hold 29.6 ps at WC and 14.9 ps at BC, 124,313 of 124,313 nets routed, no DRC violation | `make pnr-scheduler` |
@@ -250,7 +250,7 @@ release must meet the clock.
 - In simulation each proof checker follows one row, tag, cell or stream at
   a time, and the free list's repeat check probes one RAM address per
   cycle, so a simulation samples these properties.
-- `test_deadlines` passes by a small margin ({DEADLINES_SHORT} on Verilator
+- `test_deadlines` passes by a small margin (99.22% on Verilator
   in the last run). Its misses are tight tiles of one stream presented
   late, while the model's least-slack replay of the same arrivals meets
   every deadline. The replay has fixed service times and no decision
