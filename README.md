@@ -134,14 +134,14 @@ netlist of `make synth` in the simulator. What was run and what was not is in
 | Layout of one cell buffer bank (4,096 x 128, 16 RAM macros) and one egress engine, WC and BC | every net routed, no router DRC violation, no negative setup or hold slack | both pass. Least slack 393.2 ps setup and 33.6 ps hold (bank), 699.6 ps and 14.2 ps (egress) | `make pnr-bank`, `make pnr-egress` |
 | Layout of the scheduler, WC and BC, 350 um die | as above | passes. Setup 373.5 ps at WC and 858.4 ps at BC, hold 29.6 ps at WC and 14.9 ps at BC, 124,313 of 124,313 nets routed, no DRC violation | `make pnr-scheduler` |
 | Routed netlists against their RTL | equivalent | equivalent for all three units | `make pnr-equiv` |
-| Synthesized netlist, top-level test | passes | {NETLIST_TEST} | `make netlist-test` |
+| Synthesized netlist, top-level test | passes | `test_registers_after_reset` passes | `make netlist-test` |
 | Synthesized netlist started from X | every control output known after reset | known in all 64 cycles after a 16-cycle reset | `make netlist-reset-x` |
 | Formal proofs, reduced sizes | every property proved or held to its stated depth | 37 properties in 131 s. Free lists, tag state and credit counters proved. Held for their depth: tag pool 14 cycles, ready lists 15, the writer's outcome order 12, one cell through free list, tile chain and walk 28, scheduler progress 18 (a dispatch within 13 cycles at the formal size, 25 at the shipped size) and record order in the sequencer 22 (known issues on their reach) | `make formal` |
 | Protocol models | no error | no error (12.2 million and 1.5 million states) | `make model` |
-| Mutants, 30 rows (row 38 drawn when the line of row 32 left the RTL) | every mutant killed or proved equivalent, at most two waived | {MUTANTS} | `make mutants` |
-| CI, `make lint elab test coverage formal mutants` on a clean checkout | about half an hour | {CI} | `.ci/run` |
-| Line and branch coverage of the design, every bench on Verilator | at least 90% of lines and of branches, for the design and for each unit | {COVERAGE} | `make coverage` |
-| Cover points of the test plan | every bin hit | {BINS} | `make coverage` |
+| Mutants, 30 rows (row 38 drawn when the line of row 32 left the RTL) | every mutant killed or proved equivalent, at most two waived | 15 rows killed by their own test, 9 by the test that answers them, 4 proved equivalent (rows 15, 20, 23 and 29), 2 waived (rows 31 and 36), none open. Both proof controls fail as they must. 1,140 s at three jobs in the CI run | `make mutants` |
+| CI, `make lint elab test coverage formal mutants` on a clean checkout | about half an hour | 34 min 44 s, 132 tests passed, then coverage, 37 properties and the 30 mutant rows | `.ci/run` |
+| Line and branch coverage of the design, every bench on Verilator | at least 90% of lines and of branches, for the design and for each unit | 99.3% of lines (2,005 of 2,019) and 98.8% of branches (1,214 of 1,229). Lowest units `result_writer` with 97.9% of lines and `regs` with 97.1% of branches (per unit in the test plan) | `make coverage` |
+| Cover points of the test plan | every bin hit | 182 of 182 bins in 11 covergroups | `make coverage` |
 
 The throughput, deadline, sharing and scheduler figures are printed by their
 tests in the `make test` run on Verilator. The three layouts, their
@@ -281,7 +281,10 @@ release must meet the clock.
   smaller service estimate; in the result writer's row engine, a flush or a
   stale result that meets a packet at its header beat or at its end token;
   in the tracker, two tag releases of one class in one cycle, and a commit
-  that loses its compare-and-set on the tag state port's B side.
+  that loses its compare-and-set on the tag state port's B side. The row
+  engine's lane count for a position past the row end, added with this
+  release's writer changes, is not reached either, and whether any input
+  reaches it was not worked out.
 - Some cover points of the earlier plan are not collected yet (listed in
   the test plan under Cover points).
 - The cover module reads the tag pool's `available` and the queue manager's
@@ -290,9 +293,11 @@ release must meet the clock.
 - `cg_tag_pool` takes a reservation as held when a class with a nonzero
   reserve has cells in use, which is weaker than the corner case of a class
   that has filled its reservation.
-- `make mutants` takes {MUTANT_TIME}, more than a CI target should, so CI
-  as a whole takes longer than the half hour aimed at. Each top-level row
-  rebuilds part of the design, and three proofs take 3 to 11 minutes each.
+- `make mutants` takes 19 minutes at three jobs (1,140 s in the CI run,
+  and 1,893 s on a machine shared with other jobs), more than a CI target
+  should, so CI as a whole took 34 min 44 s, past the half hour aimed at.
+  Each top-level row rebuilds part of the design, and three proofs take 3
+  to 11 minutes each.
 - Mutant rows 31 and 36 are waived, not proved. The induction of row 36 was
   started and stopped unfinished, because `write_q` gates every register
   write.
