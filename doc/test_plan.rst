@@ -580,7 +580,7 @@ test reaches gets a test instead. ``make coverage`` fails on an exclusion
 whose text no longer matches exactly one line.
 
 The figures below were measured by ``make coverage`` on the data of one
-``make test`` run of this release, on a clean checkout.
+``make test`` run of this release's RTL.
 
 .. list-table::
    :header-rows: 1
@@ -598,35 +598,35 @@ The figures below were measured by ``make coverage`` on the data of one
      - 48 of 48 (100.0 %)
      - 68 of 68 (100.0 %)
    * - ``frame_sequencer``
+     - 161 of 161 (100.0 %)
      - 127 of 127 (100.0 %)
-     - 99 of 99 (100.0 %)
    * - ``ingress_port``
-     - 103 of 103 (100.0 %)
+     - 107 of 107 (100.0 %)
      - 94 of 94 (100.0 %)
    * - ``queue_manager``
-     - 134 of 134 (100.0 %)
-     - 78 of 78 (100.0 %)
+     - 147 of 147 (100.0 %)
+     - 80 of 80 (100.0 %)
    * - RAM wrappers
      - 2 of 2 (100.0 %)
      - 8 of 8 (100.0 %)
    * - ``regs``
-     - 211 of 214 (98.6 %)
-     - 127 of 131 (96.9 %)
+     - 219 of 222 (98.6 %)
+     - 135 of 139 (97.1 %)
    * - ``result_writer``
-     - 434 of 437 (99.3 %)
-     - 258 of 262 (98.5 %)
+     - 502 of 513 (97.9 %)
+     - 283 of 288 (98.3 %)
    * - ``scheduler``
-     - 214 of 214 (100.0 %)
-     - 76 of 76 (100.0 %)
+     - 225 of 225 (100.0 %)
+     - 100 of 100 (100.0 %)
    * - ``tile_tracker``
-     - 415 of 417 (99.5 %)
-     - 225 of 231 (97.4 %)
+     - 422 of 422 (100.0 %)
+     - 223 of 229 (97.4 %)
    * - top level
      - none
      - 8 of 8 (100.0 %)
    * - whole design
-     - 1860 of 1868 (99.6 %)
-     - 1129 of 1143 (98.8 %)
+     - 2005 of 2019 (99.3 %)
+     - 1214 of 1229 (98.8 %)
 
 Scheduler unit tests
 --------------------
