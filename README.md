@@ -217,8 +217,11 @@ release must meet the clock.
   left out. Commits are not held back for pending timeouts, so the bound in
   real time is 1,348 cycles (interface specification, section Timeouts).
 - A late result still in progress when its accelerator's flush starts is
-  counted in both `LATE_RESULT` and `FLUSH_RESULT`. This was found by
-  reading the writer and has no test. The stale case of the same kind is
+  counted in both `LATE_RESULT` and `FLUSH_RESULT`. The interface
+  specification gives the refused stale result one count, in `STALE_RESULT`
+  alone, but does not say whether a late result cut by a flush counts in
+  one counter or both. This was found by reading the writer and has no
+  test. The stale case of the same kind is
   fixed and tested (`test_flush_of_stale_result`, `test_stale_result_at_flush`).
 - The interface specification gives no cycle by which a counter shows an
   event at the ports (design review W2), so the tests compare counters only
