@@ -638,6 +638,26 @@ class DirectedFaultTest(FaultTest):
         agent.jobs_held -= 1
         agent.give_credit(1, 0)
 
+    async def present_after_timeout(self, index, tile, offset, before):
+        """Presents the held result of a tile offset cycles after its wait reaches TIMEOUT, and
+        returns the job, the packet and the counters moved since before once the fabric has acted."""
+        env = self.env
+        agent = env.accs[index]
+        job, item = await self.result_of(index, tile)
+        present = job.last_beat + self.timeout_cycles + offset
+        if env.cycle() >= present - 2:
+            env.model.error(f"offset {offset}: setup took past the presentation cycle")
+        while env.cycle() < present - 2:
+            await RisingEdge(env.dut.clk)
+        env.model.result(index, job.tag, job.generation)
+        env.surface.expect_tile(tile)
+        agent.driver.send(item)
+        await item.done.wait()
+        self.returned(agent, job)
+        await ClockCycles(env.dut.clk, TIMEOUT_ACT_CYCLES + 40)
+        await env.wait_for(lambda: env.memory.idle(), step=4)
+        return job, item, await self.counters_delta(before)
+
 
 class ReviewR6FlushMidResult(DirectedFaultTest):
 
@@ -729,20 +749,7 @@ class ReviewR7TimeoutMeetsResult(DirectedFaultTest):
             tile = await self.send_tile(0, number % 8, number // 8, 0, length=100)
             await env.wait_for(lambda: any(job.tile is tile for job in agent.jobs), step=1)
             before = await env.counter_values(names)
-            job, item = await self.result_of(0, tile)
-            present = job.last_beat + self.timeout_cycles + offset
-            if env.cycle() >= present - 2:
-                model.error(f"offset {offset}: setup took past the presentation cycle")
-            while env.cycle() < present - 2:
-                await RisingEdge(env.dut.clk)
-            model.result(0, job.tag, job.generation)
-            env.surface.expect_tile(tile)
-            agent.driver.send(item)
-            await item.done.wait()
-            self.returned(agent, job)
-            await ClockCycles(env.dut.clk, TIMEOUT_ACT_CYCLES + 40)
-            await env.wait_for(lambda: env.memory.idle(), step=4)
-            delta = await self.counters_delta(before)
+            job, item, delta = await self.present_after_timeout(0, tile, offset, before)
             lost = delta.pop("CAS_LOST", 0)
             waited = item.presented - job.last_beat
             counted = agent.wait_history[item.presented] - agent.wait_history[job.last_beat]

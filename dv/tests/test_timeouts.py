@@ -531,21 +531,8 @@ class TimeoutResultSweep(DirectedFaultTest):
         for number, offset in enumerate(self.offsets):
             before = await env.counter_values(names)
             tile = await self.send_held(number)
-            job, item = await self.result_of(0, tile)
+            job, item, delta = await self.present_after_timeout(0, tile, offset, before)
             reached = job.last_beat + self.timeout_cycles
-            present = reached + offset
-            if env.cycle() >= present - 2:
-                model.error(f"offset {offset}: setup took past the presentation cycle")
-            while env.cycle() < present - 2:
-                await RisingEdge(env.dut.clk)
-            model.result(0, job.tag, job.generation)
-            env.surface.expect_tile(tile)
-            agent.driver.send(item)
-            await item.done.wait()
-            self.returned(agent, job)
-            await ClockCycles(env.dut.clk, TIMEOUT_ACT_CYCLES + 40)
-            await env.wait_for(lambda: env.memory.idle(), step=4)
-            delta = await self.counters_delta(before)
             lost = delta.pop("CAS_LOST", 0)
             waited = item.presented - job.last_beat
             taken = delta == {"WRITTEN": 1}
