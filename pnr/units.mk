@@ -3,6 +3,10 @@
 # core that its cells and macros fill.
 PNR_UNITS = bank egress scheduler
 
+# Units synthesized alone under the layout SDC (make pnr-synth-UNIT) and not
+# yet laid out
+SYNTH_UNITS_ALONE = ingress cellbuf qm tracker dispatcher writer sequencer regs
+
 # One cell buffer bank, 4,096 rows of 128 bits in RAM macros
 PNR_TOP_bank = ytd_ram_1rw
 PNR_PARAMETERS_bank = DEPTH=4096 WIDTH=128
@@ -29,3 +33,21 @@ PNR_DENSITY_scheduler = 0.60
 PNR_RESET_bank =
 PNR_RESET_egress = rst_n
 PNR_RESET_scheduler = rst_n
+
+# Units synthesized alone, with their reset input
+PNR_TOP_ingress = ytd_ingress_port
+PNR_TOP_cellbuf = ytd_cell_buffer
+PNR_TOP_qm = ytd_queue_manager
+PNR_TOP_tracker = ytd_tile_tracker
+PNR_TOP_dispatcher = ytd_dispatcher
+PNR_TOP_writer = ytd_result_writer
+PNR_TOP_sequencer = ytd_frame_sequencer
+PNR_TOP_regs = ytd_regs
+PNR_RESET_ingress = rst_n
+PNR_RESET_cellbuf = rst_n
+PNR_RESET_qm = rst_n
+PNR_RESET_tracker = rst_n
+PNR_RESET_dispatcher = rst_n
+PNR_RESET_writer = rst_n
+PNR_RESET_sequencer = rst_n
+PNR_RESET_regs = rst_n
