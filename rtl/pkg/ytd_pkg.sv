@@ -12,6 +12,7 @@ package ytd_pkg;
   localparam int unsigned ROWS_PER_QUARTER = 4;
   localparam int unsigned NUM_CONTEXTS = 16;
   localparam int unsigned MAX_JOBS = 4;
+  localparam int unsigned TILES_PER_FRAME = 256;
 `else
   localparam int unsigned NUM_ACCS = 8;
   localparam int unsigned NUM_STREAMS = 32;
@@ -20,6 +21,7 @@ package ytd_pkg;
   localparam int unsigned ROWS_PER_QUARTER = 4096;
   localparam int unsigned NUM_CONTEXTS = 128;
   localparam int unsigned MAX_JOBS = 16;
+  localparam int unsigned TILES_PER_FRAME = 1024;
 `endif
   localparam int unsigned NUM_PORTS = 4;
   localparam int unsigned NUM_LEVELS = 4;
@@ -31,7 +33,6 @@ package ytd_pkg;
   localparam int unsigned NUM_WALKERS = 4;
   localparam int unsigned WORDS_PER_CELL = 4;
   localparam int unsigned CONTEXTS_PER_STREAM = 4;
-  localparam int unsigned TILES_PER_FRAME = 1024;
   localparam int unsigned MAX_GRID = 32;
 
   // WIDTHS
@@ -68,7 +69,11 @@ package ytd_pkg;
   localparam int unsigned WEIGHT_W = 16;
   localparam int unsigned STRIDE_W = 24;
   localparam int unsigned PITCH_W = 32;
+`ifdef YTD_FORMAL_SIZES
+  localparam int unsigned RING_IDX_W = 4;
+`else
   localparam int unsigned RING_IDX_W = 16;
+`endif
   localparam int unsigned RING_LOG2_W = 4;
   localparam int unsigned COUNTER_W = 32;
 
@@ -91,7 +96,11 @@ package ytd_pkg;
 
   // RECORDS
   localparam int unsigned RECORD_BYTES = 256;
+`ifdef YTD_FORMAL_SIZES
+  localparam int unsigned RECORD_BEATS = 2;
+`else
   localparam int unsigned RECORD_BEATS = 5;
+`endif
 
   typedef logic [PORT_W-1:0] port_t;
   typedef logic [ACC_W-1:0] acc_t;
