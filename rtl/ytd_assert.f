@@ -40,3 +40,5 @@ rtl/assert/ytd_scheduler_progress_proof_checker.sv
 rtl/assert/ytd_scheduler_progress_proof_bind.sv
 rtl/assert/ytd_frame_sequencer_order_proof_checker.sv
 rtl/assert/ytd_frame_sequencer_order_proof_bind.sv
+rtl/assert/ytd_queue_manager_handover_proof_checker.sv
+rtl/assert/ytd_queue_manager_handover_proof_bind.sv
