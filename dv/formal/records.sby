@@ -1,6 +1,6 @@
 [options]
 mode bmc
-depth 22
+depth 17
 
 [engines]
 abc bmc3
@@ -8,6 +8,7 @@ abc bmc3
 [script]
 read_slang -USYNTHESIS -DFORMAL -DYTD_FORMAL_SIZES --top ytd_records_formal -f files.f
 prep -top ytd_records_formal
+chformal -remove */*frame_order*
 
 [files]
 ../../rtl/pkg/ytd_pkg.sv

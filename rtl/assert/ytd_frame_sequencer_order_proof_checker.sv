@@ -87,6 +87,32 @@ module ytd_frame_sequencer_order_proof_checker
     end
   end
 
+  // REACH
+  // The proof's covers are immediate, because its reader drops a cover property. They are taken
+  // from registered copies, because a clocked assertion sees a cycle one step later in a proof.
+`ifdef FORMAL
+  logic take_seen;
+  logic pair_seen;
+
+  always_ff @(posedge clk) begin
+    take_seen <= rst_n && take;
+    pair_seen <= rst_n && take && last_valid;
+  end
+
+  always_comb begin
+    if (rst_n) begin
+      c_record_after_outcomes : cover (take_seen);
+      c_record_frame_order : cover (pair_seen);
+    end
+  end
+`else
+  c_record_after_outcomes :
+  cover property (@(posedge clk) disable iff (!rst_n) take);
+
+  c_record_frame_order :
+  cover property (@(posedge clk) disable iff (!rst_n) take && last_valid);
+`endif
+
   // PROPERTIES
   p_record_after_outcomes :
   assert property (@(posedge clk) disable iff (!rst_n) !take || in_flight[take_slot] == '0);

@@ -226,12 +226,21 @@ module ytd_queue_manager_handover_proof_checker
     end
   end
 
-  // The proof's covers are immediate, because its reader drops a cover property.
+  // The proof's covers are immediate, because its reader drops a cover property. They are taken
+  // from registered copies, because a clocked assertion sees a cycle one step later in a proof.
 `ifdef FORMAL
+  logic dispatch_again;
+  logic walk_again;
+
+  always_ff @(posedge clk) begin
+    dispatch_again <= rst_n && left_once && place == TILE_LISTED && dispatch_out;
+    walk_again <= rst_n && left_once && place == TILE_WALK && walk_out;
+  end
+
   always_comb begin
     if (rst_n) begin
-      c_handover_dispatch_again : cover (left_once && place == TILE_LISTED && dispatch_out);
-      c_handover_walk_again : cover (left_once && place == TILE_WALK && walk_out);
+      c_handover_dispatch_again : cover (dispatch_again);
+      c_handover_walk_again : cover (walk_again);
     end
   end
 `else
