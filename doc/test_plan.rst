@@ -731,16 +731,33 @@ Formal proofs
 -------------
 
 ``make formal`` runs every proof of ``dv/formal`` with SymbiYosys, two at a
-time, and prints one line per property with its result. It fails on a failed
-property, an undecided proof, a time-out, or a proof that produced no result.
-Each proof reads one unit, a wrapper that plays its neighbours under the
-assumptions below, and a proof checker of ``rtl/assert``. The checkers are
-also bound in every simulation through ``rtl/ytd_assert.f``, on Verilator and
-on the team's simulator.
+time, and prints one line per property with its result. Each proof reads one
+unit, a wrapper that plays its neighbours under the assumptions below, and a
+proof checker of ``rtl/assert``. The checkers are also bound in every
+simulation through ``rtl/ytd_assert.f``, on Verilator and on the team's
+simulator. Because the proofs read SystemVerilog through ``read_slang``, each
+proved property is a clocked ``assert property`` of one expression, which the
+simulations run as concurrent SVA.
 
-Most properties follow one item (a row, a tag or a stream). In a proof the
-item is a register with no reset that the solver picks freely, so the
-proof holds for every item. A simulation draws the item at each reset, so
+The target also runs two checks of the proofs themselves:
+
+- Covers. A bounded proof whose checker holds cover statements is run again
+  in cover mode at its own depth, and every cover must be reached. The covers
+  name the case that the depth is there for (two records of one stream, say),
+  so a change of the RTL's latency that pushes the case past the depth fails
+  the target instead of leaving a proof that checks nothing.
+- Controls. Every proof is run once more on a copy of its sources with a
+  deliberate test bug planted in one unit (table below), and must fail on one
+  of the properties named there. A proof by induction runs its control as a
+  bounded proof of 20 cycles, because its base case reaches only a few cycles.
+
+The target fails on a failed property, an undecided proof, a time-out, an
+unreached cover, a control that is not caught, or a proof that produced no
+result.
+
+Most properties follow one item (a row, a tag, a stream or a head cell). In a
+proof the item is a register with no reset that the solver picks freely, so
+the proof holds for every item. A simulation draws the item at each reset, so
 it samples one item per run instead of covering all of them.
 
 The proofs run at reduced sizes, which the package selects when
@@ -784,6 +801,19 @@ The proofs run at reduced sizes, which the package selects when
      - 64
      - 4
      - a table of more than 8 entries, the token queue keeps its 32
+   * - ``TILES_PER_FRAME``
+     - 1,024
+     - 256
+     - bitmaps of more than 8 words, so a record reads its bitmap in 2
+       steps instead of 8
+   * - ``RECORD_BEATS``
+     - 5
+     - 2
+     - records with more than one beat of missing-tile bitmap
+   * - ``RING_IDX_W``
+     - 16
+     - 4
+     - ring indexes above 15, so they wrap after 16 records
 
 The generation stays 6 bits wide, so no bounded proof reaches a generation
 wrap.
@@ -795,39 +825,56 @@ wrap.
      - Unit
      - Properties
      - Result
+     - Time
    * - ``free_list``
      - ``ytd_cell_buffer_free_list``
      - a row is in exactly one place (fresh, RAM, read in flight, head or
        held by the buffer), is never handed out while held, and the free
        count plus the rows held equals the list size
      - proved (pdr)
+     - 13 s, control 1 s
    * - ``pool``
      - ``ytd_tile_tracker_pool``
      - a tag is never taken while it has an owner, and a taken tag carries
        the generation of its last end
      - bounded, 14 cycles (bmc3)
+     - 13 s, control 1 s
    * - ``state``
      - ``ytd_tile_tracker_state``
      - a check, end or timeout of another generation never writes the tag,
        never ends it and is never accepted, and a write keeps the
        generation except at a grant or an end (one more)
      - proved (pdr)
+     - 2 s, control 2 s
    * - ``ready_list``
      - ``ytd_queue_manager_ready_lists``
      - the count of a list equals its entries, ``queued`` follows the count,
        and a dequeue takes the oldest entry, so an enqueue and a dequeue in
        one cycle lose and repeat nothing
      - bounded, 15 cycles (bmc3)
+     - 10 s, control 5 s
+   * - ``handover``
+     - ``ytd_queue_manager``
+     - a tile closed by a port (an enqueue, or an abort with written cells)
+       leaves exactly once, by a dispatch of its head or by a reclaim job.
+       Its head shows on one stream only while it is listed, with the cells
+       of its grant, and its stream stays queued. A dropped or aborted tile
+       keeps the job queue valid, leaves in its turn behind the jobs pushed
+       before it, and carries its full cell count
+     - bounded, 9 cycles (bmc3), covers reached
+     - 17 s, covers 4 s, control 7 s
    * - ``outstanding``
      - ``ytd_result_writer_outstanding``
      - a tile outcome to the sequencer leaves only after the B of every
        burst pushed before it, and never without a token behind it
      - bounded, 12 cycles (bmc3)
+     - 5 s, control 2 s
    * - ``credit``
      - ``ytd_dispatcher``
      - the job and cell credits of each accelerator never exceed its
        advertised values
      - proved (k-induction, 3 cycles)
+     - 2 s, control 2 s
    * - ``cells``
      - ``ytd_cell_buffer``
      - a cell is taken only while free and by one port at a time, never
@@ -835,17 +882,28 @@ wrap.
        reader or walker that started its tile, and is freed within four
        cycles of that follower's last issue
      - bounded, 28 cycles (bmc3)
+     - 44 s, control 5 s
    * - ``progress``
      - ``ytd_scheduler``
      - an accelerator that stays ready with an eligible head sees a dispatch
        on the commit bus within the progress bound (Progress bound below)
      - bounded, 18 cycles (bmc3)
+     - 65 s, control 37 s
    * - ``records``
      - ``ytd_frame_sequencer``
      - a record of the watched stream leaves only when no write of its frame
-       is in flight, and only with a later frame than the stream's record
-       before it
-     - bounded, 22 cycles (bmc3)
+       is in flight
+     - bounded, 17 cycles (bmc3), covers reached
+     - 25 s, covers 11 s, control 22 s
+   * - ``order``
+     - ``ytd_frame_sequencer``
+     - a record of the watched stream leaves only with a later frame than
+       the stream's record before it
+     - bounded, 23 cycles (bmc3), covers reached
+     - 76 s, covers 16 s, control 34 s
+
+The times are the wall time of the proof, its covers and its control in one
+``make formal`` at two jobs (Cost of the proofs below).
 
 Assumptions, each made in the proof's wrapper:
 
@@ -865,6 +923,16 @@ Assumptions, each made in the proof's wrapper:
   can be granted again in the next cycle, which is the reuse that the known
   issue on refill links warns of. No failure was found within the 15
   cycles.
+- ``handover``: the tracker grants only free tags, and a tag dequeued in a
+  cycle is not granted in it. A port enqueues only a granted tag that no
+  other port presents, never presents an enqueue and an abort at once, and
+  closes a tile only on a head cell that is not inside the queue manager
+  (the ``cells`` proof shows that the cell buffer hands out a cell only while
+  it is free). The scheduler commits only a valid head, with that head's
+  tag, head cell, cells and class, and drops only with ``drop_room``. The
+  class configuration, reservations and cell frees stay at zero, because
+  they steer only the class accounting. Link status, the walker's ready and
+  the request timing are free.
 - ``outstanding``: the issue stage pushes only with room in the table and
   for its kind of entry. B responses, the tracker and the sequencer are
   free. The proof counts outcomes in 5 bits, the simulation in 32.
@@ -882,13 +950,12 @@ Assumptions, each made in the proof's wrapper:
   ``now`` stays at zero, and deadlines, late times and estimates are
   below 16, weights below 64 and tiles below 32 cells, so the 32-bit slack
   arithmetic folds away. Heads use models 0 to 3 only.
-- ``records``: the writer sends a tile outcome only for a write in flight
-  and a record B only for a record taken, and frame checks, tile indexes,
-  ``record_ready`` and the window requests are otherwise free. A stream's
+- ``records`` and ``order``: the writer sends a tile outcome only for a
+  write in flight and a record B only for a record taken, and frame checks,
+  tile indexes, ``record_ready`` and the window requests are otherwise free. A stream's
   requested frame moves by less than 4,096 from its previous request. The
   stream configuration is constant apart from ``RING_READ``, which either
   holds or jumps to ``RING_WRITE``, and ``now`` counts from zero at reset.
-
 - ``cells``: a port closes its tile (its enqueue or abort) only after the
   link of its last cell is written, and starts the next tile with a first
   cell. Every closed tile is started once, on one reader or through the
@@ -897,7 +964,11 @@ Assumptions, each made in the proof's wrapper:
   room and the timing of each request are free. These assumptions stand
   in for the ingress ports, the queue manager, the scheduler, the
   dispatcher and the egress engines, so the proof does not cover a tile
-  handed over twice or with a wrong head cell by those units.
+  handed over twice or with a wrong head cell by those units. The
+  ``handover`` proof discharges the queue manager's part of this: each
+  closed tile leaves it once, as a dispatch of its head or as one reclaim
+  job with its full cell count. The scheduler's commit of the head it names
+  and the dispatcher's start of a reader for each dispatch stay assumed.
 
 The ``cells`` proof follows one cell through its life: free, taken into
 the chain of one port's tile (the checker keeps the tile's head cell),
@@ -925,6 +996,73 @@ cell is in that tile.
 In simulation the credit properties are held off for an accelerator from a
 change of its advertised values until its next flush, because the counters
 take the new values only at a flush.
+
+The ``handover`` proof follows one head cell through the queue manager: out,
+listed in a ready list after an enqueue, or waiting in the reclaim job queue
+after an abort with written cells or a drop. The checker counts the jobs
+ahead of the watched one from the port events, so the job queue is checked
+against an order of its own rather than against its pointers. Its covers
+show that the 9 cycles reach a tile that leaves by each route after an
+earlier tile on the same head cell has left (step 5 in a cover run by hand).
+Each added cycle roughly triples the time (the eighth cycle took 2 s, the
+ninth 8 s).
+
+In simulation the ``handover`` checker takes a tile at random as it enters,
+and checks nothing before the first one, because the cell drawn at reset can
+head a tile already inside. The cell buffer and queue manager bench passed
+all its tests with the checker bound. How many tiles a run watches was not
+measured.
+
+Controls
+~~~~~~~~
+
+Each control is a deliberate test bug, applied to a copy under the build
+folder by ``dv/formal/run.py``, never to the RTL.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Proof
+     - Planted fault
+     - Fails on
+   * - ``free_list``
+     - the fresh row counter does not advance, so one row is handed out
+       twice
+     - ``p_row_one_place``
+   * - ``pool``
+     - a tag taken from the return buffer stays in it
+     - ``p_tag_one_owner`` (run on the SMT engine, because the witness
+       converter stops with an error on the bmc3 trace of this wrapper)
+   * - ``state``
+     - every request matches the tag's generation
+     - ``p_stale_refused`` and ``p_stale_no_write``
+   * - ``ready_list``
+     - ``queued`` is set only from two entries
+     - ``p_list_queued``
+   * - ``handover``
+     - a dispatch also pushes a reclaim job, so its tile leaves twice
+     - ``p_handover_walk_once``
+   * - ``outstanding``
+     - a burst entry at the head of the table retires as a token, so its
+       outcome leaves before its B
+     - ``p_done_after_responses``
+   * - ``credit``
+     - a credit return is not clamped to the advertised value
+     - the lemma ``p_room``, which the bounded run reaches before
+       ``p_job_credits_advertised``
+   * - ``cells``
+     - a writer take does not pop its free list
+     - ``p_cell_head_free``
+   * - ``progress``
+     - a head of exactly the accelerator's ``ACC_CELLS`` is never eligible
+     - ``p_dispatch_within_bound``
+   * - ``records``
+     - a context counts as quiet with writes still in flight
+     - ``p_record_after_outcomes``
+   * - ``order``
+     - a record carries the frame of its pair partner (frame XOR 1), so
+       frames f and f + 1 leave as f + 1, f
+     - ``p_record_frame_order``
 
 Progress bound
 ~~~~~~~~~~~~~~
@@ -992,10 +1130,16 @@ head of a class whose deficit is below zero can wait while other classes
 take their share, and with a quantum smaller than the class's tiles every
 missing quantum costs one more decision. Neither is bounded here.
 
-Within 18 cycles from reset the proof reaches windows that start up to
-four cycles after reset, with the pipeline holding only the decisions of
-those first cycles. It does not reach a window that starts after a long
-history of dispatches and deficits.
+The proof is bounded at 18 cycles, not an induction, so it reaches only waits
+that start in the first four cycles after reset. In those waits the decision
+pipeline holds only decisions of the first cycles, each deficit is at most a
+few dispatches from its reset value, and the largest-tile registers hold
+little. A wait that starts after a long history of dispatches, with deficits
+anywhere in their range and the turn pointer anywhere, is not reached. We
+tried a proof by pdr with the same wrapper and stopped it unfinished after
+about five minutes. An induction with the checker's counter as an invariant
+and a depth of the bound plus the time to fill the formal sizes were not
+tried, because each added cycle roughly doubles the time of this proof.
 
 Record order
 ~~~~~~~~~~~~
@@ -1003,8 +1147,8 @@ Record order
 The requirement that each record follows every B response of its frame is
 checked in two halves, each bounded, that are put together by argument. The
 sequencer and the writer's outstanding table were not tried in one proof,
-because the sequencer alone takes 135 s to reach the first cycle in which a
-record can leave. The halves are:
+because the sequencer alone needs 17 cycles and about 25 s to reach its
+first record. The halves are:
 
 - ``outstanding`` (writer): a tile outcome goes to the sequencer only after
   the B of every burst pushed before it.
@@ -1018,32 +1162,59 @@ follows every B of the frame's accepted results. The argument relies on the
 writer checking the frame before it pushes a burst, which neither proof
 shows.
 
-A record leaves at the earliest 21 cycles after reset, because its bitmap is
-read in 8 steps after it starts. Within the 22 cycles of ``records`` only
-the first record of a stream can leave, so the proof shows that record
-waits for its frame's outcomes but never compares two records. Frame order
-between records is checked only by the assertion in simulation, where the
-checker follows one stream drawn at reset.
+At the formal sizes a record reads its bitmap in 2 steps, and the first
+record of a stream leaves at step 15 after reset at the earliest, the second
+at step 21. A clocked assertion of a proof sees each cycle one step later,
+so a proof must run one cycle past the record it is to check. ``records``
+runs 17 cycles, which reaches the first record of a stream. ``order`` runs
+23 cycles, which reaches a second record of the watched stream, so the proof
+compares at least one pair. The cover of each proof checks this, and fails
+the target if a change of the record builder's latency moves the records
+past the depth.
 
-``make formal`` took 191 s with every proof above except ``cells``, and
-79 s with ``cells`` but without ``progress`` and ``records``, each on a
-machine shared with other jobs. ``progress`` (149 s), ``records`` (135 s)
-and ``cells`` (about 95 s) take most of it, and each of them spends nearly
+The control of ``order`` writes each record with the frame of its pair
+partner (frame f XOR 1), so frames f and f + 1 leave as f + 1, f. A swap in
+the record engine itself was also tried by hand: the engine took the context
+one slot away from the stream's oldest frame without a record, in both the
+candidate and the pick. Both frames must then be open before the first
+record, so the swapped pair first leaves at step 22, and a bounded run of
+the ``order`` wrapper on it failed at step 23. The proof at 23 cycles does
+not reach that case. A run at 24 cycles was stopped after about five
+minutes, on a machine running over 30 jobs, because it would have made the
+target far longer.
+
+A third record of a stream leaves at step 27 at the earliest and is not
+reached either. So ``order`` compares the first pair of a stream's records
+only. A fault that shows only later, for instance after a restart of the
+stream or once the ring index wraps, is left to the assertion in simulation.
+An induction was not tried, because its invariants would have to name the
+record builder's internal state.
+
+Cost of the proofs
+~~~~~~~~~~~~~~~~~~
+
+``make formal`` took 215 s of wall time at two jobs, with its covers and
+controls, on a machine shared with other jobs (load average near 28 on 8
+cores). The times per proof are in the table above. ``progress``,
+``order``, ``cells`` and ``records`` take most of it, and each spends nearly
 all its time in the last two or three cycles of its depth. Each added cycle
-of depth roughly doubles their time, so none can go much deeper without
-making the target several times longer.
+of depth roughly doubles or triples their time, so none can go much deeper
+without making the target several times longer. A control ends at its first
+failure and takes seconds, except those of ``progress``, ``records`` and
+``order``.
 
 Not yet proved:
 
-- the hand-over of each tile from the ingress port through the ready lists
-  or the reclaim job queue to exactly one follower, which the ``cells``
-  proof assumes. The queue manager is not in that proof.
-- the ``cells`` property past 28 cycles.
-- progress of the scheduler beyond 18 cycles from reset, and the wait of
-  one head under the class shares.
-- frame order between two records of a stream, which ``records`` does not
-  reach within its depth, and record order over the sequencer and the
-  writer together, which is put together by argument (Record order above).
+- the ``cells`` property past 28 cycles, and the ``handover`` properties
+  past 9.
+- the scheduler's commit of the head it names and the dispatcher's start of
+  one reader for each dispatch, which the ``cells`` proof still assumes
+  (the ``handover`` proof covers the queue manager's part of the hand-over).
+- progress of the scheduler for a wait that starts later than four cycles
+  after reset, and the wait of one head under the class shares.
+- frame order beyond the first records of a stream (Record order above),
+  and record order over the sequencer and the writer together, which is put
+  together by argument.
 
 Mutants
 -------
