@@ -20,8 +20,12 @@ COMMIT_CYCLE = 10
 # The update at the end of a cycle takes its quanta and ceilings from CLASS_WEIGHT two cycles before
 WEIGHT_DELAY = 2
 
-# Drops are not tied to a turn, so a drop may rest on any head state of the 16 cycles before it.
+# Register writes reach every decision made this many cycles after the access
 DECISION_WINDOW = 16
+
+# A drop on the commit bus in cycle c is decided from the heads of c - 3 and checked against those of c - 2
+DROP_DECIDE_CYCLES = 3
+DROP_CHECK_CYCLES = 2
 
 HISTORY_CYCLES = max(DECISION_WINDOW, COMMIT_CYCLE) + 2
 
@@ -398,12 +402,16 @@ class LegalSet:
         where = f"cycle {commit.cycle}: drop of {describe(tile)}"
         if not snapshot.drop_room:
             raise ModelError(f"{where} while drop_room is low")
-        window = [self.history[cycle] for cycle in range(commit.cycle - DECISION_WINDOW, commit.cycle + 1)
-                  if cycle in self.history]
-        if not any(seen.droppable(tile) for seen in window):
-            raise ModelError(f"{where}, which is neither late under LATE_DROP nor of a closed frame "
-                             f"in the {DECISION_WINDOW} cycles before")
-        late_seen = self.history.get(commit.cycle - 2)
+        for before in (DROP_DECIDE_CYCLES, DROP_CHECK_CYCLES):
+            seen = self.history.get(commit.cycle - before)
+            if seen is None:
+                continue
+            if seen.heads[commit.stream] is not tile:
+                raise ModelError(f"{where}, which was not the head {before} cycles before")
+            if not seen.droppable(tile):
+                raise ModelError(f"{where}, which was neither late under LATE_DROP nor of a closed frame "
+                                 f"{before} cycles before")
+        late_seen = self.history.get(commit.cycle - DROP_CHECK_CYCLES)
         if late_seen is not None and commit.late != is_late(late_seen.now, tile.late_time):
             raise ModelError(f"{where} with late {int(commit.late)}, but the head was "
                              f"{'' if is_late(late_seen.now, tile.late_time) else 'not '}late two cycles before")

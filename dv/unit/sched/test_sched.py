@@ -9,6 +9,7 @@ from cocotb.triggers import ReadOnly, RisingEdge
 
 from sched_model import (
     DECISION_WINDOW,
+    DROP_DECIDE_CYCLES,
     NUM_CONTEXTS,
     TIME_MASK,
     AccState,
@@ -1043,3 +1044,39 @@ async def test_random_stress(dut):
                   f"{model.turns} turns, {model.additions} of them adding quanta")
     dut._log.info(f"turn outcomes {dict(model.outcomes)}")
     expect(dispatches > 500 and drops > 20, f"too little traffic: {dispatches} dispatches, {drops} drops")
+
+
+@cocotb.test()
+async def test_drop_read_cycle(dut):
+    """A head that is to be dropped for one to six cycles only, by a closed frame or by LATE_DROP set while it
+    is late, is dropped 3 cycles after the first of them when it lasts two cycles or more, and not at all when
+    it lasts one. No accelerator is enabled, so only a drop can take the head."""
+    bench = await make_bench(dut, Config(enable=only_accs()))
+    await bench.run(SETTLE_CYCLES)
+    seen = []
+    streams = iter(range(1, NUM_STREAMS))
+    for kind in ("closed", "late"):
+        for width in (1, 2, 3, 4, 5, 6):
+            for phase in range(2):
+                stream = next(streams)
+                tile = bench.enqueue(stream=stream, cells=1, frame=1, late_in=-20 if kind == "late" else None)
+                await bench.run(12 + phase)
+                expect(bench.heads[stream] is tile, f"stream {stream}: head not loaded")
+                count = len(bench.commits)
+                first = bench.cycle + 1
+                for _ in range(width):
+                    if kind == "closed":
+                        bench.closed = frozenset({stream * 4 + 1})
+                    else:
+                        bench.set_config(late_drop=tuple(int(s == stream) for s in range(NUM_STREAMS)))
+                    await bench.step()
+                bench.closed = frozenset()
+                bench.set_config(late_drop=(0,) * NUM_STREAMS)
+                await bench.run(40)
+                drops = [commit.cycle - first for commit, taken in bench.commits[count:] if commit.drop]
+                expect(len(bench.commits) - count == len(drops), f"{kind}: a dispatch with no accelerator enabled")
+                expected = [] if width == 1 else [DROP_DECIDE_CYCLES]
+                seen.append((kind, width, drops))
+                expect(drops == expected, f"{kind} for {width} cycles from cycle {first}: drops on the bus "
+                                          f"{drops} cycles after the first droppable cycle, expected {expected}")
+    dut._log.info(f"kind, droppable cycles, drop on the bus after the first: {seen}")
