@@ -350,6 +350,23 @@ class FabricModel:
             dropped.append(tile)
         return dropped
 
+    def late_time(self, tile):
+        """Deadline of the tile's frame less the smallest estimate of its model over the enabled accelerators."""
+        header = tile.header
+        state = self.frames[header.stream].frames.get(header.frame)
+        opened = tile.header_cycle if state is None else state.opened_after
+        deadline = opened + self.streams[header.stream].budget
+        estimates = [acc.estimates[header.model] for acc in self.accs if acc.enable]
+        return deadline - min(estimates) if estimates else deadline
+
+    def late_at_admission(self, tile):
+        return tile.outcome == ADMITTED and signed32(self.late_time(tile) - tile.header_cycle) < 0
+
+    def late_drop(self, tile):
+        """A late head of a stream with LATE_DROP set is dropped."""
+        self.head_drop(tile)
+        self.counters["LATE_DROP"] += 1
+
     def head_drop(self, tile):
         tile.head_dropped = True
         tile.final = "missing"

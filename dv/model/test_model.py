@@ -386,3 +386,36 @@ def test_replay_orders():
     # A second slot on the same port waits for the first tile's beats
     servers = [Server(jobs=2, service=100, estimates=[0] * 16)]
     assert replay(arrivals, servers, SLACK_ORDER) == {"tight": (0, 0), "loose": (4, 0)}
+
+
+def test_late_time_takes_smallest_enabled_estimate():
+    config = three_by_two()
+    config.budget = 3000
+    accs = [AccConfig(estimates=[5000] * 16) for _ in range(8)]
+    accs[7] = AccConfig(estimates=[100] * 16)
+    accs[2] = AccConfig(enable=False, estimates=[1] * 16)
+    model = FabricModel(streams_with(config, 2), accs=accs)
+    tile = send(model, 0, Header(stream=2, frame=1, model=7, length=64), 5, 40)
+    assert tile.outcome == ADMITTED
+    assert model.late_time(tile) == 40 + 3000 - 100 and not model.late_at_admission(tile)
+
+    # With every enabled estimate above the budget the tile is late once admitted, and a drop ends it
+    accs[7].enable = False
+    assert model.late_time(tile) == 40 + 3000 - 5000 and model.late_at_admission(tile)
+    model.late_drop(tile)
+    assert tile.final == "missing" and model.counters["LATE_DROP"] == 1 and model.counters["MISSING"] == 1
+    assert model.tags_held() == 0
+
+
+def test_late_result_cut_counts_once():
+    model, _, config = small_fabric()
+    config.budget = 100
+    sent = send(model, 0, Header(stream=2, frame=9, model=3, length=64), 5, 0)
+    model.dispatch(0, dispatch_packet(sent, 3), None, 20)
+    closed_by_deadline(model, [], 200)
+    assert model.result(0, 3, 0)[1] == "late"
+
+    # A flush then cuts the discarded packet, which the late count already holds
+    model.result_cut(sent, 2, SurfaceChecker(model, model.log))
+    assert model.counters["LATE_RESULT"] == 1 and model.counters["MISSING"] == 1
+    assert model.counters["FLUSH_RESULT"] == 0 and sent.result == "late"

@@ -1,15 +1,17 @@
 """Directed corner cases and review cases of the fabric at the top level."""
 
 import cocotb
-from cocotb.triggers import ClockCycles, RisingEdge
+from cocotb.triggers import ClockCycles, FallingEdge, RisingEdge
 from pyuvm import uvm_root
 
+from env.accelerator import FLUSH_START_CYCLES, Packet, packet_beats
 from env.environment import Settings, TopTest
 from model.spec import (
-    ACC_CTRL, ACC_STATUS, COUNTER_INDEX, NUM_ACCS, NUM_CELLS, NUM_STREAMS, NUM_TAGS, STREAM_STATUS, AccConfig,
-    ClassConfig, LevelConfig, StreamConfig, reg_acc, reg_counter, reg_stream,
+    ACC_CTRL, ACC_STATUS, COUNTER_INDEX, NUM_ACCS, NUM_CELLS, NUM_STREAMS, NUM_TAGS, REG_NOW, STREAM_STATUS,
+    AccConfig, ClassConfig, LevelConfig, StreamConfig, reg_acc, reg_counter, reg_stream,
 )
 from model.ytd_model import ADMITTED, WAITING
+from test_faults import DirectedFaultTest
 from test_top import plain_stream, streams_of, tile_header, tiles_of
 
 
@@ -607,3 +609,407 @@ async def test_r4_full_ring(dut):
 async def test_s4_head_drop_at_close(dut):
     """S4: queued heads of a frame closed at its deadline are dropped, counted missing, and give cells and tags back."""
     await uvm_root().run_test(ReviewS4HeadDropAtClose)
+
+
+# FLUSHES AND STALE RESULTS AT THE EDGES OF A RESULT PACKET
+class ResultEdgeMeetings(DirectedFaultTest):
+    """A flush and a stale result each meet a result packet at its header beat and at its tlast.
+
+    acc_error of accelerator 0 is raised in the cycle of a result's header beat, and that of accelerator 1
+    in the cycle of a result's tlast. Accelerator 3 presents a result with the tag and generation of a tile
+    of accelerator 2 one cycle before, with and one cycle after the header beat of that tile's own result,
+    and has its header taken one cycle before, in and one cycle after the cycle of that result's tlast."""
+
+    settings = Settings(seed="result-edges", watchdog=80_000, memory_latency=(4, 30), result_latency=(4, 20))
+    names = ["FLUSH", "FLUSH_RESULT", "STALE_RESULT", "MISSING", "WRITTEN", "LATE_RESULT"]
+
+    async def watch_results(self):
+        dut = self.env.dut
+        self.headers = {index: [] for index in range(NUM_ACCS)}
+        self.lasts = {index: [] for index in range(NUM_ACCS)}
+        first = [True] * NUM_ACCS
+        while True:
+            await RisingEdge(dut.clk)
+            cycle = self.env.cycle()
+            for index in range(NUM_ACCS):
+                if getattr(dut, f"res{index}_tvalid").value == 1 and getattr(dut, f"res{index}_tready").value == 1:
+                    if first[index]:
+                        self.headers[index].append(cycle)
+                    first[index] = getattr(dut, f"res{index}_tlast").value == 1
+                    if first[index]:
+                        self.lasts[index].append(cycle)
+
+    def expected(self, before):
+        return {name: self.env.model.counters[name] - before[name] for name in self.names
+                if self.env.model.counters[name] != before[name]}
+
+    async def held_tile(self, index, tile_x, tile_y=0, frame=0):
+        agent = self.env.accs[index]
+        tile = await self.send_tile(frame, tile_x, tile_y, index)
+        await self.env.wait_for(lambda: any(job.tile is tile for job in agent.jobs), step=2)
+        return tile
+
+    async def settle_port(self, index):
+        env = self.env
+        agent = env.accs[index]
+        await env.wait_for(lambda: not agent.flushing and agent.driver.idle(), step=4)
+        await env.wait_for(lambda: env.memory.idle(), step=4)
+        await ClockCycles(env.dut.clk, 60)
+
+    async def flush_at(self, index, tile, edge):
+        """acc_error in the cycle of the header beat or of the tlast of the tile's result."""
+        env = self.env
+        model = env.model
+        agent = env.accs[index]
+        job, item = await self.result_of(index, tile)
+        stall = 20
+        if edge == "tlast":
+            item.stall_beat = len(item.beats) - 1
+            item.stall_cycles = stall
+        before = await env.counter_values(self.names)
+        expected_before = {name: model.counters[name] for name in self.names}
+        model.result(index, job.tag, job.generation)
+        env.surface.expect_tile(tile)
+        cause = {}
+
+        # The accounting names a header or tlast in the first cycles of a flush an error, and here they are the case
+        agent.in_start_window = lambda cycle: False
+        agent.frozen = True
+        agent.finish_before_reset = True
+
+        def raise_error(cycle):
+            agent.error_input.value = 1
+            cause["cycle"] = cycle
+        if edge == "header":
+            item.on_present = raise_error
+        else:
+            async def at_tlast(first):
+                while env.cycle() < first + stall - 1:
+                    await RisingEdge(env.dut.clk)
+                raise_error(first + stall)
+            item.on_stall = lambda first: cocotb.start_soon(at_tlast(first))
+        agent.driver.send(item)
+        await item.done.wait()
+        await env.wait_for(lambda: agent.reset_seen, step=1)
+        await ClockCycles(env.dut.clk, 10)
+        agent.error_input.value = 0
+        agent.finish_before_reset = False
+        agent.thaw()
+        await self.settle_port(index)
+        del agent.in_start_window
+
+        seen = (await self.counters_delta(before))
+        seen.pop("CAS_LOST", None)
+        handshake = (self.headers if edge == "header" else self.lasts)[index][-1]
+        if handshake != cause.get("cycle"):
+            model.error(f"acc {index}: acc_error in cycle {cause.get('cycle')}, the result's {edge} taken in "
+                        f"{handshake}, the case was not reached")
+        # Either side of the flush start a result cut at its header is counted once and its tile is missing,
+        # and one cut at its tlast is counted so too, or is not affected and ends written
+        if edge == "header" or seen.get("WRITTEN") != 1:
+            rows = 3 if edge == "header" else len(tile.writes)
+            model.result_cut(tile, tile.header.halo_top + rows, env.surface)
+            model.counters["FLUSH_RESULT"] = expected_before["FLUSH_RESULT"] + 1
+        expected = self.expected(expected_before)
+        env.log.info("acc %d: acc_error at the %s of a result in cycle %s, counters moved by %s, expected %s",
+                     index, edge, cause.get("cycle"), seen, expected)
+        if seen != expected:
+            model.error(f"acc {index}: acc_error at the result's {edge} moved the counters by {seen}, "
+                        f"expected {expected}")
+
+    async def stale_at(self, tile, edge, offset):
+        """A result of accelerator 3 with the tag of a tile of accelerator 2, offset cycles from an edge of
+        that tile's own result."""
+        env = self.env
+        model = env.model
+        owner, other = env.accs[2], env.accs[3]
+        job, item = await self.result_of(2, tile)
+        before = await env.counter_values(self.names)
+        expected_before = {name: model.counters[name] for name in self.names}
+        model.result(2, job.tag, job.generation)
+        env.surface.expect_tile(tile)
+        model.result(3, job.tag, job.generation)
+        stale = Packet(packet_beats((job.tag | job.generation << 10).to_bytes(16, "little") + bytes(32)))
+        if edge == "header":
+            # Both ports are idle, so each presents its packet the same number of cycles after it is handed over
+            first, second = (stale, other.driver), (item, owner.driver)
+            if offset > 0:
+                first, second = second, first
+            first[1].send(first[0])
+            if offset:
+                await ClockCycles(env.dut.clk, abs(offset))
+            second[1].send(second[0])
+        else:
+            async def present_stale(presented):
+                # An idle driver presents a packet in the second cycle after it is handed over
+                target = presented + len(item.beats) - 1 + offset
+                while env.cycle() < target - 2:
+                    await RisingEdge(env.dut.clk)
+                other.driver.send(stale)
+            item.on_present = lambda presented: cocotb.start_soon(present_stale(presented))
+            owner.driver.send(item)
+        await item.done.wait()
+        await stale.done.wait()
+        self.returned(owner, job)
+        await self.settle_port(2)
+        seen = await self.counters_delta(before)
+        seen.pop("CAS_LOST", None)
+        expected = self.expected(expected_before)
+        edge_cycle = (self.headers if edge == "header" else self.lasts)[2][-1]
+        stale_header = self.headers[3][-1]
+        env.log.info("stale header taken %d cycles from the %s of the result and presented %d cycles from its "
+                     "header (planned %d), counters moved by %s", stale_header - edge_cycle, edge,
+                     stale.presented - item.presented, offset, seen)
+        if seen != expected:
+            model.error(f"stale result {offset} cycles from the {edge} of a result moved the counters by {seen}, "
+                        f"expected {expected}")
+
+        # Headers presented together on two ports can be taken in either order, so at the header the meeting
+        # is the cycle in which both are presented
+        if edge == "header":
+            return stale.presented - item.presented
+        return stale_header - edge_cycle
+
+    async def scenario(self):
+        env = self.env
+        self.watch_bursts()
+        cocotb.start_soon(self.watch_results())
+        for agent in env.accs:
+            agent.hold = lambda job: True
+
+        await self.flush_at(0, await self.held_tile(0, 0), "header")
+        await self.flush_at(1, await self.held_tile(1, 1), "tlast")
+
+        # The drivers and the port's backpressure move the meeting by a few cycles, so the planned offset is
+        # corrected from what was seen until the stale header falls where it should
+        distances = []
+        number = 2
+        for edge in ("header", "tlast"):
+            for want in (-1, 0, 1):
+                planned = want
+                for _ in range(4):
+                    tile = await self.held_tile(2, number % 4, number // 4 % 2, number // 8)
+                    number += 1
+                    seen = await self.stale_at(tile, edge, planned)
+                    distances.append((edge, planned, seen))
+                    if seen == want:
+                        break
+                    planned += want - seen
+        env.log.info("stale result headers against the result edges (edge, planned, seen): %s", distances)
+        for edge in ("header", "tlast"):
+            for want in (-1, 0, 1):
+                if not any(seen == want for kind, _, seen in distances if kind == edge):
+                    env.model.error(f"no stale header {want} cycles from a result's {edge}, the case was not "
+                                    f"reached")
+
+        for agent in env.accs:
+            agent.hold = None
+
+
+# TAG RELEASES OF ONE CLASS IN ONE CYCLE
+class TwoTagReleasesOneClass(DirectedFaultTest):
+    """Class 1 may hold two tags. Its two tiles, held by accelerators 4 and 5, end missing together when
+    acc_error rises on both in the same cycle, and both of their tags must come back: two more tiles of
+    class 1 are admitted and a third is dropped at the tag limit."""
+
+    settings = Settings(seed="two-releases", watchdog=60_000, memory_latency=(4, 30), result_latency=(4, 20))
+
+    def configuration(self):
+        classes, accs, streams = super().configuration()
+        classes[1] = ClassConfig(tag_limit=2)
+        return classes, accs, streams
+
+    async def class_tile(self, tile_x, acc):
+        env = self.env
+        count = len(env.model.tiles)
+        await env.send(0, tile_header(20, 0, tile_x, 0, length=300, model=acc, tile_class=1))
+        await env.wait_for(lambda: len(env.model.tiles) > count and env.model.tiles[count].outcome is not None,
+                           step=2)
+        return env.model.tiles[count]
+
+    async def scenario(self):
+        env = self.env
+        model = env.model
+        for agent in env.accs:
+            agent.hold = lambda job: True
+        first = [await self.class_tile(column, acc) for column, acc in ((0, 4), (1, 5))]
+        await env.wait_for(lambda: all(tile.acc is not None for tile in first), step=4)
+        for acc in (4, 5):
+            await env.accs[acc].quiesce()
+        await RisingEdge(env.dut.clk)
+        for acc in (4, 5):
+            env.accs[acc].error_input.value = 1
+        await ClockCycles(env.dut.clk, FLUSH_START_CYCLES + 4)
+        for acc in (4, 5):
+            env.accs[acc].thaw()
+            await env.wait_for(lambda: env.accs[acc].reset_seen, step=1)
+        await ClockCycles(env.dut.clk, 10)
+        for acc in (4, 5):
+            env.accs[acc].error_input.value = 0
+        await env.wait_for(lambda: not env.accs[4].flushing and not env.accs[5].flushing, step=4)
+        if any(tile.final != "missing" for tile in first):
+            model.error(f"flushed tiles ended {[tile.final for tile in first]}")
+
+        # Tags are released within 16 cycles after their tiles end
+        await ClockCycles(env.dut.clk, 40)
+        again = [await self.class_tile(column, acc) for column, acc in ((2, 4), (3, 5), (0, 6))]
+        outcomes = [tile.outcome for tile in again]
+        if outcomes != [ADMITTED, ADMITTED, "DROP_CLASS_LIMIT"]:
+            model.error(f"class 1 tiles after both tags came back: {outcomes}")
+        for agent in env.accs:
+            agent.hold = None
+
+
+# A LATER ACCELERATOR WITH THE SMALLER ESTIMATE
+class LaterAcceleratorSmallerEstimate(DirectedFaultTest):
+    """Stream 22 drops late heads. Model 7 runs on accelerator 7 alone, whose estimate is 100 cycles,
+    while every other accelerator has 5,000, longer than the budget. The late time takes the smallest
+    estimate over the enabled accelerators, so the tile is not late and is written. A tile of model 8,
+    which no accelerator runs and every accelerator estimates at 5,000, is late at once and is dropped."""
+
+    settings = Settings(seed="smaller-estimate", watchdog=60_000, memory_latency=(4, 30), result_latency=(4, 20))
+    stream = 22
+
+    def configuration(self):
+        classes, accs, streams = super().configuration()
+        for index, config in enumerate(accs):
+            config.estimates = [0] * 16
+            config.estimates[7] = 100 if index == 7 else 5000
+            config.estimates[8] = 5000
+        streams[self.stream] = plain_stream(self.stream, late_drop=True, budget=3000, grace=100)
+        return classes, accs, streams
+
+    async def scenario(self):
+        env = self.env
+        model = env.model
+        names = ["LATE_DISPATCH", "LATE_DROP", "MISSING", "WRITTEN"]
+        before = await env.counter_values(names)
+        expected_before = {name: model.counters[name] for name in names}
+        tiles = []
+        for tile_x, tile_model in ((0, 7), (1, 8)):
+            count = len(model.tiles)
+            await env.send(0, tile_header(self.stream, 0, tile_x, 0, length=200, model=tile_model))
+            await env.wait_for(lambda: len(model.tiles) > count and model.tiles[count].outcome is not None, step=2)
+            tiles.append(model.tiles[count])
+        for tile in tiles:
+            if model.late_at_admission(tile):
+                model.late_drop(tile)
+        await env.wait_for(lambda: tiles[0].final is not None, step=8)
+        await env.wait_for(lambda: env.memory.idle(), step=4)
+        await ClockCycles(env.dut.clk, 100)
+        seen = await self.counters_delta(before)
+        expected = {name: model.counters[name] - expected_before[name] for name in names
+                    if model.counters[name] != expected_before[name]}
+        env.log.info("late times %s, counters moved by %s, expected %s",
+                     [model.late_time(tile) for tile in tiles], seen, expected)
+        if seen != expected:
+            model.error(f"counters moved by {seen}, expected {expected}")
+        if tiles[0].final != "written":
+            model.error(f"the model 7 tile ended {tiles[0].final}, expected written")
+
+
+# READ-ONLY AND UNUSED OFFSETS
+class ReadOnlyAndUnusedWrites(TopTest):
+    """All ones are written to every read-only register and every unused offset of the global block, the
+    accelerator blocks, the counters, every stream block and the level blocks of four streams. Unused
+    offsets answer PSLVERR to reads and writes, and no mapped register changes."""
+
+    settings = Settings(seed="read-only", watchdog=400_000)
+    level_streams = (0, 1, 30, 31)
+
+    def configuration(self):
+        classes, accs, _ = super().configuration()
+        return classes, accs, streams_of(s1=plain_stream(1), s30=plain_stream(30))
+
+    async def access(self, address, write, value=0):
+        """One APB access with the bus lock held. Returns the read data and PSLVERR."""
+        env = self.env
+        dut = env.dut
+        async with env.regs.lock:
+            # The environment's APB master ends its access one edge after it returns the data
+            while dut.psel.value == 1:
+                await RisingEdge(dut.clk)
+            dut.paddr.value = address
+            dut.pwrite.value = int(write)
+            dut.pwdata.value = value
+            dut.pstrb.value = 0xF if write else 0
+            dut.pprot.value = 0
+            dut.psel.value = 1
+            dut.penable.value = 0
+            await RisingEdge(dut.clk)
+            dut.penable.value = 1
+            for _ in range(8):
+                await FallingEdge(dut.clk)
+                if dut.pready.value == 1:
+                    break
+                await RisingEdge(dut.clk)
+            else:
+                env.model.error(f"no pready for {address:#x}")
+            data, error = int(dut.prdata.value), int(dut.pslverr.value)
+            await RisingEdge(dut.clk)
+            dut.psel.value = 0
+            dut.penable.value = 0
+        return data, error
+
+    def blocks(self):
+        """Mapped offsets, read-only offsets and unused offsets of each block, by base address."""
+        blocks = [(0x0000, range(0x00, 0x1C, 4), (0x00, 0x08, 0x18), range(0x1C, 0x40, 4))]
+        blocks += [(reg_acc(index, 0), range(0x00, 0x14, 4), (0x10,), range(0x14, 0x20, 4))
+                   for index in range(NUM_ACCS)]
+        blocks += [(reg_counter(0), range(0, 4 * len(COUNTER_INDEX), 4), tuple(range(0, 4 * len(COUNTER_INDEX), 4)),
+                    range(4 * len(COUNTER_INDEX), 0x100, 4))]
+        blocks += [(reg_stream(index, 0), range(0x00, 0x28, 4), (0x1C, 0x24), range(0x28, 0x40, 4))
+                   for index in range(NUM_STREAMS)]
+        blocks += [(0x2000 + 256 * stream + 64 * level, range(0x00, 0x20, 4), (0x1C,), range(0x20, 0x40, 4))
+                   for stream in self.level_streams for level in range(4)]
+        return blocks
+
+    async def scenario(self):
+        env = self.env
+        model = env.model
+        checked = 0
+        for base, mapped, read_only, unused in self.blocks():
+            before = {offset: (await self.access(base + offset, False))[0] for offset in mapped}
+            for offset in read_only:
+                await self.access(base + offset, True, 0xFFFF_FFFF)
+            for offset in unused:
+                _, write_error = await self.access(base + offset, True, 0xFFFF_FFFF)
+                data, read_error = await self.access(base + offset, False)
+                if not write_error or not read_error:
+                    model.error(f"unused offset {base + offset:#x}: PSLVERR {write_error} on the write and "
+                                f"{read_error} on the read")
+                checked += 1
+            after = {offset: (await self.access(base + offset, False))[0] for offset in mapped}
+            for offset in mapped:
+                if base + offset == REG_NOW:
+                    if after[offset] == before[offset]:
+                        model.error("NOW stopped after a write of all ones")
+                elif after[offset] != before[offset]:
+                    model.error(f"register {base + offset:#x} read {before[offset]:#x}, then {after[offset]:#x} "
+                                f"after writes to read-only and unused offsets")
+        env.log.info("%d unused offsets and the read-only registers of %d blocks written", checked,
+                     len(self.blocks()))
+
+
+@cocotb.test()
+async def test_result_edge_meetings(dut):
+    """A flush and a stale result each meet a result packet at its header beat and at its tlast."""
+    await uvm_root().run_test(ResultEdgeMeetings)
+
+
+@cocotb.test()
+async def test_two_tag_releases_one_class(dut):
+    """Two tiles of one class end together in a flush, and both tags come back to the class."""
+    await uvm_root().run_test(TwoTagReleasesOneClass)
+
+
+@cocotb.test()
+async def test_later_acc_smaller_estimate(dut):
+    """The late time takes the smallest estimate over the enabled accelerators, also from the last one."""
+    await uvm_root().run_test(LaterAcceleratorSmallerEstimate)
+
+
+@cocotb.test()
+async def test_read_only_and_unused_writes(dut):
+    """Writes to read-only registers and unused offsets of each block change nothing, unused ones get PSLVERR."""
+    await uvm_root().run_test(ReadOnlyAndUnusedWrites)
