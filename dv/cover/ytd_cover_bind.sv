@@ -2,6 +2,10 @@
 bind ytd_top ytd_cover_top u_cover_top (
     .clk               (clk),
     .rst_n             (rst_n),
+    .in_tvalid         (in_tvalid),
+    .in_tready         (in_tready),
+    .in_tdata          (in_tdata),
+    .in_tlast          (in_tlast),
     .acc_tvalid        (acc_tvalid),
     .acc_tready        (acc_tready),
     .acc_tlast         (acc_tlast),

@@ -5,6 +5,11 @@ module ytd_cover_top
     input logic clk,
     input logic rst_n,
 
+    input logic [NUM_PORTS-1:0]                    in_tvalid,
+    input logic [NUM_PORTS-1:0]                    in_tready,
+    input logic [NUM_PORTS-1:0][STREAM_DATA_W-1:0] in_tdata,
+    input logic [NUM_PORTS-1:0]                    in_tlast,
+
     input logic [NUM_ACCS-1:0] acc_tvalid,
     input logic [NUM_ACCS-1:0] acc_tready,
     input logic [NUM_ACCS-1:0] acc_tlast,
@@ -51,6 +56,8 @@ module ytd_cover_top
 
   localparam int unsigned PAGE_BEAT_W = 12 - $clog2(AXI_STRB_W);
 
+  int cells_held;
+
   // ADMISSION PER PORT
   int unsigned admission_port;
   int unsigned admission_outcome;
@@ -73,6 +80,24 @@ module ytd_cover_top
       bins admit_class[] = {[CNT_ADMIT_TILES : CNT_ADMIT_TILES + NUM_CLASSES - 1]};
     }
     port_outcome: cross port, outcome;
+  endgroup
+
+  // MALFORMED PAYLOAD SHAPES
+  typedef enum int unsigned {
+    SHAPE_HEADER_TLAST,
+    SHAPE_EARLY_TLAST,
+    SHAPE_LATE_TLAST
+  } payload_shape_e;
+
+  int unsigned payload_shape;
+
+  covergroup cg_malformed;
+    option.per_instance = 1;
+    shape: coverpoint payload_shape {
+      bins header_tlast = {SHAPE_HEADER_TLAST};
+      bins early_tlast = {SHAPE_EARLY_TLAST};
+      bins late_tlast = {SHAPE_LATE_TLAST};
+    }
   endgroup
 
   // FLUSH CAUSE AND PHASE
@@ -142,8 +167,17 @@ module ytd_cover_top
   logic wrap_four_in_flight;
   logic ring_wrap;
 
+  int unsigned frames_opened;
+  logic context_reused;
+
   covergroup cg_window;
     option.per_instance = 1;
+    opened: coverpoint frames_opened {
+      bins one = {1};
+      bins two = {2};
+      bins three = {3};
+    }
+    reused: coverpoint context_reused {bins reused = {1'b1};}
     status: coverpoint window_resp_status iff (window_resp_valid) {
       bins open = {WINDOW_OK};
       bins old = {WINDOW_OLD};
@@ -156,15 +190,17 @@ module ytd_cover_top
 
   // TAG POOL AND RESERVATIONS
   logic tag_pool_empty;
-  logic reservation_held;
+  logic reservation_filled;
+  logic buffer_full;
   logic port_waiting;
 
   covergroup cg_tag_pool;
     option.per_instance = 1;
     pool_empty: coverpoint tag_pool_empty {bins empty = {1'b1};}
-    reservation: coverpoint reservation_held {bins held = {1'b1};}
+    reservation: coverpoint reservation_filled {bins filled = {1'b1};}
+    buffer: coverpoint buffer_full {bins full = {1'b1};}
     waiting: coverpoint port_waiting {bins waiting = {1'b1};}
-    empty_held_waiting: cross pool_empty, reservation, waiting;
+    empty_filled_full: cross pool_empty, reservation, buffer;
   endgroup
 
   // WRITE BURSTS
@@ -209,6 +245,7 @@ module ytd_cover_top
   endgroup
 
   cg_admission admission = new();
+  cg_malformed malformed = new();
   cg_flush flush = new();
   cg_flush_credit flush_credit = new();
   cg_results results = new();
@@ -218,6 +255,16 @@ module ytd_cover_top
   cg_outstanding outstanding = new();
   cg_concurrency concurrency = new();
 
+  // INGRESS BEAT COUNTS
+  // Payload beats taken since each port's header beat, and the beats its length asks for
+  logic [NUM_PORTS-1:0] in_packet;
+  logic [NUM_PORTS-1:0][15:0] in_beats;
+  logic [NUM_PORTS-1:0][15:0] in_expected;
+
+  // CONTEXT RELEASES
+  logic [NUM_STREAMS-1:0][CONTEXTS_PER_STREAM-1:0] context_busy_q;
+  logic [NUM_STREAMS-1:0][CONTEXTS_PER_STREAM-1:0] context_released;
+
   // PACKET TRACKING
   logic [NUM_ACCS-1:0] tile_open;
   logic [NUM_ACCS-1:0] result_open;
@@ -226,6 +273,30 @@ module ytd_cover_top
   logic [NUM_ACCS-1:0] error_seen;
   logic [NUM_ACCS-1:0] reset_seen;
   logic [NUM_STREAMS-1:0][RING_IDX_W-1:0] ring_write_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      in_packet <= '0;
+      in_beats <= '0;
+      in_expected <= '0;
+      context_busy_q <= context_busy;
+      context_released <= '0;
+    end else begin
+      for (int port = 0; port < NUM_PORTS; port++) begin
+        if (in_tvalid[port] && in_tready[port]) begin
+          if (!in_packet[port]) begin
+            in_expected[port] <= (in_tdata[port][55:40] + 16'd15) >> 4;
+            in_beats[port] <= '0;
+          end else begin
+            in_beats[port] <= in_beats[port] + 16'd1;
+          end
+          in_packet[port] <= !in_tlast[port];
+        end
+      end
+      context_busy_q <= context_busy;
+      context_released <= context_released | (context_busy_q & ~context_busy);
+    end
+  end
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -330,6 +401,21 @@ module ytd_cover_top
         end
       end
 
+      for (int port = 0; port < NUM_PORTS; port++) begin
+        if (in_tvalid[port] && in_tready[port]) begin
+          if (!in_packet[port] && in_tlast[port]) begin
+            payload_shape = SHAPE_HEADER_TLAST;
+            malformed.sample();
+          end else if (in_packet[port] && in_tlast[port] && in_beats[port] + 16'd1 < in_expected[port]) begin
+            payload_shape = SHAPE_EARLY_TLAST;
+            malformed.sample();
+          end else if (in_packet[port] && in_beats[port] + 16'd1 == in_expected[port] && !in_tlast[port]) begin
+            payload_shape = SHAPE_LATE_TLAST;
+            malformed.sample();
+          end
+        end
+      end
+
       for (int acc = 0; acc < NUM_ACCS; acc++) begin
         if (flushing[acc] && !flushing_q[acc]) begin
           flush_cause = (acc_error[acc] || error_seen[acc]) ? CAUSE_ERROR :
@@ -354,7 +440,15 @@ module ytd_cover_top
 
       wrap_four_in_flight = 1'b0;
       ring_wrap = 1'b0;
+      frames_opened = 0;
+      context_reused = 1'b0;
       for (int stream = 0; stream < NUM_STREAMS; stream++) begin
+        if ($countones(context_busy[stream] & ~context_busy_q[stream]) > frames_opened) begin
+          frames_opened = $countones(context_busy[stream] & ~context_busy_q[stream]);
+        end
+        if ((context_busy[stream] & ~context_busy_q[stream] & context_released[stream]) != '0) begin
+          context_reused = 1'b1;
+        end
         if (&context_busy[stream] &&
             window_start[stream] > FRAME_W'(2 ** FRAME_W - CONTEXTS_PER_STREAM)) begin
           wrap_four_in_flight = 1'b1;
@@ -367,10 +461,15 @@ module ytd_cover_top
       window.sample();
 
       tag_pool_empty = !tag_available;
-      reservation_held = 1'b0;
+      reservation_filled = 1'b0;
+      cells_held = 0;
       for (int tile_class = 0; tile_class < NUM_CLASSES; tile_class++) begin
-        if (class_cfg[tile_class].reserve != '0 && class_used[tile_class] != '0) reservation_held = 1'b1;
+        if (class_cfg[tile_class].reserve != '0 && class_used[tile_class] >= class_cfg[tile_class].reserve) begin
+          reservation_filled = 1'b1;
+        end
+        cells_held += int'(class_used[tile_class]);
       end
+      buffer_full = cells_held >= NUM_CELLS;
       port_waiting = |admit_req_valid;
       tag_pool.sample();
 
