@@ -541,7 +541,9 @@ Yvetot-TDF test plan.
        ``CAS_LOST`` moved by one. We read this as a flush report for the
        tile that found it already ended, which the freeing of job slots at
        the result does not explain. The ports do not show which request
-       lost, and the specification leaves ``CAS_LOST`` free here.
+       lost. The interface specification now allows one count in
+       ``CAS_LOST`` for a flush that starts within one cycle of the last B
+       and none further away, and the test checks that bound.
    * - W2
      - A stale result header is taken in cycle ``h``, and ``STALE_RESULT``
        is read over APB in an access that ends in ``h`` or a few cycles
@@ -552,17 +554,19 @@ Yvetot-TDF test plan.
        by which an event at a port is counted, so neither software nor a
        testbench can tell a late increment from a lost one without waiting.
      - unverified
-     - No change to the design. The interface specification should state
-       the latest cycle, counted from the event at the port, in which each
-       counter has moved. Until it does, the tests compare counters only
-       after the traffic of a case has settled, at least 40 cycles after
-       the last event.
-     - ``test_faults.py::test_counter_reads_around_event`` (new), which
+     - No change to the design. The interface specification, section
+       Registers, now gives the cycles after its event at the ports by
+       which each counter has moved: 24 for most counters and 40 for the
+       result checks, which wait for the tag state and can take longer
+       under load.
+     - ``test_faults.py::test_counter_reads_around_event``, which
        reads ``STALE_RESULT`` back to back across eight stale headers,
        each at another phase of the reads. In every case a read spanned the
        header cycle, and the first read with the new count ended 15 to 17
        cycles after the header. No read went back to the old count and
-       each header counted once.
+       each header counted once. ``test_rules.py::test_counter_timing``
+       reads eleven counters with the setup of the access in the first
+       cycle that the bound allows, and each read returned the new count.
    * - W3
      - Software takes the interrupt of frame 5's record and reads
        ``WRITTEN`` and ``MISSING`` at once. The last tile of frame 5 ended

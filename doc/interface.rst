@@ -363,9 +363,16 @@ rest of the tile in progress. That tile, the tiles queued for the accelerator
 and every tile the accelerator holds are missing, and their tags end.
 
 A result packet in progress when ``acc_reset`` rises ends there without
-``tlast``, and the port takes its next beat after the reset as a header. A
-packet that starts after ``acc_reset`` has fallen, while the flush is still
+``tlast``, and the port takes its next beat after the reset as a header. The
+cut packet is counted once in ``FLUSH_RESULT`` and its tile ends missing,
+also when the flush that the reset causes starts after the packet has ended.
+A packet that starts after ``acc_reset`` has fallen, while the flush is still
 on, is discarded whole up to its ``tlast`` and counted once.
+
+A discarded result packet is counted in exactly one of ``STALE_RESULT``,
+``LATE_RESULT`` and ``FLUSH_RESULT``. A packet refused at its header as stale
+or late is counted there alone, even when a flush or a reset of its
+accelerator cuts it later.
 
 Scheduling
 ----------
@@ -535,6 +542,12 @@ state in cycle ``t + 7``, and that of a drop the head's late state two
 cycles before the drop is on the bus. Every decision that adds quanta or
 dispatches is thus known from the turn conditions and the heads, and the
 commit bus shows only its outcome.
+
+A drop takes no turn and reads the heads in two fixed cycles. A drop on the
+commit bus in cycle ``c`` is chosen from the heads of cycle ``c - 3`` and
+checked against those of cycle ``c - 2``, and the same head must be to be
+dropped in both. A head that is to be dropped in one cycle only, such as a
+late head while ``LATE_DROP`` is set for a single cycle, is not dropped.
 
 Late tiles
 ~~~~~~~~~~
@@ -991,6 +1004,56 @@ reset only.
      - ``CAS_LOST``
      - tag events that found the tag already changed
 
+A counter shows an event at the ports within a fixed number of cycles. A
+read whose setup phase (``psel`` high, ``penable`` low) comes that many
+cycles or more after the cycle of the event returns a count that includes
+it:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Counters
+     - Event at the ports
+     - Cycles
+   * - ``DROP_DISABLED`` to ``DROP_FRAME_CLOSED``, ``ADMIT_TILES``,
+       ``ADMIT_CELLS``, ``FRAMES_SKIPPED``
+     - the tile's header beat, taken while a tag is free
+     - 24
+   * - ``DROP_MALFORMED``
+     - the beat that makes the payload malformed, or the header beat with
+       ``tlast``
+     - 24
+   * - ``DISPATCH_TILES``, ``DISPATCH_CELLS``, ``ACC_TILES``,
+       ``LATE_DISPATCH``
+     - the tile's header beat on the accelerator port, which follows the
+       decision that counts it
+     - 24
+   * - ``STALE_RESULT``, ``LATE_RESULT``
+     - the result's header beat
+     - 40
+   * - ``RESULT_ERROR``, ``RESULT_LENGTH``
+     - the result's ``tlast``, or the beat that should have carried it
+     - 24
+   * - ``WRITTEN``, ``WRITE_ERROR``, ``RECORDS``
+     - the B of the tile's last burst, the B with the error, the B of the
+       record
+     - 24
+   * - ``CREDIT_ERROR``, ``FLUSH_CREDIT``
+     - the credit return
+     - 24
+   * - ``FLUSH``
+     - the cause of the flush
+     - 24
+
+A result check waits for the tag state behind timeouts, flush reports and
+grants, as Timeouts describes. The 40 cycles of ``STALE_RESULT`` and
+``LATE_RESULT`` hold while none of these is pending, and under load the
+count can move up to the 1,348 cycles of Timeouts later. ``MISSING`` moves
+with the counter of the event that ends the tile, and for a tile that a
+timeout, a flush or a head drop ends, within 24 cycles after the fabric has
+acted on it. ``TIMEOUT``, ``LATE_DROP``, ``RING_STALL`` and ``CAS_LOST`` have
+no event at the ports.
+
 Stream ``s`` at 0x1000 + 64 * s:
 
 .. list-table::
@@ -1222,10 +1285,18 @@ Accelerators
        ``FLUSH_RESULT``, and its tag ends missing after the B of its last
        issued burst. Its tag is checked before the flush ends any tile of the
        accelerator, so a result that was valid when its header was taken is
-       not counted in ``STALE_RESULT``. A result that the tracker refuses is
-       counted in ``STALE_RESULT`` alone, even when the flush starts before
-       its ``tlast``. A result whose ``tlast`` was taken before the flush
-       start is not affected and ends by its own B responses.
+       not counted in ``STALE_RESULT``. A result refused at its header, as
+       stale or as late, is counted in ``STALE_RESULT`` or ``LATE_RESULT``
+       alone, even when the flush starts before its ``tlast``. A result whose
+       ``tlast`` was taken before the flush start is not affected and ends
+       by its own B responses.
+   * - the B of the last burst of a tile and a flush of its accelerator
+     - A tile whose result's ``tlast`` was taken before the flush start ends
+       written and counts once in ``WRITTEN``. A flush that starts in the
+       cycle of that B, or one cycle before or after it, can also count one
+       in ``CAS_LOST``, because its end of the tile finds the tag already
+       ended. A flush that starts two or more cycles before or after that B
+       counts nothing in ``CAS_LOST`` for the tile.
    * - a timeout and a result header of the same tile
      - A header presented before the wait reaches ``TIMEOUT`` stops the
        timer, and the result is taken. A header presented after that, but

@@ -52,8 +52,8 @@ coverage build instead.
    * - ``writer``
      - every test
      - ``test_reset_mid_traffic``
-   * - ``corners``, ``sched``, ``seq``, ``sched_mutants``, ``writer_mutants``,
-       ``top_mutants``, ``cover_admission``, ``cover_flush``
+   * - ``corners``, ``rules``, ``sched``, ``seq``, ``sched_mutants``,
+       ``writer_mutants``, ``top_mutants``, ``cover_admission``, ``cover_flush``
      - every test
      - none
 
@@ -351,6 +351,33 @@ review cases that need the whole fabric.
      - queued heads of a closed frame are dropped with no eligible
        accelerator, in the model as in ``MISSING``, and their cells and tags
        admit a full frame again (S4)
+   * - ``test_result_edge_meetings``
+     - ``acc_error`` raised in the cycle of a result's header beat and in
+       the cycle of its ``tlast``. At the header the result counts once in
+       ``FLUSH_RESULT`` and its tile ends missing on either side of the flush
+       start. At the ``tlast`` it does so too, or ends written by its own B
+       responses. Then a stale result on another port with the same tag and
+       generation, presented one cycle before, in and one cycle after the
+       header beat and the ``tlast`` of the tile's own result. Each stale
+       result counts once and the tile is written
+   * - ``test_two_tag_releases_one_class``
+     - class 1 may hold two tags, and its two tiles on accelerators 4 and 5
+       end missing when ``acc_error`` rises on both in one cycle. Two more
+       tiles of class 1 are then admitted and a third is dropped at the tag
+       limit, so both tags came back
+   * - ``test_later_acc_smaller_estimate``
+     - on a stream with ``LATE_DROP`` set, a tile whose model only
+       accelerator 7 runs, with the smallest estimate (100 cycles against
+       5,000 on the others and a budget of 3,000), is not late and is
+       written. A tile whose smallest estimate exceeds the budget is dropped
+       and counted in ``LATE_DROP``, as the model predicts from the late time
+   * - ``test_read_only_and_unused_writes``
+     - all ones written to every read-only register and every unused offset
+       of the global block, the accelerator blocks, the counters, every
+       stream block and the level blocks of streams 0, 1, 30 and 31. Unused
+       offsets answer ``PSLVERR`` to writes and reads, and no mapped register
+       changes. The class and estimate blocks have no read-only register and
+       no unused offset
 
 Faults, resets and timeouts (``test_faults.py``) run with accelerator models
 that report errors, reset themselves, stay silent or stall in a result, and
@@ -416,7 +443,9 @@ compare every counter with the model.
      - ``acc_error`` raised in each cycle from 9 before to 1 after the B of
        a tile's last burst, with the result's ``tlast`` taken 35 to 40
        cycles before that B. Each tile ends written and counts once, and
-       the flush counts once (W1)
+       the flush counts once. ``CAS_LOST`` moves by at most one, and by none
+       when no flush start allowed by the cause falls within one cycle of
+       the last B (W1)
    * - ``test_counter_reads_around_event``
      - ``STALE_RESULT`` read back to back while a stale result header is
        taken, eight times at different phases of the reads. Each read
@@ -482,6 +511,35 @@ timeout writes inside the fabric to measure the time to act.
        each check and wrote each timeout, and fails unless a check is
        served right behind the timeout of its own tag (U6)
 
+Counting rules (``test_rules.py``) check the rules of the interface
+specification on which discarded results count where, and by which cycle a
+counter shows its event.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Shows
+   * - ``test_results_cut_by_flush``
+     - two tiles held past the deadline close of their frame, and two tiles
+       of open frames. Each result stalls after two rows and is cut by
+       ``acc_error`` or by the accelerator's own reset. A late result counts
+       in ``LATE_RESULT`` alone, and an accepted result cut by the reset
+       counts once in ``FLUSH_RESULT`` although its packet ends before the
+       flush starts. The counters move by what the model predicts, and no
+       burst of a cut tile follows the cut (Known issues)
+   * - ``test_counter_timing``
+     - eleven counters, each read back to back across its event at the
+       ports and then once by an access whose setup is in the first cycle
+       that the interface specification allows (24 cycles after the event,
+       40 for ``STALE_RESULT``). That read must already return the final
+       count. The events are a disabled stream's header, an early ``tlast``,
+       an admission, a tile header on an accelerator port, a stale result
+       header, a result ``tlast`` with ``tuser``, a clamped credit return,
+       ``acc_error``, a credit return in a flush, a tile's last B and a
+       record's B. The first read with the new count started 5 to 17
+       cycles after the event (W2)
+
 Cover points
 ------------
 
@@ -518,11 +576,17 @@ data file and fails on any bin that no test hits.
      - an event of each counter from ``TIMEOUT`` to ``CAS_LOST`` (``LATE_RESULT``
        is a result for a closed frame)
    * - ``cg_window``
-     - window answers open, old, ahead and closed, a frame number wrap with
-       four frames of a stream in flight, and a ring slot index wrap
+     - window answers open, old, ahead and closed, one, two and three frames
+       of a stream opened by one tile, a context taken again after its
+       release, a frame number wrap with four frames of a stream in flight,
+       and a ring slot index wrap
+   * - ``cg_malformed``
+     - a header beat with ``tlast``, ``tlast`` before the last payload beat
+       and ``tlast`` missing on it, at the ingress ports
    * - ``cg_tag_pool``
-     - the tag pool empty while a class with a reservation holds cells and a
-       port waits for admission
+     - the tag pool empty and every cell of the buffer held while a class
+       with a nonzero reservation holds at least its reservation, and on its
+       own a port waiting for admission
    * - ``cg_burst``
      - the first byte of a burst even and odd, crossed with the burst ending
        at a 4 KB boundary (a row at an odd byte offset crossing 4 KB),
@@ -534,19 +598,23 @@ data file and fails on any bin that no test hits.
      - a credit return meeting a dispatch to the same accelerator, and two
        ports waiting for admission in one cycle
 
-These points of the earlier list are not collected yet:
+Some points of the earlier list were taken out, because neither the ports
+nor the unit ports that the cover module reads show them:
 
-- ``tlast`` early and late told apart (both count in ``DROP_MALFORMED``), and
-  a header beat with ``tlast``.
-- A tile failing the cell and the tag rule together.
-- A frame closing, a tile opening one to three new frames, a restart with and
-  without a skip, and the first tile after enable.
-- A flush with queued jobs.
-- Records closed complete and by deadline told apart, room made by
-  ``RING_READ``, and a context reused after its release.
-- Each ``STALE_RESULT`` cause told apart.
-- An ``IRQ_STATUS`` set meeting its clear, and an enqueue meeting a dequeue of
-  one stream.
+- A tile failing the cell and the tag rule together. The counters and the
+  admission answer name only the first failing rule.
+- A frame closing, a restart without a skip and the first tile after enable.
+  The window answer does not tell these from an open, and a restart with a
+  skip is already the ``FRAMES_SKIPPED`` point of ``cg_results``.
+- A flush with queued jobs. The dispatch queue is not read by the cover
+  module. ``test_top.py::test_flush_mid_tile`` and
+  ``test_faults.py::test_r6_flush_mid_result`` end queued tiles at a flush.
+- Records closed complete and by deadline told apart, and room made by
+  ``RING_READ``. The record fields and ``RING_READ`` are not read. The
+  model checks the close reason of every record.
+- Each ``STALE_RESULT`` cause told apart, an ``IRQ_STATUS`` set meeting its
+  clear, and an enqueue meeting a dequeue of one stream. These meet inside
+  the tracker, the register block and the queue manager.
 
 The per-port admission points need the header, class and window drops on
 every port, where the top-level tests send each of them on one or two ports.
@@ -655,10 +723,10 @@ copy of the model that started after class 1 failed ``test_dwrr_reset_start``
 and ``test_dwrr_order`` at their first dispatch, while ``test_random_stress``
 still passed on it.
 
-The specification gives no read cycles for a drop. A drop passes when its head was to
-be dropped in the commit cycle or in one of the 16 cycles before, with
-``head_drop_room`` high in the commit cycle and the late flag of two cycles
-before.
+A drop passes when its head was the same and was to be dropped three and
+two cycles before the commit cycle, the read cycles that the interface
+specification gives under Decision timing, with ``head_drop_room`` high in
+the commit cycle and the late flag of two cycles before.
 
 .. list-table::
    :header-rows: 1
@@ -687,6 +755,11 @@ before.
      - the late policy, and a head that turns late while it waits (R11)
    * - ``test_closed_frame_drop``
      - a head of a closed frame is dropped whatever the late policy (S4)
+   * - ``test_drop_read_cycle``
+     - a head that is to be dropped for one to six cycles only, by a closed
+       frame or by ``LATE_DROP`` set while it is late, at two phases each.
+       It is dropped three cycles after the first of them when they are two
+       or more, and not at all for one
    * - ``test_dwrr_order``, ``test_dwrr_rotation``,
        ``test_dwrr_zero_deficit``, ``test_dwrr_class_not_stream``
      - the class sequence of deficit-weighted round robin
@@ -1085,12 +1158,19 @@ Known issues
 - ``test_deadlines`` meets 99 % by a small margin, with misses on the slow
   accelerators that the least-slack replay does not have. The cause is not
   settled.
-- The interface specification gives no cycle by which a counter shows an
-  event at the ports (W2), so the tests compare counters only after the
-  traffic of a case has settled.
-- The scheduler bench checks a drop against the head states of the 16
-  cycles before it, because the interface specification gives no read cycle
-  for a drop. A drop that reads its head a few cycles off is not caught.
+- ``test_rules.py::test_results_cut_by_flush`` fails. A tile of a frame
+  closed by its deadline is held on accelerator 0, its result is presented
+  and stalls after two rows, and ``acc_error`` is raised during the stall.
+  ``LATE_RESULT`` moves by one at the header as expected, but the flush adds
+  one to ``FLUSH_RESULT`` where the interface specification counts the
+  packet in ``LATE_RESULT`` alone. The same late result cut by the
+  accelerator's own reset counts once.
+- ``test_counter_timing`` checks the counter bound of one event at a time
+  with no request pending at the tag state, so the longer bound under load
+  is not measured.
+- No test reaches a commit that loses its compare-and-set at the tag state
+  port. The interface specification gives no case at the ports in which a
+  commit finds its tag changed, so no stimulus for it was found.
 - The simulator runs only the reset tests of four benches in ``make test``
   (Simulators above), so the other tests have no second simulator in CI.
 - ``make mutants`` runs in CI and takes longer than the rest of the CI run

@@ -474,8 +474,11 @@ class AcceleratorAgent(uvm_component):
         model.flush_events.append((self.index, cycle))
         if self.packet_open and self.sending is not None and self.sending.tile not in self.discarded:
             self.packet_cut = True
-            model.result_cut(self.sending.tile, self.rows_taken(), self.env.surface)
-            model.counters["FLUSH_RESULT"] += 1
+            # A result already discarded as stale or late at its header counts there alone
+            tile = self.sending.tile
+            if tile is not None and tile.result in ("ok", "error", "length"):
+                model.result_cut(tile, self.rows_taken(), self.env.surface)
+                model.counters["FLUSH_RESULT"] += 1
 
     def rows_taken(self):
         """Result rows of the job on the port whose first beat the fabric has taken."""

@@ -1139,6 +1139,8 @@ class TimeoutOnlyWhileWaiting(DirectedFaultTest):
 
 class FlushAtTileEnd(DirectedFaultTest):
     """acc_error rises around the B of a tile's last burst, long after the result's tlast was taken.
+    The tile ends written, and CAS_LOST moves by at most one, and only when the flush can start within a
+    cycle of the last B.
 
     The memory answers every burst after a fixed latency, so the cycle of the last B is known once the
     tile's last burst is written, and each case raises the error a cycle earlier or later. A flush starts
@@ -1219,6 +1221,13 @@ class FlushAtTileEnd(DirectedFaultTest):
             if delta != {"WRITTEN": 1, "FLUSH": 1}:
                 model.error(f"offset {offset}: acc_error {agent.flush_cause - last_b} cycles from the last B, "
                             f"counters moved by {delta}, expected the tile written and one flush")
+
+            # CAS_LOST may count one only when the flush can start within a cycle of the last B
+            distance = agent.flush_cause - last_b
+            allowed = (0, 1) if -1 - FLUSH_START_CYCLES <= distance <= 1 else (0,)
+            if lost not in allowed:
+                model.error(f"offset {offset}: acc_error {distance} cycles from the last B, CAS_LOST moved by "
+                            f"{lost}, expected {' or '.join(map(str, allowed))}")
             agent.hold = None
         watcher.cancel()
         env.log.info("offset, acc_error and tlast against the last B, CAS_LOST: %s", rows)
