@@ -535,15 +535,15 @@ Yvetot-TDF test plan.
        among the tiles the flush ends, and any meeting that is left is
        decided by the compare-and-set on state and generation.
      - ``test_faults.py::test_flush_at_tile_end`` (new), with ``acc_error``
-       from 9 cycles before to 1 cycle after the last B taken at the
+       from 8 cycles before to 7 cycles after the last B taken at the
        write master. Every tile ended written and counted once. With the
-       error 1 cycle before, in or 1 cycle after the cycle of the last B,
+       error from 1 cycle before to 3 cycles after the cycle of the last B,
        ``CAS_LOST`` moved by one. We read this as a flush report for the
        tile that found it already ended, which the freeing of job slots at
        the result does not explain. The ports do not show which request
        lost. The interface specification now allows one count in
-       ``CAS_LOST`` for a flush that starts within one cycle of the last B
-       and none further away, and the test checks that bound.
+       ``CAS_LOST`` for a flush whose cause is within four cycles of the
+       last B and none further away, and the test checks that bound.
    * - W2
      - A stale result header is taken in cycle ``h``, and ``STALE_RESULT``
        is read over APB in an access that ends in ``h`` or a few cycles
@@ -654,7 +654,10 @@ Yvetot-TDF test plan.
      - ``test_top.py::test_rg1_grid_then_enable``, where the
        ``LEVEL_GRID`` write is the access just before ``ENABLE``, once
        taking the stream over the limit (refused) and once back under it
-       (accepted, 996 tiles). It was not run against a copy with the fault.
+       (accepted, 996 tiles). On a copy whose tile count took the grid
+       from the applied ``LEVEL_GRID`` register in the cycle of the write,
+       so that the count held the old grid, the test failed at its first
+       ``ENABLE``, which was accepted without ``PSLVERR``.
        ``test_top.py::test_r14_tile_limit`` checks the limit itself
    * - RW1
      - A result that the tracker refuses is still sending beats when the

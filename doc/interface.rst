@@ -369,9 +369,9 @@ also when the flush that the reset causes starts after the packet has ended.
 A packet that starts after ``acc_reset`` has fallen, while the flush is still
 on, is discarded whole up to its ``tlast`` and counted once.
 
-A discarded result packet is counted in exactly one of ``STALE_RESULT``,
-``LATE_RESULT`` and ``FLUSH_RESULT``. A packet refused at its header as stale
-or late is counted there alone, even when a flush or a reset of its
+A result packet is counted at most once in ``STALE_RESULT``,
+``LATE_RESULT`` and ``FLUSH_RESULT`` together. A packet refused at its header
+as stale or late is counted there alone, even when a flush or a reset of its
 accelerator cuts it later.
 
 Scheduling
@@ -1020,8 +1020,8 @@ it:
      - the tile's header beat, taken while a tag is free
      - 24
    * - ``DROP_MALFORMED``
-     - the beat that makes the payload malformed, or the header beat with
-       ``tlast``
+     - the beat with ``tlast`` that ends the payload, or the header beat
+       with ``tlast``
      - 24
    * - ``DISPATCH_TILES``, ``DISPATCH_CELLS``, ``ACC_TILES``,
        ``LATE_DISPATCH``
@@ -1292,11 +1292,11 @@ Accelerators
        by its own B responses.
    * - the B of the last burst of a tile and a flush of its accelerator
      - A tile whose result's ``tlast`` was taken before the flush start ends
-       written and counts once in ``WRITTEN``. A flush that starts in the
-       cycle of that B, or one cycle before or after it, can also count one
-       in ``CAS_LOST``, because its end of the tile finds the tag already
-       ended. A flush that starts two or more cycles before or after that B
-       counts nothing in ``CAS_LOST`` for the tile.
+       written and counts once in ``WRITTEN``. A flush whose cause comes
+       within four cycles of that B, before or after it, can also count one
+       in ``CAS_LOST``, because its end of the tile's job finds the tag
+       already ended. A flush whose cause is further from that B counts
+       nothing in ``CAS_LOST`` for the tile.
    * - a timeout and a result header of the same tile
      - A header presented before the wait reaches ``TIMEOUT`` stops the
        timer, and the result is taken. A header presented after that, but

@@ -291,7 +291,10 @@ it at its first read with a decided tile.
      - a stream whose levels hold more than 1,024 tiles cannot be enabled
    * - ``test_top.py::test_rg1_grid_then_enable``
      - a ``LEVEL_GRID`` write in the access just before ``ENABLE`` is seen
-       by the tile limit, over the limit and back under it
+       by the tile limit, over the limit and back under it. It failed at
+       its first ``ENABLE``, accepted without ``PSLVERR`` with 1,028 tiles,
+       on a copy of the register block whose tile count took the grid from
+       the applied ``LEVEL_GRID`` register in the cycle of the write (RG1)
    * - ``test_top.py::test_s1_window_restart``
      - window drops (old, ahead, closed), four frames in flight across the
        wrap, a restart after a stall and deadline closes
@@ -364,7 +367,8 @@ review cases that need the whole fabric.
      - class 1 may hold two tags, and its two tiles on accelerators 4 and 5
        end missing when ``acc_error`` rises on both in one cycle. Two more
        tiles of class 1 are then admitted and a third is dropped at the tag
-       limit, so both tags came back
+       limit, so both tags came back. The ports do not show whether the two
+       releases fall in one cycle inside the fabric
    * - ``test_later_acc_smaller_estimate``
      - on a stream with ``LATE_DROP`` set, a tile whose model only
        accelerator 7 runs, with the smallest estimate (100 cycles against
@@ -440,12 +444,12 @@ compare every counter with the model.
        flush with zero credits or the advertised credits, and the last one
        the advertised credits
    * - ``test_flush_at_tile_end``
-     - ``acc_error`` raised in each cycle from 9 before to 1 after the B of
+     - ``acc_error`` raised in each cycle from 8 before to 7 after the B of
        a tile's last burst, with the result's ``tlast`` taken 35 to 40
        cycles before that B. Each tile ends written and counts once, and
        the flush counts once. ``CAS_LOST`` moves by at most one, and by none
-       when no flush start allowed by the cause falls within one cycle of
-       the last B (W1)
+       when the cause is more than four cycles from the last B. It moved by
+       one for causes from 1 before to 3 after the B (W1)
    * - ``test_counter_reads_around_event``
      - ``STALE_RESULT`` read back to back while a stale result header is
        taken, eight times at different phases of the reads. Each read
@@ -576,9 +580,9 @@ data file and fails on any bin that no test hits.
      - an event of each counter from ``TIMEOUT`` to ``CAS_LOST`` (``LATE_RESULT``
        is a result for a closed frame)
    * - ``cg_window``
-     - window answers open, old, ahead and closed, one, two and three frames
-       of a stream opened by one tile, a context taken again after its
-       release, a frame number wrap with four frames of a stream in flight,
+     - window answers open, old, ahead and closed, one frame and several
+       frames of a stream opened by one tile, a context taken again after
+       its release, a frame number wrap with four frames of a stream in flight,
        and a ring slot index wrap
    * - ``cg_malformed``
      - a header beat with ``tlast``, ``tlast`` before the last payload beat

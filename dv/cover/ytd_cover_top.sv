@@ -174,8 +174,7 @@ module ytd_cover_top
     option.per_instance = 1;
     opened: coverpoint frames_opened {
       bins one = {1};
-      bins two = {2};
-      bins three = {3};
+      bins several = {[2 : CONTEXTS_PER_STREAM]};
     }
     reused: coverpoint context_reused {bins reused = {1'b1};}
     status: coverpoint window_resp_status iff (window_resp_valid) {

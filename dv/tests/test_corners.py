@@ -672,7 +672,7 @@ class ResultEdgeMeetings(DirectedFaultTest):
         env.surface.expect_tile(tile)
         cause = {}
 
-        # The accounting names a header or tlast in the first cycles of a flush an error, and here they are the case
+        # The accounting reports a header or tlast in the first cycles of a flush, which is the case under test
         agent.in_start_window = lambda cycle: False
         agent.frozen = True
         agent.finish_before_reset = True

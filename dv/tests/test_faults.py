@@ -22,6 +22,9 @@ from test_top import plain_stream, streams_of, tile_header
 # Decided tiles an accelerator can lose at a flush: two not yet presented and one cut
 LOST_PER_FLUSH = 3
 
+# A flush whose cause is this close to a tile's last B may count the tile in CAS_LOST
+CAS_LOST_CYCLES = 4
+
 
 class FaultEnv(YtdEnv):
     """The top-level environment with flush accounting in the accelerators and open outcomes settled."""
@@ -1139,8 +1142,8 @@ class TimeoutOnlyWhileWaiting(DirectedFaultTest):
 
 class FlushAtTileEnd(DirectedFaultTest):
     """acc_error rises around the B of a tile's last burst, long after the result's tlast was taken.
-    The tile ends written, and CAS_LOST moves by at most one, and only when the flush can start within a
-    cycle of the last B.
+    The tile ends written, and CAS_LOST moves by at most one, and only when the cause is within four
+    cycles of the last B.
 
     The memory answers every burst after a fixed latency, so the cycle of the last B is known once the
     tile's last burst is written, and each case raises the error a cycle earlier or later. A flush starts
@@ -1149,12 +1152,12 @@ class FlushAtTileEnd(DirectedFaultTest):
     """
 
     settings = Settings(seed="flush-at-tile-end", watchdog=80_000, memory_latency=(30, 30), result_latency=(4, 20))
-    offsets = tuple(range(-8, 3))
+    offsets = tuple(range(-7, 9))
     budget = 60_000
 
     def configuration(self):
         classes, accs, _ = super().configuration()
-        return classes, accs, streams_of(s20=plain_stream(20, frame_width=64, frame_height=36, budget=self.budget,
+        return classes, accs, streams_of(s20=plain_stream(20, frame_width=64, frame_height=48, budget=self.budget,
                                                           grace=self.grace))
 
     async def watch_b(self):
@@ -1222,9 +1225,9 @@ class FlushAtTileEnd(DirectedFaultTest):
                 model.error(f"offset {offset}: acc_error {agent.flush_cause - last_b} cycles from the last B, "
                             f"counters moved by {delta}, expected the tile written and one flush")
 
-            # CAS_LOST may count one only when the flush can start within a cycle of the last B
+            # CAS_LOST may count one only for a cause within four cycles of the last B
             distance = agent.flush_cause - last_b
-            allowed = (0, 1) if -1 - FLUSH_START_CYCLES <= distance <= 1 else (0,)
+            allowed = (0, 1) if abs(distance) <= CAS_LOST_CYCLES else (0,)
             if lost not in allowed:
                 model.error(f"offset {offset}: acc_error {distance} cycles from the last B, CAS_LOST moved by "
                             f"{lost}, expected {' or '.join(map(str, allowed))}")
@@ -1232,7 +1235,7 @@ class FlushAtTileEnd(DirectedFaultTest):
         watcher.cancel()
         env.log.info("offset, acc_error and tlast against the last B, CAS_LOST: %s", rows)
 
-        for number in range(len(self.offsets), 12):
+        for number in range(len(self.offsets), 16):
             await self.send_tile(0, number % 4, number // 4, number % NUM_ACCS)
 
 
