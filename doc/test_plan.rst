@@ -541,7 +541,7 @@ counter shows its event.
        an admission, a tile header on an accelerator port, a stale result
        header, a result ``tlast`` with ``tuser``, a clamped credit return,
        ``acc_error``, a credit return in a flush, a tile's last B and a
-       record's B. The first read with the new count started 5 to 17
+       record's B. The first read with the new count started 4 to 17
        cycles after the event (W2)
 
 Cover points
