@@ -535,13 +535,15 @@ Yvetot-TDF test plan.
        among the tiles the flush ends, and any meeting that is left is
        decided by the compare-and-set on state and generation.
      - ``test_faults.py::test_flush_at_tile_end`` (new), with ``acc_error``
-       from 9 cycles before to 1 cycle after the last B taken at the
+       from 8 cycles before to 7 cycles after the last B taken at the
        write master. Every tile ended written and counted once. With the
-       error 1 cycle before, in or 1 cycle after the cycle of the last B,
+       error from 1 cycle before to 3 cycles after the cycle of the last B,
        ``CAS_LOST`` moved by one. We read this as a flush report for the
        tile that found it already ended, which the freeing of job slots at
        the result does not explain. The ports do not show which request
-       lost, and the specification leaves ``CAS_LOST`` free here.
+       lost. The interface specification now allows one count in
+       ``CAS_LOST`` for a flush whose cause is within four cycles of the
+       last B and none further away, and the test checks that bound.
    * - W2
      - A stale result header is taken in cycle ``h``, and ``STALE_RESULT``
        is read over APB in an access that ends in ``h`` or a few cycles
@@ -552,17 +554,19 @@ Yvetot-TDF test plan.
        by which an event at a port is counted, so neither software nor a
        testbench can tell a late increment from a lost one without waiting.
      - unverified
-     - No change to the design. The interface specification should state
-       the latest cycle, counted from the event at the port, in which each
-       counter has moved. Until it does, the tests compare counters only
-       after the traffic of a case has settled, at least 40 cycles after
-       the last event.
-     - ``test_faults.py::test_counter_reads_around_event`` (new), which
+     - No change to the design. The interface specification, section
+       Registers, now gives the cycles after its event at the ports by
+       which each counter has moved: 24 for most counters and 40 for the
+       result checks, which wait for the tag state and can take longer
+       under load.
+     - ``test_faults.py::test_counter_reads_around_event``, which
        reads ``STALE_RESULT`` back to back across eight stale headers,
        each at another phase of the reads. In every case a read spanned the
        header cycle, and the first read with the new count ended 15 to 17
        cycles after the header. No read went back to the old count and
-       each header counted once.
+       each header counted once. ``test_rules.py::test_counter_timing``
+       reads eleven counters with the setup of the access in the first
+       cycle that the bound allows, and each read returned the new count.
    * - W3
      - Software takes the interrupt of frame 5's record and reads
        ``WRITTEN`` and ``MISSING`` at once. The last tile of frame 5 ended
@@ -650,7 +654,10 @@ Yvetot-TDF test plan.
      - ``test_top.py::test_rg1_grid_then_enable``, where the
        ``LEVEL_GRID`` write is the access just before ``ENABLE``, once
        taking the stream over the limit (refused) and once back under it
-       (accepted, 996 tiles). It was not run against a copy with the fault.
+       (accepted, 996 tiles). On a copy whose tile count took the grid
+       from the applied ``LEVEL_GRID`` register in the cycle of the write,
+       so that the count held the old grid, the test failed at its first
+       ``ENABLE``, which was accepted without ``PSLVERR``.
        ``test_top.py::test_r14_tile_limit`` checks the limit itself
    * - RW1
      - A result that the tracker refuses is still sending beats when the
