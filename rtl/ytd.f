@@ -45,6 +45,9 @@ rtl/unit/ytd_result_writer_burst_buffer.sv
 rtl/unit/ytd_result_writer_issue.sv
 rtl/unit/ytd_result_writer_outstanding.sv
 rtl/unit/ytd_result_writer.sv
+rtl/unit/ytd_frame_sequencer_window.sv
+rtl/unit/ytd_frame_sequencer_outcome.sv
+rtl/unit/ytd_frame_sequencer_sweep.sv
 rtl/unit/ytd_frame_sequencer_records.sv
 rtl/unit/ytd_frame_sequencer.sv
 rtl/top/ytd_top.sv

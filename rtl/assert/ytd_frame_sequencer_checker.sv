@@ -36,6 +36,8 @@ module ytd_frame_sequencer_checker
     input logic w_open,
     input logic [CONTEXTS_PER_STREAM-1:0] w_open_mask,
     input logic [NUM_CONTEXTS-1:0] ctx_opening,
+    input logic [NUM_CONTEXTS-1:0] check_counted,
+    input logic [NUM_CONTEXTS-1:0] ctx_quiet,
     input logic d1_valid,
     input context_t d1_context,
     input logic sweep_release,
@@ -146,7 +148,12 @@ module ytd_frame_sequencer_checker
   else $error("frame check not answered in the next cycle");
 
   assert property (@(posedge clk) disable iff (!rst_n)
-      check_resp_ok |-> check_resp_valid && ctx_in_flight[check_resp_context] != '0)
+      check_resp_ok |-> check_resp_valid && check_counted == (NUM_CONTEXTS'(1) << check_resp_context))
+  else $error("frame check passed without counting its write");
+
+  assert property (@(posedge clk) disable iff (!rst_n) check_resp_ok |=> ctx_in_flight[$past(
+      check_resp_context
+  )] != '0)
   else $error("frame check passed without a write in flight");
 
   // WRITES IN FLIGHT
@@ -155,6 +162,18 @@ module ytd_frame_sequencer_checker
   else $error("tile outcome for a context with no write in flight");
 
   // RECORDS
+  // A record is fetched over several cycles after its context is seen quiet, so a quiet context
+  // must stay so until its record starts: no check counted late, no tile outcome, no open.
+  for (genvar c = 0; c < NUM_CONTEXTS; c++) begin : g_quiet
+    assert property (@(posedge clk) disable iff (!rst_n)
+        ctx_quiet[c] && !(rec_start && rec_context == context_t'(c)) |=> ctx_quiet[c])
+    else $error("context %0d took a write or left closing before its record", c);
+
+    assert property (@(posedge clk) disable iff (!rst_n)
+        check_counted[c] |-> ctx_state[c] != CTX_FREE && !ctx_quiet[c])
+    else $error("context %0d counted a check while free or quiet", c);
+  end
+
   assert property (@(posedge clk) disable iff (!rst_n)
       rec_start |-> ctx_state[{rec_stream, record_frame[rec_stream][SLOT_W-1:0]}] == CTX_CLOSING &&
       ctx_in_flight[{rec_stream, record_frame[rec_stream][SLOT_W-1:0]}] == '0 &&

@@ -13,6 +13,10 @@ module ytd_frame_sequencer_records_checker
     input time_t [NUM_CONTEXTS-1:0] ctx_close_time,
     input logic [NUM_CONTEXTS-1:0][TILE_COUNT_W-1:0] ctx_written,
 
+    input logic                        rec_slots_valid,
+    input context_t                    rec_slots_context,     // picked slot after the stream step
+    input time_t                       rec_slots_close_time,
+    input logic     [TILE_COUNT_W-1:0] rec_slots_written,
     input logic                        rec_fetch_valid,
     input logic                        rec_start,
     input context_t                    rec_context,
@@ -27,6 +31,12 @@ module ytd_frame_sequencer_records_checker
 );
 
   // FETCH
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rec_slots_valid |-> ctx_quiet[rec_slots_context] &&
+      rec_slots_close_time == ctx_close_time[rec_slots_context] &&
+      rec_slots_written == ctx_written[rec_slots_context])
+  else $error("stream step read a context that is not quiet or changed its fields");
+
   assert property (@(posedge clk) disable iff (!rst_n)
       rec_fetch_valid |-> ctx_quiet[rec_context] && rec_close_time == ctx_close_time[rec_context] &&
       rec_written == ctx_written[rec_context])

@@ -17,7 +17,6 @@ module ytd_frame_sequencer_records
     input frame_t [NUM_STREAMS-1:0] next_frame,
     input logic [NUM_STREAMS-1:0][RING_IDX_W-1:0] ring_issue,
     input logic [NUM_CONTEXTS-1:0] ctx_quiet,  // closing with no write in flight
-    input frame_t [NUM_CONTEXTS-1:0] ctx_frame,
     input logic [NUM_CONTEXTS-1:0][TILE_COUNT_W-1:0] ctx_expected,
     input logic [NUM_CONTEXTS-1:0][TILE_COUNT_W-1:0] ctx_written,
     input close_reason_e [NUM_CONTEXTS-1:0] ctx_reason,
@@ -109,71 +108,126 @@ module ytd_frame_sequencer_records
   end
 
   // PICK AND FETCH
-  record_state_e  rec_state;
-  stream_t        rec_last_stream;
-  logic           rec_choice_valid;
-  stream_t        rec_choice;
-  logic           rec_pick_valid;
-  stream_t        rec_pick;
-  context_t       rec_pick_context;
-  logic           rec_started;
-  logic           rec_fetch_valid;
-  record_header_t rec_fetch_header;
-  addr_t          rec_fetch_base;
-  ring_idx_t      rec_fetch_slot;
-  ring_idx_t      rec_slot_mask;
+  // A record is fetched in three steps, each ending in a register: a stream is picked by round
+  // robin, the four contexts of that stream are read through a 32-way select, and the slot of
+  // the stream's oldest unrecorded frame is taken from those four.
+  typedef struct packed {
+    time_t         close_time;
+    tile_count_t   expected;
+    tile_count_t   written;
+    close_reason_e reason;
+  } slot_fields_t;
 
-  // round robin after the stream started last
-  always_comb begin
-    rec_choice_valid = 1'b0;
-    rec_choice = '0;
-    for (int step = NUM_STREAMS; step >= 1; step--) begin
-      automatic stream_t candidate = rec_last_stream + stream_t'(step);
-      if (record_ready_stream[candidate]) begin
-        rec_choice_valid = 1'b1;
-        rec_choice = candidate;
+  record_state_e                            rec_state;
+  logic           [        NUM_STREAMS-1:0] rec_above_last;  // streams after the last start
+  logic                                     rec_choice_valid;
+  stream_t                                  rec_choice;
+  logic                                     rec_pick_valid;
+  stream_t                                  rec_pick;
+  logic                                     rec_slots_valid;
+  slot_fields_t   [CONTEXTS_PER_STREAM-1:0] rec_slots;
+  stream_t                                  rec_slots_stream;
+  frame_t                                   rec_slots_frame;
+  logic                                     rec_started;
+  logic                                     rec_fetch_valid;
+  record_header_t                           rec_fetch_header;
+  addr_t                                    rec_fetch_base;
+  ring_idx_t                                rec_fetch_slot;
+  ring_idx_t                                rec_slot_mask;
+
+  // Lowest stream of a set and whether the set has one, by a tree of pairs
+  function automatic logic [STREAM_W:0] lowest_stream(logic [NUM_STREAMS-1:0] streams);
+    logic    [NUM_STREAMS-1:0] found;
+    stream_t [NUM_STREAMS-1:0] lowest;
+
+    for (int s = 0; s < NUM_STREAMS; s++) begin
+      found[s]  = streams[s];
+      lowest[s] = stream_t'(s);
+    end
+    for (int span = 1; span < NUM_STREAMS; span = span * 2) begin
+      for (int s = 0; s + span < NUM_STREAMS; s = s + 2 * span) begin
+        if (!found[s]) begin
+          lowest[s] = lowest[s+span];
+        end
+        found[s] = found[s] || found[s+span];
       end
     end
-  end
+    return {found[0], lowest[0]};
+  endfunction
+
+  // round robin after the stream started last
+  logic [STREAM_W:0] rec_after_last;
+  logic [STREAM_W:0] rec_any;
+
+  assign rec_after_last = lowest_stream(record_ready_stream & rec_above_last);
+  assign rec_any = lowest_stream(record_ready_stream);
+  assign rec_choice = rec_after_last[STREAM_W] ? rec_after_last[STREAM_W-1:0]
+                                               : rec_any[STREAM_W-1:0];
+
+  assign rec_choice_valid = rec_any[STREAM_W];
 
   // The next record is picked and fetched while the previous one is read or sent. The ready
   // flags are a cycle old, so no pick is made in the cycle after a start, when the stream just
-  // started still looks ready. A fetched context keeps its fields because it is closing and
-  // only a record start takes it out of that state.
+  // started still looks ready. A fetched context keeps its fields because it is closing with no
+  // write in flight or counted, and only a record start takes it out of that state.
   assign rec_start = rec_state == REC_IDLE && rec_fetch_valid;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
+      rec_above_last <= ~NUM_STREAMS'(1);
       rec_pick_valid <= 1'b0;
       rec_pick <= '0;
-      rec_pick_context <= '0;
+      rec_slots_valid <= 1'b0;
       rec_started <= 1'b0;
       rec_fetch_valid <= 1'b0;
     end else begin
-      rec_pick_valid <= rec_choice_valid && !rec_pick_valid && !rec_fetch_valid && !rec_started;
+      if (rec_start) begin
+        for (int s = 0; s < NUM_STREAMS; s++) begin
+          rec_above_last[s] <= stream_t'(s) > rec_stream;
+        end
+      end
+      rec_pick_valid <= rec_choice_valid && !rec_pick_valid && !rec_slots_valid &&
+          !rec_fetch_valid && !rec_started;
       rec_pick <= rec_choice;
-      rec_pick_context <= {rec_choice, record_frame[rec_choice][SLOT_W-1:0]};
+      rec_slots_valid <= rec_pick_valid;
       rec_started <= rec_start;
-      rec_fetch_valid <= rec_pick_valid || (rec_fetch_valid && !rec_start);
+      rec_fetch_valid <= rec_slots_valid || (rec_fetch_valid && !rec_start);
     end
   end
 
   assign rec_slot_mask = ring_idx_t'((17'(1) << stream_cfg[rec_pick].ring_log2) - 1'b1);
 
+  // stream step
   always_ff @(posedge clk) begin
     if (rec_pick_valid) begin
-      rec_stream <= rec_pick;
-      rec_context <= rec_pick_context;
-      rec_fetch_base <= stream_cfg[rec_pick].ring_base;
-      rec_fetch_slot <= ring_issue[rec_pick] & rec_slot_mask;
+      for (int slot = 0; slot < CONTEXTS_PER_STREAM; slot++) begin
+        rec_slots[slot] <= '{
+            close_time: ctx_close_time[{rec_pick, SLOT_W'(slot)}],
+            expected: ctx_expected[{rec_pick, SLOT_W'(slot)}],
+            written: ctx_written[{rec_pick, SLOT_W'(slot)}],
+            reason: ctx_reason[{rec_pick, SLOT_W'(slot)}]
+        };
+      end
+      rec_slots_stream <= rec_pick;
+      rec_slots_frame  <= record_frame[rec_pick];
+      rec_fetch_base   <= stream_cfg[rec_pick].ring_base;
+      rec_fetch_slot   <= ring_issue[rec_pick] & rec_slot_mask;
+    end
+  end
+
+  // slot step
+  always_ff @(posedge clk) begin
+    if (rec_slots_valid) begin
+      rec_stream <= rec_slots_stream;
+      rec_context <= {rec_slots_stream, rec_slots_frame[SLOT_W-1:0]};
       rec_fetch_header <= '{
-          close_time: ctx_close_time[rec_pick_context],
-          expected: ctx_expected[rec_pick_context],
-          written: ctx_written[rec_pick_context],
-          reason: ctx_reason[rec_pick_context],
-          buffer: ctx_frame[rec_pick_context][SLOT_W-1:0],
-          stream: rec_pick,
-          frame: ctx_frame[rec_pick_context],
+          close_time: rec_slots[rec_slots_frame[SLOT_W-1:0]].close_time,
+          expected: rec_slots[rec_slots_frame[SLOT_W-1:0]].expected,
+          written: rec_slots[rec_slots_frame[SLOT_W-1:0]].written,
+          reason: rec_slots[rec_slots_frame[SLOT_W-1:0]].reason,
+          buffer: rec_slots_frame[SLOT_W-1:0],
+          stream: rec_slots_stream,
+          frame: rec_slots_frame,
           default: '0
       };
     end
@@ -250,7 +304,6 @@ module ytd_frame_sequencer_records
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       rec_state <= REC_IDLE;
-      rec_last_stream <= '0;
       rec_read_context <= '0;
       rec_issued <= '0;
       rec_received <= '0;
@@ -289,7 +342,6 @@ module ytd_frame_sequencer_records
         REC_IDLE: begin
           if (rec_start) begin
             rec_state <= REC_READ;
-            rec_last_stream <= rec_stream;
             rec_read_context <= rec_context;
             rec_issued <= '0;
             rec_received <= '0;

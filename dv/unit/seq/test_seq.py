@@ -492,3 +492,77 @@ async def test_window_back_to_back(dut):
             raise CheckError(f"window status {status} answered {answers.get(status, 0)} times, the test needs 20")
     if bench.model.errors:
         raise ModelError(bench.model.errors[0])
+
+
+# A FRAME CHECK IN THE CYCLE OF ITS FRAME'S CLOSE
+async def check_around_close(bench, index, number, close_cycle, offsets_done):
+    """Checks one tile of an open frame at close_cycle, holds its outcome back for 40 cycles and
+    waits until the context returns. Returns whether the check was accepted in the cycle in which
+    the close was decided, which the status shows one cycle later."""
+    stream = bench.model.streams[index]
+    frame = stream.held[number]
+    while bench.cycle + 1 < close_cycle:
+        await bench.step(done=False)
+    await bench.step(check=(index, number, 0, True), done=False)
+    closed_before = frame.closed
+    await bench.step(done=False)
+    hit = not closed_before and frame.closed and bool(bench.in_flight)
+    for _ in range(40):
+        await bench.step(done=False)
+    if bench.in_flight and frame.record_index is not None:
+        raise CheckError(f"frame {number} recorded with a result in flight")
+    while stream.held:
+        await bench.step()
+        if bench.cycle > 400000:
+            raise CheckError(f"frame {number} never returned its context")
+    offsets_done.append(hit)
+    return hit
+
+
+@cocotb.test()
+async def test_check_in_close_cycle(dut):
+    """A frame check in each cycle around the close of its frame, by the last tile and by the
+    deadline, with no other result of the frame in flight. A check accepted in the cycle of the
+    close is counted into the writes in flight one cycle late, and the record must still wait for
+    its outcome."""
+    bench = await make_bench(dut, seed=41)
+    index = 9
+    bench.configure(index, StreamConfig(enable=True, budget=20, grace=0, expected=3, ring_log2=2,
+                                        ring_base=0x5_0000_0000))
+    model = bench.model
+    stream = model.streams[index]
+    number = 0
+    complete_hits = []
+    deadline_hits = []
+
+    # Close by the last tile, decided two cycles after its outcome
+    stream.config.budget = 5000
+    for offset in (0, 1, 2, 3, 4):
+        await bench.step(window=(index, number))
+        for tile in range(2):
+            await bench.step(check=(index, number, tile, True), done=False)
+        await bench.step(check=(index, number, 2, True), done=False)
+        await bench.step(done=False)
+        while bench.in_flight:
+            await bench.step()
+        await check_around_close(bench, index, number, bench.cycle + 1 + offset, complete_hits)
+        number += 1
+
+    # Close by the deadline, decided three cycles after the sweep reads the context
+    stream.config.budget = 20
+    for offset in (1, 2, 3, 4, 5):
+        context = index * CONTEXTS_PER_STREAM + number % CONTEXTS_PER_STREAM
+        while bench.sweep_context(bench.cycle + 1) != (context + 1) % SWEEP_PERIOD:
+            await bench.step()
+        await bench.step(window=(index, number))
+        visit = bench.cycle + SWEEP_PERIOD - 1
+        await check_around_close(bench, index, number, visit + offset, deadline_hits)
+        number += 1
+
+    dut._log.info("checks in the close cycle: by tiles %s, by deadline %s", complete_hits, deadline_hits)
+    if not any(complete_hits) or not any(deadline_hits):
+        raise CheckError("no check landed in the cycle of a close")
+    if len(model.records) != number:
+        raise CheckError(f"{len(model.records)} records, expected {number}")
+    if model.errors:
+        raise ModelError(model.errors[0])
