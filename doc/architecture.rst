@@ -630,18 +630,45 @@ in between, and a tile further on opens its own frame only and counts a
 skip, so a stream that fell behind is never locked out. The first tile after
 a stream is enabled opens its own frame.
 
+The unit is built from four modules around its top, which holds the context
+and stream registers and their updates:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Module
+     - Contents
+   * - ``ytd_frame_sequencer_window``
+     - window check, window answer, open write stage and open deadline
+   * - ``ytd_frame_sequencer_outcome``
+     - result frame check, tile bitmap RAM, tile outcome stages and the
+       bitmap word flags
+   * - ``ytd_frame_sequencer_sweep``
+     - deadline and release sweep
+   * - ``ytd_frame_sequencer_records``
+     - record pick and fetch, bitmap copy, record engine and the FIFO of
+       records waiting for their B
+
+Window check
+~~~~~~~~~~~~
+
 The window check answers in the cycle after the request. Every stream checks
 the request frame against its own state in parallel, and the request's
 stream picks one answer. We use equality compares of the high frame bits
 against the stream's next frame, that value plus one and minus one, and a
 comparator tree for the sign, because a subtract of the late request frame
 did not fit in front of the opens. The window start enters only through the
-number of frames held, which is 1 to 4 while a stream holds any.
+number of frames held, which is 1 to 4 while a stream holds any. The
+picked view is registered as flags (old, ahead, closed, opens its own
+frame), and the answer's status and deadline are formed from these
+registers.
 
 An open is written into its contexts and into the stream's next frame and
 window start one cycle after the request, from registers, because the
 decision comes too late in its cycle to enable the wide context registers.
-In the cycle of that write:
+The open write stage holds the slot mask of the open, and a pending open is
+a non-zero mask. The stream's started flag is set at the end of the write
+cycle if the stream was enabled in both cycles. In the cycle of that write:
 
 - A request of the same stream is checked against the pending open instead
   of the stream's registers, with the window start as the registers hold it
@@ -651,28 +678,135 @@ In the cycle of that write:
 - The busy contexts and window starts of the status show the pending open,
   so nothing changes at the ports.
 - Tile outcomes and the deadline sweep treat a context as opened in the
-  cycle in which it is written, as before.
+  cycle in which it is written.
 
 The open deadline ``now + BUDGET`` is added in 4-bit parts with both sums of
 each part registered, and the carries pick the parts after the register,
 so the answer's deadline comes through seven carry picks and one more mux
-after its registers. Each context compares its own frame for a result frame
-check.
+after its registers.
+
+Frame checks, tile outcomes and bitmaps
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Each context compares its own frame for a result frame check. The result is
+registered one-hot by context (``check_counted``), the answer's ``ok`` is
+the OR of these flops, and the check is counted into its context's writes
+in flight at the end of the answer cycle. The frame of a check comes from
+the writer's descriptor RAM late in its cycle, and neither the 128 counters
+nor a 128-input OR fit behind it.
 
 Each context has a 1,024-bit bitmap in a 1R1W RAM of 4,096 by 32 bits,
 updated by read-modify-write with forwarding and cleared at open through
 per-word valid flags. The 4,096 flags are flops cleared by the unit's
-reset, which adds no cycle after the reset at any port. A written tile sets its bit and counts only on a 0 to
-1 change. A frame closes when its written count reaches the expected count,
-or when its deadline plus the stream's grace has passed, found by a sweep
-that visits each context once every 128 cycles. A closing frame refuses new
-tiles and results, waits until its writes in flight reach zero, and writes
-its record once it is the stream's oldest unrecorded frame and the ring has
-room. The record goes through the writer's issue stage. When its B returns,
-the ring write index advances and the stream's interrupt bit is set. The
-same sweep returns a context, and with it the surface buffer, once software
-has moved the ring read index past its record. A full ring holds back that
+reset, which adds no cycle after the reset at any port. A written tile sets
+its bit and counts only on a 0 to 1 change, one cycle after its bit test.
+A frame closes when its written count reaches the expected count, or when
+its deadline plus the stream's grace has passed, found by a sweep that
+visits each context once every 128 cycles. The sweep reads a context, takes
+the time difference in two halves and acts three cycles after the read,
+after checking that the context was not opened again in between.
+
+Records
+~~~~~~~
+
+A closing frame refuses new tiles and results. A context is quiet when it is
+closing, has no write in flight, and has neither a written tile nor a check
+counted in the current cycle. It writes its record once it is quiet, it is
+the stream's oldest unrecorded frame, and the ring has room. The record is
+fetched in steps that each end in a register, so no 128-way select of
+context fields feeds a register in one cycle. For a context that becomes
+quiet in cycle ``q``:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cycle
+     - Step
+     - Registered at its end
+   * - ``q``
+     - candidate of each stream, ring room
+     - ready and stall flag per stream
+   * - ``q + 1``
+     - round robin over the ready streams, from the stream after the one
+       started last
+     - picked stream
+   * - ``q + 2``
+     - stream step: the four contexts of the picked stream through a 32-way
+       select, and the stream's oldest unrecorded frame, ring base and ring
+       slot
+     - close time, expected and written count and reason of four contexts
+   * - ``q + 3``
+     - slot step: one of the four by the low bits of the frame
+     - record header, record context
+   * - ``q + 4`` or later
+     - record start, once the engine is idle
+     - context to writing, stream's record frame and ring issue index on
+
+No pick is made while a picked stream, a stream step or a fetched record is
+pending, nor in the cycle after a start, because the ready flags are then
+one cycle old. The next record is fetched while the engine reads or sends
+the current one, so the added steps cost time only when the engine is idle.
+The engine reads the bitmap copy for eight cycles and presents the record
+11 cycles after its start unless every outstanding record slot is taken.
+The record goes through the writer's issue stage. When its B returns, the
+ring write index advances and the stream's interrupt bit is set. The same
+sweep returns a context, and with it the surface buffer, once software has
+moved the ring read index past its record. A full ring holds back that
 stream's records only.
+
+The fetch reads the context's fields up to three cycles after they were
+found quiet, which is safe because a quiet context stays quiet, with the
+same fields, until its record starts:
+
+- Only a free context is opened, and only an open one is closed by the
+  sweep.
+- A frame check is accepted only on an open context or on one whose open
+  is being written. A check accepted in the cycle of the close is counted in
+  the next cycle, and ``check_counted`` keeps the context from quiet in that
+  cycle.
+- A tile outcome needs a write in flight. The last outcome's count lands one
+  cycle after its write in flight is released, and the context is not quiet
+  in that cycle either.
+
+The sequencer's checker asserts that a quiet context stays quiet until its
+record starts and that the stream step reads the fields that the context
+holds. ``test_check_in_close_cycle`` in the sequencer testbench puts a
+check in each cycle around the close by the last tile and by the deadline.
+
+Every context field is a flop. The close time and the reason are written at
+the close, and a tile close and a deadline close of two contexts can fall in
+the same cycle, which a register file with one write port cannot take.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Field
+     - Written
+     - Read
+   * - state
+     - open, close, record start, record B, release
+     - every cycle by the window check, frame checks, quiet flags and status
+   * - frame
+     - open
+     - every cycle by each context's frame check, the sweep
+   * - deadline
+     - open
+     - window answer, sweep
+   * - expected count
+     - open
+     - tile outcome full test, record stream step
+   * - written count
+     - open, written tile
+     - tile outcome full test, record stream step
+   * - writes in flight
+     - open, counted check, tile outcome
+     - quiet flag of its own context
+   * - close time, reason
+     - close
+     - record stream step
+   * - record index
+     - record start
+     - sweep
 
 Registers
 ---------
