@@ -495,15 +495,16 @@ async def test_window_back_to_back(dut):
 
 
 # A FRAME CHECK IN THE CYCLE OF ITS FRAME'S CLOSE
-async def check_around_close(bench, index, number, close_cycle, offsets_done):
+async def check_around_close(bench, index, number, close_cycle, written, offsets_done):
     """Checks one tile of an open frame at close_cycle, holds its outcome back for 40 cycles and
-    waits until the context returns. Returns whether the check was accepted in the cycle in which
-    the close was decided, which the status shows one cycle later."""
+    waits until the context returns. The outcome of a flushed result is not written. Returns
+    whether the check was accepted in the cycle in which the close was decided, which the status
+    shows one cycle later."""
     stream = bench.model.streams[index]
     frame = stream.held[number]
     while bench.cycle + 1 < close_cycle:
         await bench.step(done=False)
-    await bench.step(check=(index, number, 0, True), done=False)
+    await bench.step(check=(index, number, 0, written), done=False)
     closed_before = frame.closed
     await bench.step(done=False)
     hit = not closed_before and frame.closed and bool(bench.in_flight)
@@ -522,9 +523,9 @@ async def check_around_close(bench, index, number, close_cycle, offsets_done):
 @cocotb.test()
 async def test_check_in_close_cycle(dut):
     """A frame check in each cycle around the close of its frame, by the last tile and by the
-    deadline, with no other result of the frame in flight. A check accepted in the cycle of the
-    close is counted into the writes in flight one cycle late, and the record must still wait for
-    its outcome."""
+    deadline, with no other result of the frame in flight and its outcome written or, as after a
+    flush, not written. A check accepted in the cycle of the close is counted into the writes in
+    flight one cycle late, and the record must still wait for its outcome."""
     bench = await make_bench(dut, seed=41)
     index = 9
     bench.configure(index, StreamConfig(enable=True, budget=20, grace=0, expected=3, ring_log2=2,
@@ -545,7 +546,8 @@ async def test_check_in_close_cycle(dut):
         await bench.step(done=False)
         while bench.in_flight:
             await bench.step()
-        await check_around_close(bench, index, number, bench.cycle + 1 + offset, complete_hits)
+        await check_around_close(bench, index, number, bench.cycle + 1 + offset, offset % 2 == 0,
+                                 complete_hits)
         number += 1
 
     # Close by the deadline, decided three cycles after the sweep reads the context
@@ -556,7 +558,7 @@ async def test_check_in_close_cycle(dut):
             await bench.step()
         await bench.step(window=(index, number))
         visit = bench.cycle + SWEEP_PERIOD - 1
-        await check_around_close(bench, index, number, visit + offset, deadline_hits)
+        await check_around_close(bench, index, number, visit + offset, offset % 2 == 1, deadline_hits)
         number += 1
 
     dut._log.info("checks in the close cycle: by tiles %s, by deadline %s", complete_hits, deadline_hits)
