@@ -700,6 +700,11 @@ updated by read-modify-write with forwarding and cleared at open through
 per-word valid flags. The 4,096 flags are flops cleared by the unit's
 reset, which adds no cycle after the reset at any port. A written tile sets
 its bit and counts only on a 0 to 1 change, one cycle after its bit test.
+The outcome's context reads its written and expected counts into registers
+in the cycle of the outcome, beside the RAM read. The full test in the next
+cycle adds to the written count read the tiles of the same context counted
+since, one at the end of the read cycle and one at the end of the test
+cycle, so it needs no 128-way select.
 A frame closes when its written count reaches the expected count, or when
 its deadline plus the stream's grace has passed, found by a sweep that
 visits each context once every 128 cycles. The sweep reads a context, takes
@@ -794,10 +799,10 @@ the same cycle, which a register file with one write port cannot take.
      - window answer, sweep
    * - expected count
      - open
-     - tile outcome full test, record stream step
+     - tile outcome read stage, record stream step
    * - written count
      - open, written tile
-     - tile outcome full test, record stream step
+     - tile outcome read stage, record stream step
    * - writes in flight
      - open, counted check, tile outcome
      - quiet flag of its own context

@@ -14,7 +14,7 @@ to T4, so they changed the testbench and not the plan. T5 is a fault that
 the new credit check found in the fabric. S7 is the scheduler testbench's
 view of turns that add quanta without a commit.
 
-T6 to T9, QM1, QM2 and FS1 to FS4 came from closing the clock in synthesis and
+T6 to T9, QM1, QM2, FS1 and FS2 came from closing the clock in synthesis and
 from hazards found by reasoning in the tile tracker, the queue manager and
 the frame sequencer. The changes to the tag state port and to the cycles in
 which a scheduler decision reads its inputs were then checked again from the
@@ -52,6 +52,10 @@ synthesis. The sequencer now writes an open one cycle after its window
 answer, inside the unit and with no change at its ports. We worked the cases
 of FS4 through the RTL. No review from the documents alone was made for
 them.
+
+FS5 to FS7 came from the frame sequencer's record fetch, check count and
+tile count pipelines, added to meet the clock in synthesis. They are hazards
+found by reasoning, each worked through the RTL.
 
 The last column names the tests that exist for a case, at the unit or the
 top level. Where a test shows only part of a case, the row says which part
@@ -444,37 +448,6 @@ Yvetot-TDF test plan.
        -22.5 ps and -107.5 ps, the last into ``ctx_deadline`` behind the
        request frame's fan-out to the 64 subtractors, so not met),
        ``test_seq.py``
-   * - FS3
-     - A result check is counted into its context's writes in flight one
-       cycle after the check, because its frame comes late from the writer's
-       descriptor RAM. A check accepted in the cycle in which its frame
-       closes, with no other result of the frame in flight, leaves the
-       context closing with no write in flight for one cycle, and the record
-       could be started before the result's outcome.
-     - data corruption
-     - The accepted check is registered one-hot by context, and a context
-       with a check counted in the current cycle is not quiet, so no record
-       is picked for it.
-     - checker assertions that a quiet context stays quiet until its record
-       starts and that a counted check is on a held context that is not
-       quiet, ``test_seq.py::test_check_in_close_cycle`` (by the last tile
-       and by the deadline)
-   * - FS4
-     - The record builder picked its stream and read the closing context's
-       fields through 128-way selects in the cycle after the pick (the
-       context pick, -116.8 ps in ``make synth``). Reading the fields over
-       more cycles is safe only if they cannot change between the quiet
-       test and the start: a tile outcome in the cycle of the pick, a
-       deadline close during the read, or an open of the context.
-     - timing
-     - The pick takes the lowest ready stream by a tree, then a stream step
-       reads the four contexts of the stream through 32-way selects and a
-       slot step takes one of them, each into a register. A quiet context
-       is closing, so neither the sweep nor an open touches it, and a tile
-       outcome's count keeps it from quiet as in FS2.
-     - checker assertions on the stream step's fields and on quiet
-       contexts, ``test_seq.py`` (every test),
-       ``test_top.py::test_s1_window_restart``
    * - U1
      - The time to act on a timeout leaves out cycles with a commit, and
        commits can take the tag state port in most cycles, so the bound of
@@ -743,6 +716,50 @@ Yvetot-TDF test plan.
        checker assertions that an open finds its contexts free and not
        pending and that an admitted frame is held by its context in the
        cycle after the answer
+   * - FS5
+     - A result check is counted into its context's writes in flight one
+       cycle after the check, because its frame comes late from the writer's
+       descriptor RAM. A check accepted in the cycle in which its frame
+       closes, with no other result of the frame in flight, leaves the
+       context closing with no write in flight for one cycle, and the record
+       could be started before the result's outcome.
+     - data corruption
+     - The accepted check is registered one-hot by context, and a context
+       with a check counted in the current cycle is not quiet, so no record
+       is picked for it.
+     - checker assertions that a quiet context stays quiet until its record
+       starts and that a counted check is on a held context that is not
+       quiet, ``test_seq.py::test_check_in_close_cycle`` (by the last tile
+       and by the deadline)
+   * - FS6
+     - The record builder picked its stream and read the closing context's
+       fields through 128-way selects in the cycle after the pick (the
+       context pick, -116.8 ps in ``make synth``). Reading the fields over
+       more cycles is safe only if they cannot change between the quiet
+       test and the start: a tile outcome in the cycle of the pick, a
+       deadline close during the read, or an open of the context.
+     - timing
+     - The pick takes the lowest ready stream by a tree, then a stream step
+       reads the four contexts of the stream through 32-way selects and a
+       slot step takes one of them, each into a register. A quiet context
+       is closing, so neither the sweep nor an open touches it, and a tile
+       outcome's count keeps it from quiet as in FS2.
+     - checker assertions on the stream step's fields and on quiet
+       contexts, ``test_seq.py`` (every test),
+       ``test_top.py::test_s1_window_restart``
+   * - FS7
+     - With the record pick and the check count fixed, the full test of a
+       tile outcome was the sequencer's worst path in ``make synth``
+       (``d2_full`` through the 128-way select of the written and expected
+       counts, -8.9 ps). Reading the counts one cycle earlier misses a tile
+       of the same context that is counted at the end of that cycle.
+     - timing
+     - The counts are read with the outcome's context into registers, with
+       a flag for a tile of the same context counted in that cycle, and the
+       full test adds that tile and the one counted in its own cycle.
+     - ``test_seq.py`` (``test_records_under_outcome_stream`` has an
+       outcome in every cycle and frames that close on their last tile),
+       ``test_top.py::test_random_traffic``
    * - QM3
      - The cell request reached the class rooms through a mux by the late
        class and a ripple compare before the used count (``used``, 29

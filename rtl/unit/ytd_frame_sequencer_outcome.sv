@@ -113,16 +113,20 @@ module ytd_frame_sequencer_outcome
   );
 
   // TILE OUTCOME, READ STAGE
-  logic                      done_fire;
-  logic                      d1_valid;
-  context_t                  d1_context;
-  logic     [WORD_IDX_W-1:0] d1_word;
-  logic     [ BIT_IDX_W-1:0] d1_bit;
-  logic                      d1_written;
-  logic                      d1_word_valid;
-  logic                      d1_forward;
-  logic     [WORD_IDX_W-1:0] done_word;
-  logic                      done_open;
+  logic                        done_fire;
+  logic                        d1_valid;
+  context_t                    d1_context;
+  logic     [  WORD_IDX_W-1:0] d1_word;
+  logic     [   BIT_IDX_W-1:0] d1_bit;
+  logic                        d1_written;
+  logic                        d1_word_valid;
+  logic                        d1_forward;
+  logic     [  WORD_IDX_W-1:0] done_word;
+  logic                        done_open;
+  logic     [TILE_COUNT_W-1:0] d1_written_count;  // of the context, as read with the outcome
+  logic     [TILE_COUNT_W-1:0] d1_expected;
+  logic                        d1_behind;  // tile of the context counted at the end of the read
+  logic                        d1_reopened;
 
   assign done_ready = 1'b1;
   assign done_fire = done_valid;
@@ -130,8 +134,9 @@ module ytd_frame_sequencer_outcome
   assign ram_read = done_fire;
   assign ram_read_addr = {done_context, done_word};
 
-  // The word valid bit and the forward match are looked up a cycle early. An open in this cycle
-  // clears the valid bit, and a bitmap write in this cycle is taken over by the forward path.
+  // The word valid bit, the forward match and the context's counts are looked up a cycle early.
+  // An open in this cycle clears the valid bit, a bitmap write in this cycle is taken over by the
+  // forward path, and a tile counted in this cycle is added to the written count read.
   assign done_open = opening && opening_stream == done_context[CONTEXT_W-1:SLOT_W] &&
       opening_mask[done_context[SLOT_W-1:0]];
 
@@ -143,6 +148,10 @@ module ytd_frame_sequencer_outcome
       d1_bit <= '0;
       d1_written <= 1'b0;
       d1_word_valid <= 1'b0;
+      d1_written_count <= '0;
+      d1_expected <= '0;
+      d1_behind <= 1'b0;
+      d1_reopened <= 1'b0;
       d1_here <= '0;
     end else begin
       d1_valid <= done_fire;
@@ -151,6 +160,10 @@ module ytd_frame_sequencer_outcome
       d1_bit <= done_tile_index[BIT_IDX_W-1:0];
       d1_written <= done_written;
       d1_word_valid <= word_valid[done_context][done_word] && !done_open;
+      d1_written_count <= ctx_written[done_context];
+      d1_expected <= ctx_expected[done_context];
+      d1_behind <= d2_valid && d2_here[done_context];
+      d1_reopened <= done_open;
       for (int c = 0; c < NUM_CONTEXTS; c++) begin
         d1_here[c] <= done_fire && done_context == context_t'(c);
       end
@@ -165,12 +178,14 @@ module ytd_frame_sequencer_outcome
   logic                             d1_set;
   logic                             d1_open;
   logic                             d1_counted;  // previous tile of this context not yet counted
+  logic         [ TILE_COUNT_W-1:0] d1_count_step;
 
   assign d1_addr = {d1_context, d1_word};
   assign d1_open = opening && opening_stream == d1_context[CONTEXT_W-1:SLOT_W] &&
       opening_mask[d1_context[SLOT_W-1:0]];
   assign d1_mask = bitmap_word_t'(1) << d1_bit;
   assign d1_counted = d2_valid && ((d2_here & d1_here) != '0);
+  assign d1_count_step = TILE_COUNT_W'(1) + TILE_COUNT_W'(d1_behind) + TILE_COUNT_W'(d1_counted);
 
   // The RAM returns the old word when the previous cycle wrote the same address
   always_comb begin
@@ -199,12 +214,7 @@ module ytd_frame_sequencer_outcome
       d1_forward <= d1_set && d1_addr == {done_context, done_word};
       forward_data <= ram_write_data;
       d2_valid <= d1_set;
-      if (d1_counted) begin
-        d2_full <= ctx_written[d1_context] + TILE_COUNT_W'(2) == ctx_expected[d1_context]
-            && !d1_open;
-      end else begin
-        d2_full <= ctx_written[d1_context] + 1'b1 == ctx_expected[d1_context] && !d1_open;
-      end
+      d2_full <= d1_written_count + d1_count_step == d1_expected && !d1_open && !d1_reopened;
       d2_here <= d1_here;
     end
   end

@@ -73,8 +73,8 @@ module ytd_frame_sequencer_window
   // An open is answered in the cycle of its request and written into the context and stream
   // state in the next cycle, because its enables come too late for the wide context registers.
   // The window check of a request in that cycle takes its stream's state from the pending open.
-  // The stream of the request is registered apart from the late open decision, which then
-  // needs one gate per stream after its register.
+  // The late open decision reaches only the four flops of the slot mask. A pending open is a
+  // mask that is not zero, and the stream of the request is registered apart from it.
   assign opening = opening_mask != '0;
   assign opening_start_low = opening_restart ? opening_frame[SLOT_W-1:0] : opening_next_low;
 
