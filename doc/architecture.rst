@@ -681,9 +681,11 @@ cycle if the stream was enabled in both cycles. In the cycle of that write:
   cycle in which it is written.
 
 The open deadline ``now + BUDGET`` is added in 4-bit parts with both sums of
-each part registered, and the carries pick the parts after the register,
-so the answer's deadline comes through seven carry picks and one more mux
-after its registers.
+each part registered, and the carries pick the parts after the register.
+The carries into the parts come from a three-level prefix tree over the
+registered carry outs, so the answer's deadline comes through that tree, one
+carry pick and one more mux after its registers. The tracker subtracts it
+from its late time in the same cycle.
 
 Frame checks, tile outcomes and bitmaps
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

@@ -344,20 +344,42 @@ module ytd_frame_sequencer_window
     end
   end
 
-  // The open deadline, now + BUDGET, is added in bytes with both sums of each upper byte
-  // registered, and the carries pick the bytes after the register. The budget comes through the
-  // late stream select, and synthesis joins the bytes into one carry chain when the picks come
-  // first.
+  // The open deadline, now + BUDGET, is added in 4-bit parts with both sums of each upper part
+  // registered, and the carries pick the parts after the register. The budget comes through the
+  // late stream select, and synthesis joins the parts into one carry chain when the picks come
+  // first. The carries into the parts are formed by a prefix tree over the registered carry outs,
+  // because the answer's deadline goes on into the tracker's late-time subtract in its cycle.
+  logic [DEADLINE_PARTS-1:0] carry_generate;  // carry out of parts 0 to p, carry in clear
+  logic [DEADLINE_PARTS-1:0] carry_propagate;  // part p passes a carry in
+
   always_comb begin
-    logic carry;
-    carry = opening_part[0][DEADLINE_PART_W];
+    logic [DEADLINE_PARTS-1:0] generate_next;
+    logic [DEADLINE_PARTS-1:0] propagate_next;
+
+    carry_generate[0]  = opening_part[0][DEADLINE_PART_W];
+    carry_propagate[0] = 1'b0;
+    for (int part = 1; part < DEADLINE_PARTS; part++) begin
+      carry_generate[part]  = opening_part[part][DEADLINE_PART_W];
+      carry_propagate[part] = opening_part_carry[part][DEADLINE_PART_W];
+    end
+    for (int span = 1; span < DEADLINE_PARTS; span = span * 2) begin
+      generate_next  = carry_generate;
+      propagate_next = carry_propagate;
+      for (int part = span; part < DEADLINE_PARTS; part++) begin
+        generate_next[part]  = carry_generate[part] || (carry_propagate[part] && carry_generate[part-span]);
+        propagate_next[part] = carry_propagate[part] && carry_propagate[part-span];
+      end
+      carry_generate  = generate_next;
+      carry_propagate = propagate_next;
+    end
+  end
+
+  always_comb begin
     opening_deadline[DEADLINE_PART_W-1:0] = opening_part[0][DEADLINE_PART_W-1:0];
     for (int part = 1; part < DEADLINE_PARTS; part++) begin
       opening_deadline[part*DEADLINE_PART_W+:DEADLINE_PART_W] =
-          carry ? opening_part_carry[part][DEADLINE_PART_W-1:0]
-                : opening_part[part][DEADLINE_PART_W-1:0];
-      carry = carry ? opening_part_carry[part][DEADLINE_PART_W]
-                    : opening_part[part][DEADLINE_PART_W];
+          carry_generate[part-1] ? opening_part_carry[part][DEADLINE_PART_W-1:0]
+                                 : opening_part[part][DEADLINE_PART_W-1:0];
     end
   end
 
