@@ -28,6 +28,10 @@ if {[info exists ::env(UNIT_RESET)] && $::env(UNIT_RESET) ne ""} {
   set_reset_inputs $::env(UNIT_RESET)
 }
 set_design_rules -same_polarity
+
+# Buffer trees as in the full run, so that a unit's slack is read on the same
+# netlist model. The router takes them out and builds its own.
+set_layout_estimate -figures {hand_over 0 pin_trees 4}
 read_sdc [setting UNIT_SDC]
 
 # The stages are the equivalence checker's hints for the routed netlist.
