@@ -9,6 +9,7 @@ import cocotb
 from cocotb.triggers import ClockCycles
 from pyuvm import uvm_root
 
+from env.decisions import DecisionMonitor
 from env.environment import Settings, TopTest
 from env.traffic import FrameTraffic, random_stream
 from model.spec import (
@@ -1072,6 +1073,7 @@ class Deadlines(TargetTest):
     queue and the dispatch order decides which deadlines are met."""
 
     settings = Settings(seed="deadlines", watchdog=240_000, result_latency=(600, 600))
+    traffic_seed = "deadline-traffic"
     slow_latency = 900                                # accelerators 4 to 7
     load = 0.85
     groups = 12                                       # bursts, one frame of every stream each
@@ -1102,6 +1104,12 @@ class Deadlines(TargetTest):
                                 for stream, budget in self.budgets.items()})
         return classes, accs, streams
 
+    async def body(self):
+        # The decisions are followed from the end of the reset, because the turns start there
+        self.decisions = DecisionMonitor(self.env)
+        self.decisions.start()
+        await super().body()
+
     async def record_opens(self):
         frames = self.env.model.frames
         while True:
@@ -1124,7 +1132,7 @@ class Deadlines(TargetTest):
 
     async def scenario(self):
         env = self.env
-        self.rng = random.Random("deadline-traffic")
+        self.rng = random.Random(self.traffic_seed)
         for index in range(NUM_ACCS // 2, NUM_ACCS):
             env.accs[index].settings = replace(self.settings, result_latency=(self.slow_latency, self.slow_latency))
         env.log.info("a burst of %d frames every %.0f cycles, budgets %s", len(self.budgets), self.period,
@@ -1187,16 +1195,42 @@ class Deadlines(TargetTest):
                 misses.append((tile, latest, deadline))
             if tile.dispatch_cycle > deadline - fastest[header.model]:
                 late_bound += 1
+        self.decisions.stop()
+        judged = self.decisions.legal
+        env.log.info("%d decisions followed, %d dispatches and %d drops checked against the legal set",
+                     len(judged.verdicts), judged.checked_dispatches, judged.checked_drops)
+        outside = self.decisions.errors + [verdict.fault for verdict in judged.faults]
+        for error in outside[:10]:
+            model.error(f"scheduler decision outside the legal set: {error}")
+        if len(outside) > 10:
+            model.error(f"{len(outside)} scheduler decisions outside the legal set in all")
+        faulty_misses = 0
         for tile, latest, deadline in misses:
             header = tile.header
             if latest is None:
-                env.log.warning("miss: stream %d frame %d tile (%d,%d) never dispatched, deadline %d", header.stream,
-                                header.frame, header.tile_x, header.tile_y, deadline)
+                env.log.warning("miss: stream %d frame %d tile (%d,%d) never dispatched, deadline %d, not judged "
+                                "because its tag was never seen", header.stream, header.frame, header.tile_x,
+                                header.tile_y, deadline)
+                continue
+            env.log.warning("miss: stream %d frame %d tile (%d,%d) model %d on acc %d presented at %d, "
+                            "latest start %d, %d cycles late", header.stream, header.frame, header.tile_x,
+                            header.tile_y, header.model, tile.acc, tile.dispatch_cycle, latest,
+                            tile.dispatch_cycle - latest)
+            reasons, faults, head_at, committed = self.decisions.judge(header.stream, tile.tag, tile.end_cycle,
+                                                                       latest)
+            text = ", ".join(f"{reason} {count}" for reason, count in sorted(reasons.items(), key=lambda item: -item[1]))
+            where = (f"head from {head_at}" if head_at is not None else "never its stream's head in time")
+            where += f", committed at {committed}" if committed is not None else ""
+            if faults:
+                faulty_misses += 1
+                env.log.warning("  design fault: %d of the decisions from its ready time %d to its latest start "
+                                "left the legal set, first at turn %d (%s)", len(faults), tile.end_cycle,
+                                faults[0].turn, where)
             else:
-                env.log.warning("miss: stream %d frame %d tile (%d,%d) model %d on acc %d presented at %d, "
-                                "latest start %d, %d cycles late", header.stream, header.frame, header.tile_x,
-                                header.tile_y, header.model, tile.acc, tile.dispatch_cycle, latest,
-                                tile.dispatch_cycle - latest)
+                env.log.warning("  allowed by the specification, decisions from its ready time %d to its latest "
+                                "start: %s (%s)", tile.end_cycle, text or "none, no accelerator could take a turn", where)
+        env.log.info("%d misses allowed by the specification, %d at a design fault", len(misses) - faulty_misses,
+                     faulty_misses)
 
         # The same arrivals replayed in the model, in admission order and in least-slack order
         total = max(len(admitted), 1)
@@ -1368,3 +1402,25 @@ async def test_sharing_weights(dut):
 async def test_deadlines(dut):
     """Bursts of loose and tight frames at 85% load: on-time fraction against 99%, admission order replayed below it."""
     await uvm_root().run_test(Deadlines)
+
+
+class DeadlinesSecondSeed(Deadlines):
+    settings = replace(Deadlines.settings, seed="deadlines-2")
+    traffic_seed = "deadline-traffic-2"
+
+
+class DeadlinesThirdSeed(Deadlines):
+    settings = replace(Deadlines.settings, seed="deadlines-3")
+    traffic_seed = "deadline-traffic-3"
+
+
+@cocotb.test()
+async def test_deadlines_seed2(dut):
+    """The deadline target on a second fixed seed of the traffic and the models."""
+    await uvm_root().run_test(DeadlinesSecondSeed)
+
+
+@cocotb.test()
+async def test_deadlines_seed3(dut):
+    """The deadline target on a third fixed seed of the traffic and the models."""
+    await uvm_root().run_test(DeadlinesThirdSeed)
