@@ -53,9 +53,18 @@ elab:
 BENCHES := $(shell awk '!/^\#/ && NF { print $$1 }' dv/benches.txt)
 SIM_BENCHES := top faults cbqm writer
 SIM_TESTS := reset|first_cycle
-TEST_JOBS ?= 4
+
+# JOB COUNTS
+# From the core count. TEST_JOBS benches run at once, each with BENCH_JOBS
+# tests at once, and a simulator build compiles BUILD_JOBS files at once. The
+# top level's build is on the critical path of the test run, because seven
+# benches wait for it, so it gets half the cores while the unit benches build
+# beside it.
+CORES := $(shell nproc)
+HALF_CORES := $(shell n=$$(nproc); echo $$(( n > 3 ? n / 2 : 2 )))
+TEST_JOBS ?= $(CORES)
 BENCH_JOBS ?= 2
-BUILD_JOBS ?= 2
+BUILD_JOBS ?= $(HALF_CORES)
 
 test: venv
 	$(PYTHON) -m pytest -q dv/model
@@ -100,17 +109,19 @@ model:
 	  grep -q "No error found" $(BUILD)/model/$$name.log || { echo "model $$name failed"; exit 1; }; \
 	done
 
-# FORMAL: the proofs of dv/formal at the reduced sizes of the package, two solvers at a time,
-# one line per property
+# FORMAL: the proofs of dv/formal at the reduced sizes of the package, one solver
+# per core, one line per property
+FORMAL_JOBS ?= $(CORES)
+
 formal:
-	python3 dv/formal/run.py --build $(BUILD)/formal --jobs 2
+	python3 dv/formal/run.py --build $(BUILD)/formal --jobs $(FORMAL_JOBS)
 
 # MUTANTS: every row of dv/mutants/table.csv applied to a copy of the RTL and run
 # against its own test, every answer of dv/mutants/survivors.csv run or proved,
 # and the proofs' controls. Fails unless each row is killed, proved equivalent
 # or waived, with at most two waivers, and fails at once when a row's line is
 # gone from the RTL.
-MUTANT_JOBS ?= 3
+MUTANT_JOBS ?= $(CORES)
 
 mutants: venv
 	$(PYTHON) dv/mutants/run.py --checker "$(MUTANT_EQUIV)" --jobs $(MUTANT_JOBS)

@@ -4,12 +4,15 @@ import argparse
 import csv
 import os
 import shutil
+import itertools
+import queue
 import signal
 import subprocess
 import sys
+import threading
 import time
 import xml.etree.ElementTree as ElementTree
-from concurrent.futures import ThreadPoolExecutor
+from concurrent.futures import Future, ThreadPoolExecutor
 from pathlib import Path
 
 ROOT = Path(__file__).resolve().parent.parent.parent
@@ -52,6 +55,63 @@ def rtl_version():
     changed = subprocess.run(["git", "status", "--porcelain", "--", "rtl"], cwd=ROOT, capture_output=True,
                              text=True).stdout.strip()
     return f"{commit}+changes" if changed else commit
+
+
+# JOB QUEUE
+class JobQueue:
+    """Worker threads that take the most urgent queued job first (lowest priority number, then the oldest).
+
+    A job can wait for other jobs and is queued only once they have ended, so that it never holds a
+    worker while it waits."""
+
+    def __init__(self, workers):
+        self.jobs = queue.PriorityQueue()
+        self.order = itertools.count()
+        self.threads = [threading.Thread(target=self.work, daemon=True) for _ in range(workers)]
+        for thread in self.threads:
+            thread.start()
+
+    def submit(self, priority, function, *args, future=None):
+        future = future or Future()
+        self.jobs.put((priority, next(self.order), future, function, args))
+        return future
+
+    def after(self, waits, priority, function, *args):
+        future = Future()
+        waits = list(waits)
+        left = [len(waits)]
+        lock = threading.Lock()
+
+        def one_done(_):
+            with lock:
+                left[0] -= 1
+                ready = left[0] == 0
+            if ready:
+                self.submit(priority, function, *args, future=future)
+
+        if not waits:
+            self.submit(priority, function, *args, future=future)
+        for wait in waits:
+            wait.add_done_callback(one_done)
+        return future
+
+    def work(self):
+        while True:
+            _, _, future, function, args = self.jobs.get()
+            if function is None:
+                return
+            if not future.set_running_or_notify_cancel():
+                continue
+            try:
+                future.set_result(function(*args))
+            except BaseException as error:
+                future.set_exception(error)
+
+    def close(self):
+        for _ in self.threads:
+            self.jobs.put((float("inf"), next(self.order), None, None, None))
+        for thread in self.threads:
+            thread.join()
 
 
 # COPY AND MUTATE
@@ -146,25 +206,20 @@ def run_command(command, log_path, timeout):
     return True
 
 
-def warm_up(bench, timeout, build):
+def warm_up(bench, timeout, build, build_jobs=2):
     """Builds one bench on the unmutated design so that the mutants' builds find its objects."""
     folder = build / "warm"
     folder.mkdir(parents=True, exist_ok=True)
     command = [sys.executable, str(ROOT / "dv" / "run.py"), "--bench", bench, "--build", str(folder), "--share",
-               "--build-only", "--object-cache", str(build / "objects")]
+               "--build-only", "--object-cache", str(build / "objects"), "--build-jobs", str(build_jobs)]
     start = time.monotonic()
     finished = run_command(command, folder / f"{bench}.log", timeout)
     code = (folder / bench / "exit.code").read_text().strip() if (folder / bench / "exit.code").exists() else ""
     return finished and code == "0", round(time.monotonic() - start)
 
 
-def run_one(row, checks, timeout, builds, build, warm=None):
+def run_one(row, checks, timeout, builds, build):
     """Runs checks (bench:test) on one copy of the design, mutated unless the row has no new line."""
-    # The first build of each toplevel fills the object cache, and a row waits for it. It was queued
-    # ahead of every row, so it is running or done by now.
-    for check in checks:
-        if warm and builds[check.split(":")[0]] in warm:
-            warm[builds[check.split(":")[0]]].result()
     start = time.monotonic()
     identifier = str(row["id"])
     folder = build / identifier
@@ -309,7 +364,7 @@ def baseline(rows, resolutions, args, builds):
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("ids", nargs="*", help="mutant ids, all when none given")
-    parser.add_argument("--jobs", type=int, default=2, help="runs and proofs at once, at most 4")
+    parser.add_argument("--jobs", type=int, default=2, help="runs and proofs at once")
     parser.add_argument("--timeout", type=int, default=1200,
                         help="wall-clock limit of one mutant's runs in seconds")
     parser.add_argument("--proof-timeout", type=int, default=1800, help="wall-clock limit of one proof in seconds")
@@ -321,7 +376,7 @@ def main():
     parser.add_argument("--build", type=Path, default=ROOT / "build" / "mutants", help="folder of the runs")
     parser.add_argument("--results", type=Path, default=RESULTS, help="results file")
     args = parser.parse_args()
-    args.jobs = max(1, min(args.jobs, 4))
+    args.jobs = max(1, args.jobs)
 
     begin = time.monotonic()
     rows = select_rows(args)
@@ -381,9 +436,10 @@ def main():
         print(f"control rows {' '.join(missing)} have left the table, and prove.py needs other killed rows")
         return 1
 
-    # One unmutated build per toplevel goes ahead of its rows. The queue runs the longest jobs first so
-    # that the last ones are short: the top-level build, the equivalence checker runs, the top-level
-    # rows, the other builds, the inductions and the unit rows.
+    # One unmutated build per toplevel fills the object cache, and a row is queued once the builds of
+    # its benches have ended. The queue runs the longest chain first: the top-level build and then its
+    # rows. The proofs come next, because the longest take as long as that chain, then the other builds
+    # and the unit rows.
     warm_benches = {}
     for _row, checks in runs:
         for check in checks:
@@ -391,34 +447,26 @@ def main():
     objects = args.build.resolve() / "objects"
     shutil.rmtree(objects, ignore_errors=True)
     top_keys = [key for key in warm_benches if key[0] == "ytd_tb_top"]
-    top_runs = [run for run in runs if all(builds[check.split(":")[0]][0] == "ytd_tb_top" for check in run[1])]
-    unit_runs = [run for run in runs if run not in top_runs]
     proof_checks = [("proof", row["id"], row, check, None) for row, check in proofs]
     proof_checks += [("control", identifier, table[identifier], check, expected)
                      for identifier, (check, expected) in controls]
-    long_checks = [item for item in proof_checks if item[3].startswith("equivalence:")]
-    short_checks = [item for item in proof_checks if not item[3].startswith("equivalence:")]
+    build_jobs = max(2, args.jobs // 2)
 
-    with ThreadPoolExecutor(args.jobs) as pool:
-        def submit_build(key):
-            return pool.submit(warm_up, warm_benches[key], args.timeout, args.build.resolve())
-
-        def submit_check(item):
+    jobs = JobQueue(args.jobs)
+    try:
+        warm = {key: jobs.submit(0 if key in top_keys else 3, warm_up, warm_benches[key], args.timeout,
+                                 args.build.resolve(), build_jobs) for key in warm_benches}
+        check_futures = []
+        for item in proof_checks:
             folder = proof_build if item[0] == "proof" else control_build
-            return item, pool.submit(prove.check_one, item[2], item[3], args.checker, folder, args.proof_timeout)
-
-        def submit_run(run):
-            row, row_checks = run
-            return row, pool.submit(run_one, row, row_checks, args.timeout, builds, args.build.resolve(), warm)
-
-        warm = {key: submit_build(key) for key in top_keys}
-        check_futures = [submit_check(item) for item in long_checks]
-        run_futures = [submit_run(run) for run in top_runs]
-        warm.update({key: submit_build(key) for key in warm_benches if key not in top_keys})
-        check_futures += [submit_check(item) for item in short_checks]
-        run_futures += [submit_run(run) for run in unit_runs]
-        order = {row["id"]: index for index, (row, _checks) in enumerate(runs)}
-        run_futures.sort(key=lambda item: order[item[0]["id"]])
+            check_futures.append((item, jobs.submit(2, prove.check_one, item[2], item[3], args.checker, folder,
+                                                    args.proof_timeout)))
+        run_futures = []
+        for row, row_checks in runs:
+            keys = {builds[check.split(":")[0]] for check in row_checks}
+            priority = 1 if any(key in top_keys for key in keys) else 4
+            run_futures.append((row, jobs.after([warm[key] for key in keys], priority, run_one, row, row_checks,
+                                                args.timeout, builds, args.build.resolve())))
 
         for key, future in warm.items():
             built, seconds = future.result()
@@ -456,6 +504,8 @@ def main():
                               if resolution else "", answer_result=answer[0] if answer else "",
                               answer_reason=answer[1] if answer else "", verdict=verdict, rtl=version,
                               seconds=outcome["seconds"], settled=settled))
+    finally:
+        jobs.close()
 
     write_results(args.results, lines)
 
