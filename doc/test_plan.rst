@@ -304,13 +304,97 @@ it at its first read with a decided tile.
        further tiles are dropped in ``DROP_CLASS_LIMIT`` while tiles of
        classes 1 to 3 are admitted, dispatched and written from all four
        ports. Then class 0 is served.
-   * - ``test_top.py::test_deadlines``
-     - the deadline target at 85 % load. Twelve bursts each bring a frame
+   * - ``test_top.py::test_deadlines``, ``test_deadlines_seed2``,
+       ``test_deadlines_seed3``
+     - the deadline target at 85 % load on three fixed seeds of the traffic
+       and the accelerator models. Twelve bursts each bring a frame
        of two loose streams (budget 6,000 cycles) and then of two tight
        streams (2,400) on the same models, so tiles queue. Every miss and
        the on-time fraction are printed, and the test fails below 99 %. The
        same arrivals are replayed in the model, and the test also fails when
-       admission order would reach 99 %, or least slack would not
+       admission order would reach 99 %, or least slack would not. Every
+       scheduler decision is checked against the legal set (Deadline
+       target below)
+
+Deadline target
+~~~~~~~~~~~~~~~
+
+The deadline tests follow the scheduler from the end of the reset. Every
+cycle they read the head file, the commit bus, the accelerator status, the
+frame closes and ``now`` inside the fabric, through the interface instances
+between the units (``head_file``, ``commit``, ``acc_status``, ``status`` and
+``cfg`` of the top level). The legal set of the scheduler bench
+(``dv/unit/sched/sched_model.py``) runs turn by turn on these inputs. Every
+commit must be one of the outcomes that the interface specification allows
+for the decision that ends there, and a decision outside that set fails the
+test as a design fault. The legal set then carries on from the fabric's
+choice, so that later decisions are judged on their own.
+
+For every miss the test takes the decisions whose view comes after the
+tile's ready time (the cycle in which its last beat was taken at ingress)
+and whose commit comes no later than its latest start. It prints for each
+miss how many of those decisions left it out and why, and whether one of
+them was outside the legal set. The reasons are:
+
+- behind a tile of its stream. Only the head of a ready list is considered,
+  so the tile waited in the queue of its own stream.
+- not eligible on the accelerator, or two heads of its class with less
+  slack.
+- another class served, under the deficit round robin.
+- the winner of its class had less slack, or the winner was gone at its
+  checks and the runner-up was taken.
+- the decision of its class ended without a dispatch (cell credits, a lost
+  turn, a drop on the bus, or winner and runner-up gone).
+- committed before its latest start, then presented after it because the
+  dispatch queue of the accelerator was still sending.
+- no decision at all, because no accelerator could take a turn.
+
+A miss is allowed by the specification when none of those decisions left
+the legal set, and is otherwise reported as a design fault.
+
+On the three seeds, in one run of each test on Verilator (``dv/run.py
+--bench top --test ...``, the same runs as in ``make test``):
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - On time
+     - Misses
+     - Admission order replayed
+     - Decisions followed
+   * - ``test_deadlines``
+     - 99.22 % (1,524 of 1,536)
+     - 12, all of stream 27
+     - 84.11 %
+     - 10,570
+   * - ``test_deadlines_seed2``
+     - 99.74 % (1,532 of 1,536)
+     - 4, three of stream 27 and one of stream 26
+     - 86.85 %
+     - 10,703
+   * - ``test_deadlines_seed3``
+     - 99.35 % (1,526 of 1,536)
+     - 10, all of stream 27
+     - 86.46 %
+     - 10,557
+
+Least slack replayed reaches 100 % on all three. Every dispatch (1,536 per
+test) was inside the legal set, and every miss is allowed by the
+specification. Of the 26 misses, 20 were behind a tile of their own stream
+until after their latest start. Five were committed one to six cycles
+before their latest start and presented 4 to 53 cycles after their commit,
+behind the tile that the accelerator was still sending. One (seed 2,
+stream 26) saw no decision at all between its ready time and its latest
+start, because no accelerator could take a turn. The misses fall on
+stream 27 because streams 26 and 27 carry the same deadlines and a tie
+goes to the lower stream. The replay in the model takes any queued tile
+and not only the heads, and has no decision pipeline, which is why it
+meets every deadline on the same arrivals.
+
+Each check was shown to fail on a copy of the testbench: with the deadline
+of every stream 26 head read 3,000 cycles late, the first test stopped on
+decisions outside the legal set.
 
 Corner cases (``test_corners.py``) are the five of the requirements and the
 review cases that need the whole fabric.
@@ -1082,9 +1166,10 @@ Survivors of a row's own test were given directed tests in their own benches:
 Known issues
 ------------
 
-- ``test_deadlines`` meets 99 % by a small margin, with misses on the slow
-  accelerators that the least-slack replay does not have. The cause is not
-  settled.
+- The deadline tests meet 99 % by a small margin on each of their three
+  seeds (99.22 % at the least). Every miss is allowed by the
+  specification, most of them because only the head of a ready list is
+  considered.
 - The interface specification gives no cycle by which a counter shows an
   event at the ports (W2), so the tests compare counters only after the
   traffic of a case has settled.
