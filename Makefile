@@ -55,15 +55,16 @@ SIM_BENCHES := top faults cbqm writer
 SIM_TESTS := reset|first_cycle
 
 # JOB COUNTS
-# From the core count. TEST_JOBS benches run at once, each with BENCH_JOBS
-# tests at once, and a simulator build compiles BUILD_JOBS files at once. The
-# top level's build is on the critical path of the test run, because seven
-# benches wait for it, so it gets half the cores while the unit benches build
-# beside it.
+# From the core count. TEST_JOBS benches run at once, and BENCH_JOBS
+# simulators run at once over all the Verilator benches together, so that the
+# top bench, whose tests take longest, gets every core once the others are
+# done. A simulator build compiles BUILD_JOBS files at once. The top level's
+# build is on the critical path, because seven benches wait for it, so it
+# gets half the cores while the unit benches build beside it.
 CORES := $(shell nproc)
 HALF_CORES := $(shell n=$$(nproc); echo $$(( n > 3 ? n / 2 : 2 )))
 TEST_JOBS ?= $(CORES)
-BENCH_JOBS ?= 2
+BENCH_JOBS ?= $(CORES)
 BUILD_JOBS ?= $(HALF_CORES)
 
 test: venv
@@ -78,7 +79,7 @@ test-sim: $(SIM_BENCHES:%=sim-%)
 
 verilator-%: venv
 	$(PYTHON) dv/run.py --build $(BUILD)/test/verilator --bench $* --jobs $(BENCH_JOBS) --build-jobs $(BUILD_JOBS) \
-	  --coverage --share
+	  --slots $(BENCH_JOBS) --coverage --share
 
 sim-%: venv
 	$(call sim_bench,$(shell awk '$$1 == "$*"' dv/benches.txt))
@@ -122,6 +123,12 @@ formal:
 # or waived, with at most two waivers, and fails at once when a row's line is
 # gone from the RTL.
 MUTANT_JOBS ?= $(CORES)
+
+# The equivalence checker's wall-clock budget of one proof, in seconds. The
+# proof of row 20 ran out of 900 s at eight jobs on a shared machine, and
+# 1,500 s still leaves time for synthesis inside the proof's own limit of 1,800 s.
+MUTANT_EQUIV_BUDGET ?= 1500
+mutants mutants-ci mutants-prove: export EQUIV_BUDGET = $(MUTANT_EQUIV_BUDGET)
 
 mutants: venv
 	$(PYTHON) dv/mutants/run.py --checker "$(MUTANT_EQUIV)" --jobs $(MUTANT_JOBS)

@@ -7,6 +7,7 @@ import multiprocessing
 import os
 import re
 import sys
+import time
 import traceback
 import xml.etree.ElementTree as ElementTree
 from pathlib import Path
@@ -96,9 +97,34 @@ def merge_results(names, parts, results):
 BENCH_SETTINGS = {}
 
 
+def take_slot(folder, count):
+    """One of count lock files shared by every run of the build folder, held while a simulator runs.
+
+    The lock goes with the process, so a crashed run never keeps its slot."""
+    folder.mkdir(parents=True, exist_ok=True)
+    while True:
+        for index in range(count):
+            handle = (folder / f"{index}.lock").open("w")
+            try:
+                fcntl.flock(handle, fcntl.LOCK_EX | fcntl.LOCK_NB)
+                return handle
+            except BlockingIOError:
+                handle.close()
+        time.sleep(0.5)
+
+
 def run_one(name, part):
     """One test in a simulator of its own, with the bench settings of the forking process."""
     settings = BENCH_SETTINGS
+    slot = take_slot(settings["slot_folder"], settings["slots"]) if settings["slots"] else None
+    try:
+        return run_test(name, part, settings)
+    finally:
+        if slot:
+            slot.close()
+
+
+def run_test(name, part, settings):
     plusargs = ["+verilator+rand+reset+2", f"+verilator+seed+{settings['seed']}"]
     if settings["coverage"]:
         # Tests of a bench run side by side, so each writes a data file of its own
@@ -136,7 +162,7 @@ def shared_build(build, toplevel, sources, build_args):
 
 
 def run_bench(bench, build, testcase, seed, waves, design_list=DESIGN_LIST, reuse=False, jobs=1, coverage=False,
-              share=False, object_cache=None, build_only=False):
+              share=False, object_cache=None, build_only=False, slots=0):
     name, toplevel, module, python_dir, extra = bench
     folder = build / name
     folder.mkdir(parents=True, exist_ok=True)
@@ -208,7 +234,8 @@ def run_bench(bench, build, testcase, seed, waves, design_list=DESIGN_LIST, reus
 
         # Tests run in forked workers, each with its own copy of the runner
         BENCH_SETTINGS.update(runner=runner, module=module, toplevel=toplevel, folder=folder, seed=seed,
-                              waves=waves, coverage=coverage, build_dir=build_dir)
+                              waves=waves, coverage=coverage, build_dir=build_dir, slots=slots,
+                              slot_folder=build / "slots")
         context = multiprocessing.get_context("fork")
         with context.Pool(max(1, min(jobs, len(names)))) as pool:
             codes = pool.starmap(run_one, zip(names, parts))
@@ -255,6 +282,8 @@ def main():
     parser.add_argument("--build-jobs", type=int, default=2, help="C++ compile jobs of a build")
     parser.add_argument("--object-cache", type=Path, help="folder of compiled objects shared between builds")
     parser.add_argument("--build-only", action="store_true", help="build the benches and run no test")
+    parser.add_argument("--slots", type=int, default=0,
+                        help="simulators at once over every run that shares the build folder, no limit when 0")
     args = parser.parse_args()
     cocotb_tools.runner.MAX_PARALLEL_BUILD_JOBS = args.build_jobs
 
@@ -267,7 +296,7 @@ def main():
     for bench in selected:
         code = run_bench(bench, args.build.resolve(), args.test, args.seed, args.waves, args.design.resolve(),
                          args.reuse, args.jobs, args.coverage, args.share,
-                         args.object_cache.resolve() if args.object_cache else None, args.build_only)
+                         args.object_cache.resolve() if args.object_cache else None, args.build_only, args.slots)
         print(f"{bench[0]}: exit {code}")
         failures += code != 0
     return 1 if failures else 0
