@@ -1163,6 +1163,88 @@ Survivors of a row's own test were given directed tests in their own benches:
      - every tag held at once, twice, with the results kept back, then new
        tiles once they end
 
+Continuous integration
+----------------------
+
+``.ci/run`` installs the packages of the build on a clean checkout, with an
+empty HOME, and runs ``make lint elab test coverage formal mutants`` one
+target after another, printing the core count and the time of each target.
+It must finish within half an hour on an 8-core machine.
+
+The job counts of the Makefile follow the core count (``nproc``) and can be
+set on the command line:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Variable
+     - Default
+     - Sets
+   * - ``TEST_JOBS``
+     - cores
+     - benches started at once by ``make test``
+   * - ``BENCH_JOBS``
+     - cores
+     - Verilator simulators at once, over all the benches of the run
+       together (lock files in the build folder)
+   * - ``BUILD_JOBS``
+     - half the cores, at least 2
+     - C++ compile jobs of one simulator build
+   * - ``FORMAL_JOBS``
+     - cores
+     - proofs of ``make formal`` at once
+   * - ``MUTANT_JOBS``
+     - cores
+     - mutant runs, builds and proofs of ``make mutants`` at once
+
+The top level's build is the critical path of ``make test``, because seven
+benches wait for it, and the top bench's tests take longest. The limit on
+simulators is shared by all the benches, so that the top bench gets every
+core once the unit benches are done.
+
+``make mutants`` builds each toplevel once from the unmutated RTL and
+queues a row only once the builds of its benches have ended, so that no row
+holds a job while it waits. The queue takes the top-level build first, then
+the top-level rows, the proofs and controls, the other builds and the unit
+rows. A row's build takes every object from the object cache
+(``dv/object_cache.py``) except those of the C++ files that the mutation
+changed. Row 1 recompiled one of the 96 objects of the top level. The
+equivalence checker has 1,500 s per proof in this target, because the
+proof of row 20 ran out of its default 900 s at eight jobs on a shared
+machine.
+
+Measured one target at a time on a shared 8-core machine at the default
+job counts, with a load average between 18 and 42, our runs included:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Target
+     - Wall time
+     - CPU time (user and system)
+     - Peak memory of the run
+   * - ``make mutants`` (8 jobs, failed on row 20, Known issues)
+     - 18 min 5 s
+     - 45 min 50 s
+     - 8.6 GB
+   * - ``make test`` (134 tests passed)
+     - 41 min 31 s
+     - 46 min 3 s
+     - 3.7 GB
+   * - ``make formal`` (8 jobs)
+     - 1 min 19 s, 37 properties held
+     - 2 min 21 s
+     - not sampled, largest process 0.6 GB
+
+Both long runs got little more than one to two and a half cores on
+average, so their wall times say little about a machine of our own. There
+the CPU time divided by the cores bounds the wall time from below: about
+12 minutes for the three targets on 8 cores and 47 minutes on 2 cores. The
+longest proofs took 305 s (row 20), 204 s (control 12) and 127 s (row 23) of
+CPU time each when run alone, and they start first. The whole of
+``.ci/run`` was not run at these job counts. The peak memory is the sum of
+the resident sizes of every process of the run, sampled every 3 s.
+
 Known issues
 ------------
 
@@ -1178,8 +1260,13 @@ Known issues
   for a drop. A drop that reads its head a few cycles off is not caught.
 - The simulator runs only the reset tests of four benches in ``make test``
   (Simulators above), so the other tests have no second simulator in CI.
-- ``make mutants`` runs in CI and takes longer than the rest of the CI run
-  together, so CI takes more than the half hour aimed at.
+- The CI time on an 8-core machine of its own is estimated from CPU time
+  (Continuous integration above). The runs here were on a machine shared
+  with other work, where the wall time says little.
+- In the ``make mutants`` run at eight jobs the proof of row 20 ran out of
+  the equivalence checker's 900 s budget, and the target failed on it. That
+  proof passed alone in 6 min 54 s (305 s of CPU time), and the target now
+  gives the checker 1,500 s. The whole target was not run again with it.
 - Mutant rows 31 and 36 are waived, not proved. The induction of row 36 was
   started and stopped unfinished, because ``write_q`` gates every register
   write and the whole register file lies in its fan-out.
