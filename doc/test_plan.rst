@@ -1213,8 +1213,9 @@ equivalence checker has 1,500 s per proof in this target, because the
 proof of row 20 ran out of its default 900 s at eight jobs on a shared
 machine.
 
-Measured one target at a time on a shared 8-core machine at the default
-job counts, with a load average between 18 and 42, our runs included:
+Measured on a shared 8-core machine at the default job counts, with a load
+average between 18 and 42, our runs included. ``make formal`` and the three
+proofs named below ran beside ``make test``.
 
 .. list-table::
    :header-rows: 1
