@@ -307,13 +307,97 @@ it at its first read with a decided tile.
        further tiles are dropped in ``DROP_CLASS_LIMIT`` while tiles of
        classes 1 to 3 are admitted, dispatched and written from all four
        ports. Then class 0 is served.
-   * - ``test_top.py::test_deadlines``
-     - the deadline target at 85 % load. Twelve bursts each bring a frame
+   * - ``test_top.py::test_deadlines``, ``test_deadlines_seed2``,
+       ``test_deadlines_seed3``
+     - the deadline target at 85 % load on three fixed seeds of the traffic
+       and the accelerator models. Twelve bursts each bring a frame
        of two loose streams (budget 6,000 cycles) and then of two tight
        streams (2,400) on the same models, so tiles queue. Every miss and
        the on-time fraction are printed, and the test fails below 99 %. The
        same arrivals are replayed in the model, and the test also fails when
-       admission order would reach 99 %, or least slack would not
+       admission order would reach 99 %, or least slack would not. Every
+       scheduler decision is checked against the legal set (Deadline
+       target below)
+
+Deadline target
+~~~~~~~~~~~~~~~
+
+The deadline tests follow the scheduler from the end of the reset. Every
+cycle they read the head file, the commit bus, the accelerator status, the
+frame closes and ``now`` inside the fabric, through the interface instances
+between the units (``head_file``, ``commit``, ``acc_status``, ``status`` and
+``cfg`` of the top level). The legal set of the scheduler bench
+(``dv/unit/sched/sched_model.py``) runs turn by turn on these inputs. Every
+commit must be one of the outcomes that the interface specification allows
+for the decision that ends there, and a decision outside that set fails the
+test as a design fault. The legal set then carries on from the fabric's
+choice, so that later decisions are judged on their own.
+
+For every miss the test takes the decisions whose view comes after the
+tile's ready time (the cycle in which its last beat was taken at ingress)
+and whose commit comes no later than its latest start. It prints for each
+miss how many of those decisions left it out and why, and whether one of
+them was outside the legal set. The reasons are:
+
+- behind a tile of its stream. Only the head of a ready list is considered,
+  so the tile waited in the queue of its own stream.
+- not eligible on the accelerator, or two heads of its class with less
+  slack.
+- another class served, under the deficit round robin.
+- the winner of its class had less slack, or the winner was gone at its
+  checks and the runner-up was taken.
+- the decision of its class ended without a dispatch (cell credits, a lost
+  turn, a drop on the bus, or winner and runner-up gone).
+- committed before its latest start, then presented after it because the
+  dispatch queue of the accelerator was still sending.
+- no decision at all, because no accelerator could take a turn.
+
+A miss is allowed by the specification when none of those decisions left
+the legal set, and is otherwise reported as a design fault.
+
+On the three seeds, in one run of each test on Verilator (``dv/run.py
+--bench top --test ...``, the same runs as in ``make test``):
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - On time
+     - Misses
+     - Admission order replayed
+     - Decisions followed
+   * - ``test_deadlines``
+     - 99.22 % (1,524 of 1,536)
+     - 12, all of stream 27
+     - 84.11 %
+     - 10,570
+   * - ``test_deadlines_seed2``
+     - 99.74 % (1,532 of 1,536)
+     - 4, three of stream 27 and one of stream 26
+     - 86.85 %
+     - 10,703
+   * - ``test_deadlines_seed3``
+     - 99.35 % (1,526 of 1,536)
+     - 10, all of stream 27
+     - 86.46 %
+     - 10,557
+
+Least slack replayed reaches 100 % on all three. Every dispatch (1,536 per
+test) was inside the legal set, and every miss is allowed by the
+specification. Of the 26 misses, 20 were behind a tile of their own stream
+until after their latest start. Five were committed one to six cycles
+before their latest start and presented 4 to 53 cycles after their commit,
+behind the tile that the accelerator was still sending. One (seed 2,
+stream 26) saw no decision at all between its ready time and its latest
+start, because no accelerator could take a turn. The misses fall on
+stream 27 because streams 26 and 27 carry the same deadlines and a tie
+goes to the lower stream. The replay in the model takes any queued tile
+and not only the heads, and has no decision pipeline, which is why it
+meets every deadline on the same arrivals.
+
+Each check was shown to fail on a copy of the testbench: with the deadline
+of every stream 26 head read 3,000 cycles late, the first test stopped on
+decisions outside the legal set.
 
 Corner cases (``test_corners.py``) are the five of the requirements and the
 review cases that need the whole fabric.
@@ -1327,12 +1411,96 @@ Survivors of a row's own test were given directed tests in their own benches:
      - every tag held at once, twice, with the results kept back, then new
        tiles once they end
 
+Continuous integration
+----------------------
+
+``.ci/run`` installs the packages of the build on a clean checkout, with an
+empty HOME, and runs ``make lint elab test coverage formal mutants`` one
+target after another, printing the core count and the time of each target.
+It must finish within half an hour on an 8-core machine.
+
+The job counts of the Makefile follow the core count (``nproc``) and can be
+set on the command line:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Variable
+     - Default
+     - Sets
+   * - ``TEST_JOBS``
+     - cores
+     - benches started at once by ``make test``
+   * - ``BENCH_JOBS``
+     - cores
+     - Verilator simulators at once, over all the benches of the run
+       together (lock files in the build folder)
+   * - ``BUILD_JOBS``
+     - half the cores, at least 2
+     - C++ compile jobs of one simulator build
+   * - ``FORMAL_JOBS``
+     - cores
+     - proofs of ``make formal`` at once
+   * - ``MUTANT_JOBS``
+     - cores
+     - mutant runs, builds and proofs of ``make mutants`` at once
+
+The top level's build is the critical path of ``make test``, because seven
+benches wait for it, and the top bench's tests take longest. The limit on
+simulators is shared by all the benches, so that the top bench gets every
+core once the unit benches are done.
+
+``make mutants`` builds each toplevel once from the unmutated RTL and
+queues a row only once the builds of its benches have ended, so that no row
+holds a job while it waits. The queue takes the top-level build first, then
+the top-level rows, the proofs and controls, the other builds and the unit
+rows. A row's build takes every object from the object cache
+(``dv/object_cache.py``) except those of the C++ files that the mutation
+changed. Row 1 recompiled one of the 96 objects of the top level. The
+equivalence checker has 1,500 s per proof in this target, because the
+proof of row 20 ran out of its default 900 s at eight jobs on a shared
+machine.
+
+Measured on a shared 8-core machine at the default job counts, with a load
+average between 18 and 42, our runs included. ``make formal`` and the three
+proofs named below ran beside ``make test``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Target
+     - Wall time
+     - CPU time (user and system)
+     - Peak memory of the run
+   * - ``make mutants`` (8 jobs, failed on row 20, Known issues)
+     - 18 min 5 s
+     - 45 min 50 s
+     - 8.6 GB
+   * - ``make test`` (134 tests passed)
+     - 41 min 31 s
+     - 46 min 3 s
+     - 3.7 GB
+   * - ``make formal`` (8 jobs)
+     - 1 min 19 s, 37 properties held
+     - 2 min 21 s
+     - not sampled, largest process 0.6 GB
+
+Both long runs got little more than one to two and a half cores on
+average, so their wall times say little about a machine of our own. There
+the CPU time divided by the cores bounds the wall time from below: about
+12 minutes for the three targets on 8 cores and 47 minutes on 2 cores. The
+longest proofs took 305 s (row 20), 204 s (control 12) and 127 s (row 23) of
+CPU time each when run alone, and they start first. The whole of
+``.ci/run`` was not run at these job counts. The peak memory is the sum of
+the resident sizes of every process of the run, sampled every 3 s.
+
 Known issues
 ------------
 
-- ``test_deadlines`` meets 99 % by a small margin, with misses on the slow
-  accelerators that the least-slack replay does not have. The cause is not
-  settled.
+- The deadline tests meet 99 % by a small margin on each of their three
+  seeds (99.22 % at the least). Every miss is allowed by the
+  specification, most of them because only the head of a ready list is
+  considered.
 - ``test_rules.py::test_results_cut_by_flush`` fails. A tile of a frame
   closed by its deadline is held on accelerator 0, its result is presented
   and stalls after two rows, and ``acc_error`` is raised during the stall.
@@ -1348,8 +1516,13 @@ Known issues
   commit finds its tag changed, so no stimulus for it was found.
 - The simulator runs only the reset tests of four benches in ``make test``
   (Simulators above), so the other tests have no second simulator in CI.
-- ``make mutants`` runs in CI and takes longer than the rest of the CI run
-  together, so CI takes more than the half hour aimed at.
+- The CI time on an 8-core machine of its own is estimated from CPU time
+  (Continuous integration above). The runs here were on a machine shared
+  with other work, where the wall time says little.
+- In the ``make mutants`` run at eight jobs the proof of row 20 ran out of
+  the equivalence checker's 900 s budget, and the target failed on it. That
+  proof passed alone in 6 min 54 s (305 s of CPU time), and the target now
+  gives the checker 1,500 s. The whole target was not run again with it.
 - Mutant rows 31 and 36 are waived, not proved. The induction of row 36 was
   started and stopped unfinished, because ``write_q`` gates every register
   write and the whole register file lies in its fan-out.
