@@ -29,6 +29,8 @@ rtl/unit/ytd_queue_manager_ready_lists.sv
 rtl/unit/ytd_queue_manager.sv
 rtl/unit/ytd_tile_tracker_pool.sv
 rtl/unit/ytd_tile_tracker_admit.sv
+rtl/unit/ytd_tile_tracker_state_pkg.sv
+rtl/unit/ytd_tile_tracker_state_requests.sv
 rtl/unit/ytd_tile_tracker_state.sv
 rtl/unit/ytd_tile_tracker_slots.sv
 rtl/unit/ytd_tile_tracker_timer.sv

@@ -1,6 +1,7 @@
 // Tag state with one write port, every transition a compare-and-set on state and generation.
 module ytd_tile_tracker_state
   import ytd_pkg::*;
+  import ytd_tile_tracker_state_pkg::*;
 (
     input logic clk,
     input logic rst_n,
@@ -75,19 +76,6 @@ module ytd_tile_tracker_state
     output logic                     count_timeout
 );
 
-  typedef enum logic [3:0] {
-    EVENT_COMMIT,
-    EVENT_DROP,
-    EVENT_GRANT,
-    EVENT_CHECK,
-    EVENT_END,
-    EVENT_FLUSH,
-    EVENT_ADMIT_END,
-    EVENT_SENT,
-    EVENT_DISCARD,
-    EVENT_TIMEOUT
-  } event_e;
-
   typedef struct packed {
     tag_state_e state;
     gen_t gen;
@@ -97,239 +85,8 @@ module ytd_tile_tracker_state
   } record_t;
 
   localparam int unsigned RECORD_W = $bits(record_t);
-  localparam int unsigned GRANT_DEPTH = 4;
-  localparam int unsigned GRANT_POINTER_W = 2;
 
-  // Requesters after the commit and grant queue, served round robin
-  localparam int unsigned REQ_CHECK = 0;
-  localparam int unsigned REQ_END = 1;
-  localparam int unsigned REQ_FLUSH = 2;
-  localparam int unsigned REQ_ADMIT = 3;
-  localparam int unsigned REQ_SENT = REQ_ADMIT + NUM_PORTS;
-  localparam int unsigned REQ_DISCARD = REQ_SENT + NUM_ACCS;
-  localparam int unsigned REQ_TIMEOUT = REQ_DISCARD + NUM_ACCS;
-  localparam int unsigned NUM_REQS = REQ_TIMEOUT + NUM_ACCS;
-  localparam int unsigned REQ_W = $clog2(NUM_REQS);
-  localparam int unsigned REQ_SPAN = 2 ** REQ_W;  // requester slots, unused ones never request
-
-  // GRANT QUEUE
-  tag_id_t grant_queue_tag[GRANT_DEPTH];
-  class_t grant_queue_class[GRANT_DEPTH];
-  logic [GRANT_POINTER_W-1:0] grant_write_pointer;
-  logic [GRANT_POINTER_W-1:0] grant_read_pointer;
-  logic [2:0] grant_count;
-  logic grant_pop;
-
-  assign grant_backlog = grant_count;
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      grant_write_pointer <= '0;
-      grant_read_pointer <= '0;
-      grant_count <= '0;
-    end else begin
-      if (grant_valid) begin
-        grant_write_pointer <= grant_write_pointer + 1'b1;
-      end
-      if (grant_pop) begin
-        grant_read_pointer <= grant_read_pointer + 1'b1;
-      end
-      grant_count <= grant_count + 3'(grant_valid) - 3'(grant_pop);
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (grant_valid) begin
-      grant_queue_tag[grant_write_pointer]   <= grant_tag_id;
-      grant_queue_class[grant_write_pointer] <= grant_class;
-    end
-  end
-
-  // CHECK BUFFER
-  // Result checks wait in a queue of two, whose ready is a register. The writer's result port
-  // takes a header in the cycle its check is accepted, so a ready from the arbiter would run from
-  // the round robin pointer to res_tready in one cycle.
-  localparam int unsigned CHECK_DEPTH = 2;
-
-  logic check_push;
-  logic check_pop;
-  logic check_head;
-  logic check_tail;
-  logic [1:0] check_count;
-  logic check_pending;
-  tag_id_t check_queue_tag_id[CHECK_DEPTH];
-  acc_t check_queue_acc[CHECK_DEPTH];
-  tag_id_t check_head_tag_id;
-  acc_t check_head_acc;
-
-  assign check_ready = check_count != 2'(CHECK_DEPTH);
-  assign check_push = check_valid && check_ready;
-  assign check_pending = check_count != '0;
-  assign check_head_tag_id = check_queue_tag_id[check_head];
-  assign check_head_acc = check_queue_acc[check_head];
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      check_head  <= 1'b0;
-      check_tail  <= 1'b0;
-      check_count <= '0;
-    end else begin
-      check_count <= check_count + 2'(check_push) - 2'(check_pop);
-      if (check_push) begin
-        check_tail <= !check_tail;
-      end
-      if (check_pop) begin
-        check_head <= !check_head;
-      end
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (check_push) begin
-      check_queue_tag_id[check_tail] <= check_tag_id;
-      check_queue_acc[check_tail] <= check_acc;
-    end
-  end
-
-  // ARBITRATION
-  // Commits cannot wait and always take the port. Every other requester is chosen one cycle
-  // ahead into a registered turn, so that no ready and no event field waits on a round robin in
-  // the cycle it is used. A turn that meets a commit is held. Timeouts go first, round robin over
-  // the accelerators, then flush reports, then the rest round robin. Grants and the rest take
-  // turns, so each gets at least one in two cycles without a commit. The requester served in a
-  // cycle is not chosen for the next one, because its next request is not known yet.
-  logic [REQ_SPAN-1:0] request;
-  logic [REQ_SPAN-1:0] candidate;
-  logic [REQ_SPAN-1:0] normal_candidate;
-  logic [REQ_SPAN-1:0] served;
-  logic [REQ_W-1:0] pointer;
-  logic [ACC_W-1:0] timeout_pointer;
-  logic [REQ_W-1:0] normal_choice;
-  logic [ACC_W-1:0] timeout_choice;
-  logic any_normal;
-  logic any_timeout;
-  logic turn_valid;
-  logic [REQ_W-1:0] turn;
-  logic hold_turn;
-  logic others_served;
-  logic others_last;  // the last cycle without a commit served the rest, not a grant
-  logic others_last_next;
-  logic [2:0] grant_count_next;
-
-  always_comb begin
-    request = '0;
-    request[REQ_CHECK] = check_pending;
-    request[REQ_END] = end_valid;
-    request[REQ_FLUSH] = flush_valid;
-    for (int port = 0; port < NUM_PORTS; port++) begin
-      request[REQ_ADMIT+port] = admit_end_valid[port];
-    end
-    for (int acc = 0; acc < NUM_ACCS; acc++) begin
-      request[REQ_SENT+acc] = sent_valid[acc];
-      request[REQ_DISCARD+acc] = discard_valid[acc];
-      request[REQ_TIMEOUT+acc] = timeout_valid[acc];
-    end
-  end
-
-  assign others_served = !commit_valid && turn_valid && request[turn];
-  assign grant_pop = !commit_valid && !others_served && (grant_count != '0);
-  assign hold_turn = turn_valid && !others_served && request[turn];
-
-  // A flush report waits while a queued check names its accelerator, and the check takes the
-  // report's place in the order. Its header was taken before the flush started, so it must find
-  // the tile still held and not ended missing by the report.
-  logic check_blocks_flush;
-
-  assign check_blocks_flush = ((check_count != '0) && !check_pop
-      && (check_queue_acc[check_head] == flush_acc))
-      || ((check_count == 2'(CHECK_DEPTH)) && (check_queue_acc[!check_head] == flush_acc));
-
-  always_comb begin
-    candidate = request;
-    if (others_served) begin
-      candidate[turn] = 1'b0;
-    end
-    if (check_blocks_flush) begin
-      candidate[REQ_FLUSH] = 1'b0;
-    end
-    normal_candidate = candidate;
-    normal_candidate[REQ_FLUSH] = 1'b0;
-    normal_candidate[REQ_TIMEOUT+:NUM_ACCS] = '0;
-  end
-
-  always_comb begin
-    normal_choice = '0;
-    any_normal = 1'b0;
-    for (int offset = REQ_SPAN - 1; offset >= 0; offset--) begin
-      logic [REQ_W-1:0] index;
-      index = pointer + REQ_W'(offset);
-      if (normal_candidate[index]) begin
-        normal_choice = index;
-        any_normal = 1'b1;
-      end
-    end
-  end
-
-  always_comb begin
-    timeout_choice = '0;
-    any_timeout = 1'b0;
-    for (int offset = NUM_ACCS - 1; offset >= 0; offset--) begin
-      logic [ACC_W-1:0] acc;
-      acc = timeout_pointer + ACC_W'(offset);
-      if (candidate[REQ_TIMEOUT+32'(acc)]) begin
-        timeout_choice = acc;
-        any_timeout = 1'b1;
-      end
-    end
-  end
-
-  assign grant_count_next = grant_count + 3'(grant_valid) - 3'(grant_pop);
-  assign others_last_next = others_served || (others_last && !grant_pop);
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      turn_valid <= 1'b0;
-      turn <= '0;
-      pointer <= '0;
-      timeout_pointer <= '0;
-      others_last <= 1'b0;
-    end else begin
-      others_last <= others_last_next;
-      if (!hold_turn) begin
-        turn_valid <= 1'b0;
-        if (any_timeout) begin
-          turn_valid <= 1'b1;
-          turn <= REQ_W'(REQ_TIMEOUT) + REQ_W'(timeout_choice);
-          timeout_pointer <= timeout_choice + 1'b1;
-        end else if (candidate[REQ_FLUSH]) begin
-          turn_valid <= 1'b1;
-          turn <= REQ_W'(REQ_FLUSH);
-        end else if (flush_valid && check_blocks_flush && candidate[REQ_CHECK]) begin
-          turn_valid <= 1'b1;
-          turn <= REQ_W'(REQ_CHECK);
-        end else if (any_normal && (grant_count_next == '0 || !others_last_next)) begin
-          turn_valid <= 1'b1;
-          turn <= normal_choice;
-          pointer <= normal_choice + 1'b1;
-        end
-      end
-    end
-  end
-
-  always_comb begin
-    served = '0;
-    served[turn] = others_served;
-  end
-
-  assign check_pop = served[REQ_CHECK];
-  assign end_ready = served[REQ_END];
-  assign flush_ready = served[REQ_FLUSH];
-  assign admit_end_ready = served[REQ_ADMIT+:NUM_PORTS];
-  assign sent_ready = served[REQ_SENT+:NUM_ACCS];
-  assign discard_ready = served[REQ_DISCARD+:NUM_ACCS];
-  assign timeout_ready = served[REQ_TIMEOUT+:NUM_ACCS];
-
-  // EVENT SELECT
+  // REQUESTERS
   logic select_valid;
   event_e select_kind;
   tag_t select_tag;
@@ -338,65 +95,63 @@ module ytd_tile_tracker_state
   logic [JOB_SLOT_W-1:0] select_slot;
   class_t select_class;
   tag_end_e select_reason;
+  // Pops are observed by the bound checker and the timeout tests only
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic grant_pop;
+  logic check_pop;
+  /* verilator lint_on UNUSEDSIGNAL */
 
-  always_comb begin
-    select_valid = 1'b1;
-    select_kind = EVENT_CHECK;
-    select_tag = '0;
-    select_gen = '0;
-    select_acc = '0;
-    select_slot = '0;
-    select_class = '0;
-    select_reason = END_WRITTEN;
-    if (commit_valid) begin
-      select_kind = commit_drop ? EVENT_DROP : EVENT_COMMIT;
-      select_tag  = commit_tag;
-      select_acc  = commit_acc;
-      select_slot = commit_slot;
-    end else if (others_served) begin
-      if (32'(turn) == REQ_CHECK) begin
-        select_kind = EVENT_CHECK;
-        select_tag  = check_head_tag_id.tag;
-        select_gen  = check_head_tag_id.gen;
-        select_acc  = check_head_acc;
-      end else if (32'(turn) == REQ_END) begin
-        select_kind   = EVENT_END;
-        select_tag    = end_tag_id.tag;
-        select_gen    = end_tag_id.gen;
-        select_reason = end_reason;
-      end else if (32'(turn) == REQ_FLUSH) begin
-        select_kind = EVENT_FLUSH;
-        select_tag  = flush_tag;
-        select_acc  = flush_acc;
-        select_slot = flush_slot;
-      end else if (32'(turn) < REQ_SENT) begin
-        select_kind = EVENT_ADMIT_END;
-        select_tag  = admit_end_tag[PORT_W'(32'(turn)-REQ_ADMIT)];
-      end else if (32'(turn) < REQ_DISCARD) begin
-        select_kind = EVENT_SENT;
-        select_acc  = acc_t'(32'(turn) - REQ_SENT);
-        select_tag  = sent_tag[select_acc];
-        select_gen  = sent_gen[select_acc];
-      end else if (32'(turn) < REQ_TIMEOUT) begin
-        select_kind = EVENT_DISCARD;
-        select_acc  = acc_t'(32'(turn) - REQ_DISCARD);
-        select_tag  = discard_tag[select_acc];
-      end else begin
-        select_kind = EVENT_TIMEOUT;
-        select_acc  = acc_t'(32'(turn) - REQ_TIMEOUT);
-        select_tag  = timeout_tag[select_acc];
-        select_gen  = timeout_gen[select_acc];
-        select_slot = timeout_slot[select_acc];
-      end
-    end else if (grant_pop) begin
-      select_kind  = EVENT_GRANT;
-      select_tag   = grant_queue_tag[grant_read_pointer].tag;
-      select_gen   = grant_queue_tag[grant_read_pointer].gen;
-      select_class = grant_queue_class[grant_read_pointer];
-    end else begin
-      select_valid = 1'b0;
-    end
-  end
+  ytd_tile_tracker_state_requests u_requests (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .commit_valid   (commit_valid),
+      .commit_drop    (commit_drop),
+      .commit_acc     (commit_acc),
+      .commit_tag     (commit_tag),
+      .commit_slot    (commit_slot),
+      .grant_valid    (grant_valid),
+      .grant_tag_id   (grant_tag_id),
+      .grant_class    (grant_class),
+      .grant_backlog  (grant_backlog),
+      .check_valid    (check_valid),
+      .check_ready    (check_ready),
+      .check_tag_id   (check_tag_id),
+      .check_acc      (check_acc),
+      .end_valid      (end_valid),
+      .end_ready      (end_ready),
+      .end_tag_id     (end_tag_id),
+      .end_reason     (end_reason),
+      .flush_valid    (flush_valid),
+      .flush_ready    (flush_ready),
+      .flush_acc      (flush_acc),
+      .flush_slot     (flush_slot),
+      .flush_tag      (flush_tag),
+      .admit_end_valid(admit_end_valid),
+      .admit_end_ready(admit_end_ready),
+      .admit_end_tag  (admit_end_tag),
+      .sent_valid     (sent_valid),
+      .sent_ready     (sent_ready),
+      .sent_tag       (sent_tag),
+      .sent_gen       (sent_gen),
+      .discard_valid  (discard_valid),
+      .discard_ready  (discard_ready),
+      .discard_tag    (discard_tag),
+      .timeout_valid  (timeout_valid),
+      .timeout_ready  (timeout_ready),
+      .timeout_slot   (timeout_slot),
+      .timeout_tag    (timeout_tag),
+      .timeout_gen    (timeout_gen),
+      .select_valid   (select_valid),
+      .select_kind    (select_kind),
+      .select_tag     (select_tag),
+      .select_gen     (select_gen),
+      .select_acc     (select_acc),
+      .select_slot    (select_slot),
+      .select_class   (select_class),
+      .select_reason  (select_reason),
+      .grant_pop      (grant_pop),
+      .check_pop      (check_pop)
+  );
 
   // STAGE A, READ
   logic a_valid;
