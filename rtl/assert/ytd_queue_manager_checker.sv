@@ -30,6 +30,11 @@ module ytd_queue_manager_checker
     input logic [NUM_STREAMS-1:0] refill_busy,
     input logic append_valid,
     input tag_t append_tag,
+    input stream_t append_stream,
+    input logic link_write,
+    input tag_t [NUM_STREAMS-1:0] tail,
+    input logic land,
+    input stream_t land_stream,
     input logic refill_request,
     input stream_t refill_stream,
     input tag_t refill_from,
@@ -126,8 +131,12 @@ module ytd_queue_manager_checker
   end
 
   assert property (@(posedge clk) disable iff (!rst_n) refill_request |-> listed[refill_from])
-  else $error("stream %0d refill reads the link of tag %0d, which has left its list",
-              refill_stream, refill_from);
+  else
+    $error(
+        "stream %0d refill reads the link of tag %0d, which has left its list",
+        refill_stream,
+        refill_from
+    );
 
   for (genvar stream = 0; stream < NUM_STREAMS; stream++) begin : g_front
     assert property (@(posedge clk) disable iff (!rst_n)
@@ -136,6 +145,57 @@ module ytd_queue_manager_checker
         |-> refill_busy[stream] || (refill_request && (refill_stream == stream_t'(stream))))
     else $error("stream %0d dequeued its last cached entry before its link was read", stream);
   end
+
+  // APPEND STAGE
+  // An enqueue joins its list two cycles after it is taken, and the list may have changed in
+  // between. The append must act on the list as it stands in its own cycle.
+  logic append_dequeued;  // the append's stream is dequeued in the same cycle
+  logic append_landing;  // and a refill of it lands
+  logic [TAG_COUNT_W-1:0] append_count;
+
+  assign append_dequeued = commit_valid && (commit_stream == append_stream);
+  assign append_landing = land && (land_stream == append_stream);
+  assign append_count = list_count[append_stream];
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      append_valid && (append_count != '0) |-> link_write && (tail[append_stream] != append_tag))
+  else $error("stream %0d append of tag %0d did not link the old tail", append_stream, append_tag);
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      append_valid && (append_count == '0) |-> !link_write)
+  else
+    $error(
+        "stream %0d append of tag %0d linked a tail of an empty list", append_stream, append_tag
+    );
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rst_n && append_valid
+      && (append_count == TAG_COUNT_W'(append_dequeued))
+      |=> head[$past(
+      append_stream
+  )].valid && (head[$past(
+      append_stream
+  )].tag == $past(
+      append_tag
+  )))
+  else $error("append to a list emptied in its cycle is not the head in the next cycle");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rst_n && append_valid && refill_busy[append_stream] && !append_landing
+      |=> !(head[$past(
+      append_stream
+  )].valid && (head[$past(
+      append_stream
+  )].tag == $past(
+      append_tag
+  ))) && !(second[$past(
+      append_stream
+  )].valid && (second[$past(
+      append_stream
+  )].tag == $past(
+      append_tag
+  ))))
+  else $error("append went into the head file ahead of a refill in flight");
 
   // ACCOUNTING
   assert property (@(posedge clk) disable iff (!rst_n) rst_n && req_valid |=> resp_valid)

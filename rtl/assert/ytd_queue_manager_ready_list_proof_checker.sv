@@ -5,15 +5,15 @@ module ytd_queue_manager_ready_list_proof_checker
     input logic clk,
     input logic rst_n,
 
-    input logic                                   grant_valid,
-    input tag_t                                   grant_tag,
-    input stream_t                                grant_stream,
-    input logic                                   enq_valid,
-    input tag_t                                   enq_tag,
-    input logic                                   deq_valid,
-    input stream_t                                deq_stream,
-    input head_t   [NUM_STREAMS-1:0]              head,
-    input logic    [NUM_STREAMS-1:0]              queued,
+    input logic                                       grant_valid,
+    input tag_t                                       grant_tag,
+    input stream_t                                    grant_stream,
+    input logic                                       enq_valid,
+    input tag_t                                       enq_tag,
+    input logic                                       deq_valid,
+    input stream_t                                    deq_stream,
+    input head_t   [NUM_STREAMS-1:0]                  head,
+    input logic    [NUM_STREAMS-1:0]                  queued,
     input logic    [NUM_STREAMS-1:0][TAG_COUNT_W-1:0] count
 );
 
@@ -44,7 +44,9 @@ module ytd_queue_manager_ready_list_proof_checker
   end
 
   // GHOST LIST
-  // An enqueue is counted in the list one cycle after it is presented.
+  // An enqueue is counted in the list two cycles after it is presented, in the append stage.
+  logic fetch;
+  tag_t fetch_tag;
   logic arrive;
   tag_t arrive_tag;
   logic leave;
@@ -53,11 +55,15 @@ module ytd_queue_manager_ready_list_proof_checker
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
+      fetch <= 1'b0;
+      fetch_tag <= '0;
       arrive <= 1'b0;
       arrive_tag <= '0;
     end else begin
-      arrive <= enq_valid && (tag_stream[enq_tag] == watch);
-      arrive_tag <= enq_tag;
+      fetch <= enq_valid && (tag_stream[enq_tag] == watch);
+      fetch_tag <= enq_tag;
+      arrive <= fetch;
+      arrive_tag <= fetch_tag;
     end
   end
 

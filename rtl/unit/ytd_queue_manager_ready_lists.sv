@@ -44,9 +44,9 @@ module ytd_queue_manager_ready_lists
   localparam int unsigned ENTRY_W = $bits(entry_t);
 
   entry_t  grant_entry;
-  entry_t  enq_entry;
+  entry_t  fetch_entry;
   entry_t  refill_entry;
-  stream_t enq_stream;
+  stream_t fetch_stream;
 
   assign grant_entry = '{
           cells: grant_cells,
@@ -70,30 +70,49 @@ module ytd_queue_manager_ready_lists
       .write_data({grant_stream, grant_entry}),
       .read      (enq_valid),
       .read_addr (enq_tag),
-      .read_data ({enq_stream, enq_entry})
+      .read_data ({fetch_stream, fetch_entry})
   );
 
-  // ENQUEUE STAGE
+  // ENQUEUE STAGES
+  // The descriptor read returns in the fetch stage and is registered before it steers the lists.
+  // An enqueue therefore joins its list in the append stage, two cycles after it is taken, and
+  // every list decision of the append is made from the list as it stands in that cycle.
+  logic fetch_valid;
+  tag_t fetch_tag;
+  cell_t fetch_head_cell;
   logic append_valid;
   tag_t append_tag;
   cell_t append_head_cell;
   stream_t append_stream;
+  entry_t append_entry;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
+      fetch_valid <= 1'b0;
+      fetch_tag <= '0;
+      fetch_head_cell <= '0;
       append_valid <= 1'b0;
       append_tag <= '0;
       append_head_cell <= '0;
+      append_stream <= '0;
     end else begin
-      append_valid <= enq_valid;
-      append_tag <= enq_tag;
-      append_head_cell <= enq_head_cell;
+      fetch_valid <= enq_valid;
+      fetch_tag <= enq_tag;
+      fetch_head_cell <= enq_head_cell;
+      append_valid <= fetch_valid;
+      append_tag <= fetch_tag;
+      append_head_cell <= fetch_head_cell;
+      append_stream <= fetch_stream;
     end
   end
 
-  assign append_stream = enq_stream;
+  always_ff @(posedge clk) begin
+    append_entry <= fetch_entry;
+  end
 
   // HEAD CELLS
+  // Written from the fetch stage, so that no arbiter output drives the write of every macro. A
+  // refill reads a head cell at the earliest two cycles after the append that links its tag.
   logic  refill_read;
   tag_t  refill_tag;
   cell_t refill_head_cell;
@@ -103,9 +122,9 @@ module ytd_queue_manager_ready_lists
       .WIDTH(CELL_W)
   ) u_head_cells (
       .clk       (clk),
-      .write     (enq_valid),
-      .write_addr(enq_tag),
-      .write_data(enq_head_cell),
+      .write     (fetch_valid),
+      .write_addr(fetch_tag),
+      .write_data(fetch_head_cell),
       .read      (refill_read),
       .read_addr (refill_tag),
       .read_data (refill_head_cell)
@@ -144,13 +163,13 @@ module ytd_queue_manager_ready_lists
           valid: 1'b1,
           tag: append_tag,
           head_cell: append_head_cell,
-          cells: enq_entry.cells,
-          model: enq_entry.model,
-          tile_class: enq_entry.tile_class,
-          frame_context: enq_entry.frame_context,
-          deadline: enq_entry.deadline,
-          late_time: enq_entry.late_time,
-          admit_time: enq_entry.admit_time
+          cells: append_entry.cells,
+          model: append_entry.model,
+          tile_class: append_entry.tile_class,
+          frame_context: append_entry.frame_context,
+          deadline: append_entry.deadline,
+          late_time: append_entry.late_time,
+          admit_time: append_entry.admit_time
       };
 
   // NEXT TAGS
@@ -211,7 +230,7 @@ module ytd_queue_manager_ready_lists
   assign urgent = deq_valid && need[deq_stream];
   assign request_stream = urgent ? deq_stream
       : (need_upper != '0) ? request_first_upper : request_first;
-  assign request_from   = front[request_stream];
+  assign request_from = front[request_stream];
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin

@@ -24,6 +24,7 @@ from ytd_fields import (
     unpack_array,
 )
 
+TAG_COUNT_W = NUM_TAGS.bit_length()
 STATUS_NAMES = {0: "ok", 1: "class limit", 2: "no room"}
 HEAD_WAIT_LIMIT = 16
 # A dequeue this many cycles after the previous one of its stream, and after the entry behind the
@@ -1085,4 +1086,87 @@ async def test_refill_tag_reuse(dut):
     if len(ends) != queued + 2 or any(seen > 1 for seen in ends.values()):
         bench.error(f"{len(ends)} of {queued + 2} tiles read back or dropped, "
                     f"{sum(seen > 1 for seen in ends.values())} of them more than once")
+    bench.finish()
+
+
+# Cycles after the new tile's enqueue is presented at which its stream is committed. The enqueue
+# is taken in the first of them or later, so the commits fall before, in and after the fetch and
+# append cycles of the tile.
+APPEND_DELAYS = range(0, 5)
+APPEND_WINDOW = 8
+
+
+def hazard_sample(bench, lists, stream, tag):
+    """Append-stage state of the stream as the design holds it in this cycle."""
+    commit = bench.read("commit_valid") and bench.read("commit_stream") == stream
+    fetch = lists.fetch_valid.value == 1 and int(lists.fetch_tag.value) == tag
+    append = lists.append_valid.value == 1 and int(lists.append_tag.value) == tag
+    busy = int(lists.busy.value) >> stream & 1
+    landing = lists.land.value == 1 and int(lists.land_stream.value) == stream
+    count = field(int(lists.count.value), stream, TAG_COUNT_W)
+    return commit, fetch, append, busy and not landing, count
+
+
+@cocotb.test()
+async def test_append_stage_hazards(dut):
+    """Commits and drops of a stream in the fetch and append cycles of its next entry, on the last entry and behind a refill."""
+    bench = await make_bench(dut)
+    bench.schedule = False
+    lists = dut.u_queue_manager.u_ready_lists
+    seen = Counter()
+    stream = 0
+    for entries in (1, 2, 3, 4):
+        for delay in APPEND_DELAYS:
+            for drop in (False, True):
+                for second_commit in (False, True):
+                    stream = (stream + 1) % NUM_STREAMS
+                    for index in range(entries):
+                        bench.new_tile(stream, 0, 1, port=index % NUM_PORTS)
+                    while bench.ready.count(stream) < entries or bench.admit_queue:
+                        await bench.step()
+                    await bench.run(12)
+
+                    tile = bench.new_tile(stream, 0, 1, port=0)
+                    port = bench.ports[0]
+                    while tile not in port.enq:
+                        await bench.step()
+                    commits = [delay, delay + 2] if second_commit else [delay]
+                    last_drop = None
+                    for step in range(delay + APPEND_WINDOW):
+                        head = unpack_array(HEAD, bench.read("head"), NUM_STREAMS)[stream]
+                        front = bench.ready.front(stream)
+                        if step in commits and front is not None and head["valid"] \
+                                and head["tag"] == front.tag:
+                            idle = [reader.index for reader in bench.readers if reader.idle()]
+                            if drop and bench.read("head_drop_room"):
+                                bench.commit = (front, 0, True)
+                            elif idle:
+                                bench.commit = (front, idle[0], False)
+                        await bench.step()
+                        commit, fetch, append, refill, count = hazard_sample(bench, lists, stream,
+                                                                             tile.tag)
+                        if commit:
+                            last_drop = bool(bench.read("commit_drop"))
+                        kind = "drop" if last_drop else "dispatch"
+                        if commit and fetch:
+                            seen[("fetch", kind)] += 1
+                        if commit and append:
+                            seen[("append", kind)] += 1
+                            if count == 1:
+                                seen[("last entry", kind)] += 1
+                        if append and refill and last_drop is not None:
+                            seen[("refill on the old tail", kind)] += 1
+                            if commit:
+                                seen[("refill on the old tail, commit", kind)] += 1
+
+                    bench.schedule = True
+                    await bench.run_until_idle(4000)
+                    bench.schedule = False
+
+    dut._log.info(f"append-stage cases met: {sorted(seen.items())}")
+    for case in ("fetch", "append", "last entry", "refill on the old tail",
+                 "refill on the old tail, commit"):
+        for kind in ("dispatch", "drop"):
+            if not seen[(case, kind)]:
+                bench.error(f"no {kind} met the case: {case}")
     bench.finish()
