@@ -59,6 +59,15 @@ module ytd_queue_manager_accounting
     return half_sum ^ {carry_generate[SUM_W-2:0], carry_in};
   endfunction
 
+  // CONFIGURATION
+  // The class sizes are taken from a register copy, so a write reaches the rooms a cycle later.
+  // The copy loads in reset too, because the shared room takes its reset value from it.
+  class_cfg_t [NUM_CLASSES-1:0] cfg_held;
+
+  always_ff @(posedge clk) begin
+    cfg_held <= class_cfg;
+  end
+
   // FREES AND ABORT RELEASES
   logic abort_held;
   class_t abort_class_held;
@@ -122,8 +131,8 @@ module ytd_queue_manager_accounting
   always_comb begin
     shared_total_next = sum_t'(NUM_CELLS);
     for (int class_index = 0; class_index < NUM_CLASSES; class_index++) begin
-      shared_total_next -= sum_t'(class_cfg[class_index].reserve);
-      over_late_next[class_index] = sum_t'(used[class_index]) - sum_t'(class_cfg[class_index].reserve);
+      shared_total_next -= sum_t'(cfg_held[class_index].reserve);
+      over_late_next[class_index] = sum_t'(used[class_index]) - sum_t'(cfg_held[class_index].reserve);
       if (over_late_next[class_index] < 0) begin
         over_late_next[class_index] = '0;
       end
@@ -178,11 +187,11 @@ module ytd_queue_manager_accounting
           last_shared[class_index] = take_cells[0];
         end
       end
-      reserve_room[class_index] = fast_add(sum_t'(class_cfg[class_index].reserve),
-                                           ~sum_t'(used[class_index]), 1'b1);
-      limit_room[class_index] = fast_add(sum_t'(class_cfg[class_index].limit),
-                                         ~sum_t'(used[class_index]), 1'b1);
-      shared_room[class_index]  = shared_behind[class_index] - last_shared[class_index];
+      reserve_room[class_index] =
+          fast_add(sum_t'(cfg_held[class_index].reserve), ~sum_t'(used[class_index]), 1'b1);
+      limit_room[class_index] =
+          fast_add(sum_t'(cfg_held[class_index].limit), ~sum_t'(used[class_index]), 1'b1);
+      shared_room[class_index] = shared_behind[class_index] - last_shared[class_index];
     end
   end
 
@@ -260,11 +269,15 @@ module ytd_queue_manager_accounting
   end
 
   // USED CELLS
-  // Both outcomes of the admission are summed in parallel and picked by it.
+  // Both outcomes of the admission are summed in parallel and picked by it. The grown count
+  // adds the release and the request in one carry-save step, so that only one carry chain
+  // follows the late release.
   sum_t [NUM_CLASSES-1:0] used_freed;
   sum_t [NUM_CLASSES-1:0] released;
   sum_t [NUM_CLASSES-1:0] used_kept;
   sum_t [NUM_CLASSES-1:0] used_grown;
+  sum_t [NUM_CLASSES-1:0] grown_sum;
+  sum_t [NUM_CLASSES-1:0] grown_carry;
 
   always_comb begin
     for (int class_index = 0; class_index < NUM_CLASSES; class_index++) begin
@@ -274,7 +287,12 @@ module ytd_queue_manager_accounting
       end
       used_freed[class_index] = fast_add(sum_t'(used[class_index]), ~decrement[class_index], 1'b1);
       used_kept[class_index] = fast_add(used_freed[class_index], ~released[class_index], 1'b1);
-      used_grown[class_index] = fast_add(used_kept[class_index], sum_t'(req_cells), 1'b0);
+      grown_sum[class_index] = used_freed[class_index] ^ ~released[class_index] ^ sum_t'(req_cells);
+      grown_carry[class_index] = (used_freed[class_index] & ~released[class_index])
+          | (used_freed[class_index] & sum_t'(req_cells))
+          | (~released[class_index] & sum_t'(req_cells));
+      used_grown[class_index] =
+          fast_add(grown_sum[class_index], {grown_carry[class_index][SUM_W-2:0], 1'b0}, 1'b1);
     end
   end
 
@@ -309,19 +327,27 @@ module ytd_queue_manager_accounting
           take_other[class_index][age] = take_cells[age];
         end
       end
-      shared_taken[class_index] = fast_add(others_late[class_index],
-                                           fast_add(take_other[class_index][0],
-                                                    take_other[class_index][1], 1'b0), 1'b0);
+      shared_taken[class_index] = fast_add(
+        others_late[class_index],
+        fast_add(
+          take_other[class_index][0], take_other[class_index][1], 1'b0
+        ),
+        1'b0
+      );
       shared_behind_next[class_index] = fast_add(
-          fast_add(reserve_room[class_index], decrement[class_index], 1'b0),
-          ~shared_taken[class_index], 1'b1);
+        fast_add(
+          reserve_room[class_index], decrement[class_index], 1'b0
+        ),
+        ~shared_taken[class_index],
+        1'b1
+      );
     end
   end
 
   always_ff @(posedge clk) begin
     for (int class_index = 0; class_index < NUM_CLASSES; class_index++) begin
       if (!rst_n) begin
-        shared_behind[class_index] <= sum_t'(class_cfg[class_index].reserve) + sum_t'(NUM_CELLS);
+        shared_behind[class_index] <= sum_t'(cfg_held[class_index].reserve) + sum_t'(NUM_CELLS);
       end else begin
         shared_behind[class_index] <= shared_behind_next[class_index];
       end
