@@ -103,6 +103,14 @@ module ytd_tile_tracker_admit
   logic [TIME_W-LATE_SPLIT-1:0] o_late_high;
   logic [TIME_W-LATE_SPLIT-1:0] o_late_high_borrow;
 
+  // CONFIGURATION
+  // The tag rule reads a register copy of the class sizes, so a write reaches it a cycle later.
+  class_cfg_t [NUM_CLASSES-1:0] cfg_held;
+
+  always_ff @(posedge clk) begin
+    cfg_held <= class_cfg;
+  end
+
   // TAG COUNTS
   logic [NUM_CLASSES-1:0][TAG_COUNT_W-1:0] used;
   logic [NUM_CLASSES-1:0][TAG_COUNT_W-1:0] reserve_plus_one;
@@ -180,8 +188,8 @@ module ytd_tile_tracker_admit
   // Every class is compared before the request's class is selected, so that the late class
   // select only meets the final mux on the way to the counts.
   for (genvar class_index = 0; class_index < NUM_CLASSES; class_index++) begin : g_rule
-    assign below_reserve[class_index] = used[class_index] < class_cfg[class_index].tag_reserve;
-    assign below_limit[class_index] = used[class_index] < class_cfg[class_index].tag_limit;
+    assign below_reserve[class_index] = used[class_index] < cfg_held[class_index].tag_reserve;
+    assign below_limit[class_index] = used[class_index] < cfg_held[class_index].tag_limit;
     assign tag_ok[class_index] = below_reserve[class_index]
         || (below_limit[class_index] && r_shared_room);
   end
@@ -367,8 +375,8 @@ module ytd_tile_tracker_admit
 
   for (genvar class_index = 0; class_index < NUM_CLASSES; class_index++) begin : g_over
     assign shared_over[class_index] =
-        (used[class_index] > class_cfg[class_index].tag_reserve)
-        ? used[class_index] - class_cfg[class_index].tag_reserve : '0;
+        (used[class_index] > cfg_held[class_index].tag_reserve)
+        ? used[class_index] - cfg_held[class_index].tag_reserve : '0;
   end
 
   // The count less the ends is formed beside the tag rule, with the bits that a take flips. The
@@ -402,7 +410,7 @@ module ytd_tile_tracker_admit
       give_class[class_index] = o_valid && !o_ok && o_tag_taken
           && (o_desc.tile_class == class_t'(class_index));
       end_class[class_index] = tag_end_valid && (tag_end_class == class_t'(class_index));
-      above_reserve = used[class_index] > class_cfg[class_index].tag_reserve;
+      above_reserve = used[class_index] > cfg_held[class_index].tag_reserve;
       above_reserve_plus_one = used[class_index] > reserve_plus_one[class_index];
       decrements = 2'(give_class[class_index]) + 2'(end_class[class_index]);
       class_step[class_index] = 4'sd0;
@@ -443,15 +451,15 @@ module ytd_tile_tracker_admit
       for (int class_index = 0; class_index < NUM_CLASSES; class_index++) begin
         used[class_index] <= used_ended[class_index]
             ^ (take_class[class_index] ? used_carry[class_index] : '0);
-        reserve_plus_one[class_index] <= class_cfg[class_index].tag_reserve + 1'b1;
+        reserve_plus_one[class_index] <= cfg_held[class_index].tag_reserve + 1'b1;
       end
       shared_step_last <= shared_step;
       shared_over_last <= shared_over;
       shared_sum <= shared_over_last[0] + shared_over_last[1] + shared_over_last[2]
           + shared_over_last[3] + TAG_COUNT_W'(shared_step_last);
       shared_total <= SHARED_W'(NUM_TAGS) - $signed(
-          SHARED_W'(class_cfg[0].tag_reserve) + SHARED_W'(class_cfg[1].tag_reserve)
-          + SHARED_W'(class_cfg[2].tag_reserve) + SHARED_W'(class_cfg[3].tag_reserve)
+          SHARED_W'(cfg_held[0].tag_reserve) + SHARED_W'(cfg_held[1].tag_reserve)
+          + SHARED_W'(cfg_held[2].tag_reserve) + SHARED_W'(cfg_held[3].tag_reserve)
       );
     end
   end

@@ -222,8 +222,8 @@ module ytd_tile_tracker_state
   tag_end_e b_reason;
   logic b_written;
 
+  logic b_follows;  // same tag as the request ahead of it
   logic last_write;
-  tag_t last_write_tag;
   record_t last_write_record;
 
   always_ff @(posedge clk) begin
@@ -244,13 +244,16 @@ module ytd_tile_tracker_state
       b_class <= a_class;
       b_reason <= a_reason;
       b_written <= written[a_tag];
+      b_follows <= a_tag == b_tag;
     end
   end
 
   // A tag never written reads as free with generation zero, which is how the pool hands it out.
+  // The tags of back-to-back requests are compared in stage A, so that no tag compare sits in
+  // front of the record pick.
   record_t current;
   always_comb begin
-    if (last_write && last_write_tag == b_tag) begin
+    if (last_write && b_follows) begin
       current = last_write_record;
     end else if (b_written) begin
       current = read_record;
@@ -387,9 +390,8 @@ module ytd_tile_tracker_state
     end
   end
 
-  // Loaded in every cycle, because only last_write makes them count and the write decision is late
+  // Loaded in every cycle, because only last_write makes it count and the write decision is late
   always_ff @(posedge clk) begin
-    last_write_tag <= write_tag;
     last_write_record <= write_record;
   end
 

@@ -230,18 +230,31 @@ module ytd_tile_tracker_state_requests
     normal_candidate[REQ_TIMEOUT+:NUM_ACCS] = '0;
   end
 
+  // The round robin is two priority picks, one over the requesters at and above the pointer and
+  // one over all, because a pick that rotates by the pointer is too slow behind the requests.
+  logic [REQ_SPAN-1:0] upper_mask;
+  logic [REQ_SPAN-1:0] normal_upper;
+  logic [REQ_W-1:0] first_normal;
+  logic [REQ_W-1:0] first_upper;
+
+  assign upper_mask   = {REQ_SPAN{1'b1}} << pointer;
+  assign normal_upper = normal_candidate & upper_mask;
+
   always_comb begin
-    normal_choice = '0;
-    any_normal = 1'b0;
-    for (int offset = REQ_SPAN - 1; offset >= 0; offset--) begin
-      logic [REQ_W-1:0] index;
-      index = pointer + REQ_W'(offset);
+    first_normal = '0;
+    first_upper  = '0;
+    for (int index = REQ_SPAN - 1; index >= 0; index--) begin
       if (normal_candidate[index]) begin
-        normal_choice = index;
-        any_normal = 1'b1;
+        first_normal = REQ_W'(index);
+      end
+      if (normal_upper[index]) begin
+        first_upper = REQ_W'(index);
       end
     end
   end
+
+  assign any_normal = normal_candidate != '0;
+  assign normal_choice = (normal_upper != '0) ? first_upper : first_normal;
 
   always_comb begin
     timeout_choice = '0;

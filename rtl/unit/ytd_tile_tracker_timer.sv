@@ -37,14 +37,28 @@ module ytd_tile_tracker_timer
   // Each accelerator has a time base that advances only in the cycles in which its result port
   // was ready, so that no wait counts the fabric's own backpressure. port_ready arrives one cycle
   // late, so port_time lags the port by two cycles.
+  // The ready only picks the bits to flip, because synthesis turns the count plus the ready into
+  // an add behind the ready, which arrives late from the port.
   time_t [NUM_ACCS-1:0] port_time;
+  time_t [NUM_ACCS-1:0] port_flip;  // bits that a ready flips
+
+  always_comb begin
+    for (int acc = 0; acc < NUM_ACCS; acc++) begin
+      port_flip[acc][0] = 1'b1;
+      for (int bit_index = 1; bit_index < TIME_W; bit_index++) begin
+        port_flip[acc][bit_index] = port_flip[acc][bit_index-1] && port_time[acc][bit_index-1];
+      end
+    end
+  end
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       port_time <= '0;
     end else begin
       for (int acc = 0; acc < NUM_ACCS; acc++) begin
-        port_time[acc] <= port_time[acc] + time_t'(port_ready[acc]);
+        if (port_ready[acc]) begin
+          port_time[acc] <= port_time[acc] ^ port_flip[acc];
+        end
       end
     end
   end
@@ -124,16 +138,16 @@ module ytd_tile_tracker_timer
   // A slot remembers the generation of the last header seen for its tag. A start whose tile's
   // header has already been seen starts no wait, because an accelerator may present its result
   // before it has taken the tile's last beat.
-  logic [NUM_ACCS-1:0][NUM_SLOTS-1:0] waiting;
-  logic [NUM_ACCS-1:0][NUM_SLOTS-1:0] answered;
+  logic  [NUM_ACCS-1:0][NUM_SLOTS-1:0] waiting;
+  logic  [NUM_ACCS-1:0][NUM_SLOTS-1:0] answered;
   time_t [NUM_ACCS-1:0][NUM_SLOTS-1:0] wait_start;
-  gen_t [NUM_ACCS-1:0][NUM_SLOTS-1:0] wait_gen;
-  gen_t [NUM_ACCS-1:0][NUM_SLOTS-1:0] answer_gen;
+  gen_t  [NUM_ACCS-1:0][NUM_SLOTS-1:0] wait_gen;
+  gen_t  [NUM_ACCS-1:0][NUM_SLOTS-1:0] answer_gen;
 
-  logic [NUM_ACCS-1:0][NUM_SLOTS-1:0] start_answered;
-  logic [NUM_ACCS-1:0][NUM_SLOTS-1:0] stop_ends;
-  logic [NUM_ACCS-1:0][NUM_SLOTS-1:0] fire_hit;
-  logic [NUM_ACCS-1:0][NUM_SLOTS-1:0] cleared;  // wait ended, restarted or its request raised
+  logic  [NUM_ACCS-1:0][NUM_SLOTS-1:0] start_answered;
+  logic  [NUM_ACCS-1:0][NUM_SLOTS-1:0] stop_ends;
+  logic  [NUM_ACCS-1:0][NUM_SLOTS-1:0] fire_hit;
+  logic  [NUM_ACCS-1:0][NUM_SLOTS-1:0] cleared;  // wait ended, restarted or its request raised
 
   always_comb begin
     for (int acc = 0; acc < NUM_ACCS; acc++) begin
@@ -256,7 +270,7 @@ module ytd_tile_tracker_timer
 
   always_ff @(posedge clk) begin
     for (int acc = 0; acc < NUM_ACCS; acc++) begin
-      elapsed_low[acc] <= {1'b0, read_time[acc][HALF_W-1:0]} - {1'b0, read_start[acc][HALF_W-1:0]};
+      elapsed_low[acc]  <= {1'b0, read_time[acc][HALF_W-1:0]} - {1'b0, read_start[acc][HALF_W-1:0]};
       elapsed_high[acc] <= read_time[acc][TIME_W-1:HALF_W] - read_start[acc][TIME_W-1:HALF_W];
     end
   end
