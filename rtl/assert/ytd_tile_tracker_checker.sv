@@ -76,6 +76,9 @@ module ytd_tile_tracker_checker
     input tag_id_t [NUM_ACCS-1:0]                         header_tag_id,
     input logic    [NUM_ACCS-1:0]                         timer_fire,
     input logic    [NUM_ACCS-1:0][JOB_SLOT_W-1:0]         timer_pick_slot,
+    input logic    [NUM_ACCS-1:0]                         timer_pick_touched,
+    input logic    [NUM_ACCS-1:0][ NUM_SLOTS-1:0]         timer_start_hit,
+    input logic    [NUM_ACCS-1:0][ NUM_SLOTS-1:0]         timer_stop_ends,
 
     // TAG STATE PORT
     input logic       cas_valid,
@@ -443,6 +446,27 @@ module ytd_tile_tracker_checker
         end
       end
     end
+  end
+
+  // REGISTERED TOUCH OF THE PICK
+  // The start, stop and release that reach the picked slot in the cycle of its request are found
+  // a cycle ahead. A slot freed and taken again, restarted or answered in that cycle raises no
+  // request.
+  for (genvar acc = 0; acc < NUM_ACCS; acc++) begin : g_touch
+    logic touched_now;
+
+    assign touched_now = timer_start_hit[acc][timer_pick_slot[acc]]
+        || timer_stop_ends[acc][timer_pick_slot[acc]] || release_pending[acc][timer_pick_slot[acc]];
+
+    a_pick_touch_registered :
+    assert property (@(posedge clk) disable iff (!rst_n) timer_pick_touched[acc] == touched_now)
+    else $error("accelerator %0d slot %0d touch found with the pick differs from its cycle", acc,
+                timer_pick_slot[acc]);
+
+    a_touched_pick_no_request :
+    assert property (@(posedge clk) disable iff (!rst_n) timer_fire[acc] |-> !touched_now)
+    else $error("accelerator %0d slot %0d raised a timeout in the cycle of a start, stop or release",
+                acc, timer_pick_slot[acc]);
   end
 
   for (genvar acc = 0; acc < NUM_ACCS; acc++) begin : g_header

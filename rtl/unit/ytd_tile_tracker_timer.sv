@@ -107,22 +107,32 @@ module ytd_tile_tracker_timer
   gen_t [NUM_ACCS-1:0] stop_hit_gen;
   time_t [NUM_ACCS-1:0] start_hit_time;
 
+  logic [NUM_ACCS-1:0][NUM_SLOTS-1:0] start_match;
+  logic [NUM_ACCS-1:0][NUM_SLOTS-1:0] stop_match;
+  logic [NUM_ACCS-1:0][NUM_SLOTS-1:0] release_match;
+
+  always_comb begin
+    for (int acc = 0; acc < NUM_ACCS; acc++) begin
+      for (int slot = 0; slot < NUM_SLOTS; slot++) begin
+        start_match[acc][slot] = start_valid[acc] && occupied[acc][slot]
+            && (slot_tag[acc][slot] == start_tag[acc]);
+        stop_match[acc][slot] = stop_valid[acc] && occupied[acc][slot]
+            && (slot_tag[acc][slot] == stop_tag_id[acc].tag);
+        release_match[acc][slot] = release_valid && (release_acc == acc_t'(acc))
+            && (release_slot == JOB_SLOT_W'(slot));
+      end
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       start_hit   <= '0;
       stop_hit    <= '0;
       release_hit <= '0;
     end else begin
-      for (int acc = 0; acc < NUM_ACCS; acc++) begin
-        for (int slot = 0; slot < NUM_SLOTS; slot++) begin
-          start_hit[acc][slot] <= start_valid[acc] && occupied[acc][slot]
-              && (slot_tag[acc][slot] == start_tag[acc]);
-          stop_hit[acc][slot] <= stop_valid[acc] && occupied[acc][slot]
-              && (slot_tag[acc][slot] == stop_tag_id[acc].tag);
-          release_hit[acc][slot] <= release_valid && (release_acc == acc_t'(acc))
-              && (release_slot == JOB_SLOT_W'(slot));
-        end
-      end
+      start_hit   <= start_match;
+      stop_hit    <= stop_match;
+      release_hit <= release_match;
     end
   end
 
@@ -163,21 +173,34 @@ module ytd_tile_tracker_timer
     end
   end
 
+  // Next wait flags and generations, also read by the touch of the next pick
+  logic [NUM_ACCS-1:0][NUM_SLOTS-1:0] waiting_next;
+  gen_t [NUM_ACCS-1:0][NUM_SLOTS-1:0] wait_gen_next;
+
+  always_comb begin
+    for (int acc = 0; acc < NUM_ACCS; acc++) begin
+      for (int slot = 0; slot < NUM_SLOTS; slot++) begin
+        waiting_next[acc][slot] = waiting[acc][slot];
+        if (release_hit[acc][slot] || fire_hit[acc][slot]) begin
+          waiting_next[acc][slot] = 1'b0;
+        end else if (start_hit[acc][slot]) begin
+          waiting_next[acc][slot] = !start_answered[acc][slot];
+        end else if (stop_ends[acc][slot]) begin
+          waiting_next[acc][slot] = 1'b0;
+        end
+        wait_gen_next[acc][slot] = start_hit[acc][slot] ? start_hit_gen[acc] : wait_gen[acc][slot];
+      end
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       waiting  <= '0;
       answered <= '0;
     end else begin
+      waiting <= waiting_next;
       for (int acc = 0; acc < NUM_ACCS; acc++) begin
         for (int slot = 0; slot < NUM_SLOTS; slot++) begin
-          if (release_hit[acc][slot] || fire_hit[acc][slot]) begin
-            waiting[acc][slot] <= 1'b0;
-          end else if (start_hit[acc][slot]) begin
-            waiting[acc][slot] <= !start_answered[acc][slot];
-          end else if (stop_ends[acc][slot]) begin
-            waiting[acc][slot] <= 1'b0;
-          end
-
           if (release_hit[acc][slot]) begin
             answered[acc][slot] <= 1'b0;
           end else if (stop_hit[acc][slot]) begin
@@ -189,11 +212,14 @@ module ytd_tile_tracker_timer
   end
 
   always_ff @(posedge clk) begin
+    wait_gen <= wait_gen_next;
+  end
+
+  always_ff @(posedge clk) begin
     for (int acc = 0; acc < NUM_ACCS; acc++) begin
       for (int slot = 0; slot < NUM_SLOTS; slot++) begin
         if (start_hit[acc][slot]) begin
           wait_start[acc][slot] <= start_hit_time[acc];
-          wait_gen[acc][slot]   <= start_hit_gen[acc];
         end
         if (stop_hit[acc][slot]) begin
           answer_gen[acc][slot] <= stop_hit_gen[acc];
@@ -356,6 +382,8 @@ module ytd_tile_tracker_timer
   // at the tag state port, so at most fifteen go ahead of any one.
   logic [NUM_ACCS-1:0] pick_valid;
   logic [NUM_ACCS-1:0][JOB_SLOT_W-1:0] pick_slot;
+  logic [NUM_ACCS-1:0][JOB_SLOT_W-1:0] pick_slot_next;
+  logic [NUM_ACCS-1:0] pick_touched;  // the picked slot meets a start, stop or release
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -367,23 +395,44 @@ module ytd_tile_tracker_timer
     end
   end
 
-  always_ff @(posedge clk) begin
+  always_comb begin
     for (int acc = 0; acc < NUM_ACCS; acc++) begin
-      pick_slot[acc] <= '0;
+      pick_slot_next[acc] = '0;
       for (int slot = NUM_SLOTS - 1; slot >= 0; slot--) begin
         if (due[acc][slot]) begin
-          pick_slot[acc] <= JOB_SLOT_W'(slot);
+          pick_slot_next[acc] = JOB_SLOT_W'(slot);
         end
       end
     end
   end
 
+  // The start, stop and release that reach the picked slot in the cycle of its request are
+  // found with the pick, from the matches before they are registered and from the wait flag and
+  // generation that the slot will hold. A stop ends the wait only for the generation waited on,
+  // so a header of another generation held on the port does not hold the request back.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      pick_touched <= '0;
+    end else begin
+      for (int acc = 0; acc < NUM_ACCS; acc++) begin
+        pick_touched[acc] <= start_match[acc][pick_slot_next[acc]]
+            || release_match[acc][pick_slot_next[acc]]
+            || (stop_match[acc][pick_slot_next[acc]] && waiting_next[acc][pick_slot_next[acc]]
+            && (wait_gen_next[acc][pick_slot_next[acc]] == stop_tag_id[acc].gen));
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    pick_slot <= pick_slot_next;
+  end
+
   // TIMEOUT REQUESTS
   // Each accelerator queues up to two requests for the tag state port, so that the next one is
-  // waiting when the port takes the first. A request is raised from registered matches only. A
-  // header or release matched in the same cycle is not seen, and the request then loses its
-  // compare-and-set on the generation at the tag state port. A header of another generation
-  // held on the port does not hold the request back.
+  // waiting when the port takes the first. A request is raised from registers only, and a
+  // start, stop or release that reaches its slot in that cycle was found with the pick. A header
+  // or release matched in the same cycle is not seen, and the request then loses its
+  // compare-and-set on the generation at the tag state port.
   logic [NUM_ACCS-1:0] fire;
   logic [NUM_ACCS-1:0][REQUEST_DEPTH-1:0] request_valid;
   logic [NUM_ACCS-1:0][REQUEST_DEPTH-1:0][JOB_SLOT_W-1:0] request_slot;
@@ -391,13 +440,10 @@ module ytd_tile_tracker_timer
   gen_t [NUM_ACCS-1:0][REQUEST_DEPTH-1:0] request_gen;
   logic [NUM_ACCS-1:0] request_head;
   logic [NUM_ACCS-1:0] request_tail;
-  logic [NUM_ACCS-1:0] touched_pick;
 
   always_comb begin
     for (int acc = 0; acc < NUM_ACCS; acc++) begin
-      touched_pick[acc] = start_hit[acc][pick_slot[acc]] || stop_ends[acc][pick_slot[acc]]
-          || release_hit[acc][pick_slot[acc]];
-      fire[acc] = pick_valid[acc] && due[acc][pick_slot[acc]] && !touched_pick[acc]
+      fire[acc] = pick_valid[acc] && due[acc][pick_slot[acc]] && !pick_touched[acc]
           && !(&request_valid[acc]);
       for (int slot = 0; slot < NUM_SLOTS; slot++) begin
         fire_hit[acc][slot] = fire[acc] && (pick_slot[acc] == JOB_SLOT_W'(slot));
