@@ -256,15 +256,62 @@ valid again in the next cycle. Every append to a list that is not empty
 writes the old tail's link, and an append goes straight into the head file
 only when every entry of its list is already there.
 
+An enqueue passes two register stages before it joins its list. We count
+cycles from the cycle in which the enqueue is taken (cycle 0):
+
+- Cycle 0. The enqueue reads its descriptor copy, the stream included.
+- Cycle 1, the fetch stage. The descriptor returns from the RAM and is
+  registered. The head cell is written to the head cell RAM.
+- Cycle 2, the append stage. The registered descriptor steers the list. The
+  count, the tail and the head file take the entry at the end of the cycle,
+  and the old tail's link is written at the same edge.
+- Cycle 3. The head and ``queued`` show the entry.
+
+The RAM's read data only loads registers, so no descriptor bit reaches the
+stream select of the head file in the cycle it is read. Every decision of the
+append (link or not, straight into the head file or not) is taken in cycle 2
+from the list as it stands in that cycle. Nothing is forwarded from the fetch
+stage, because the list state that the fetch stage could see is never used.
+
 A stream with room in its head file and entries beyond it asks for a refill.
-The refill reads the link of the last cached entry, then that entry's head
-cell and descriptor, and lands two cycles later. Refills are served one per
-cycle, round robin after the last stream served, so a request can wait for
-up to 31 others. The stream being dequeued goes ahead of the round robin
-whenever it is waiting for a refill. Its link is therefore read no later
-than the cycle that dequeues its last cached entry, while the tag is still
-in the list. A later read could follow a link that was rewritten after the
-tag was released, granted to another stream and appended to there.
+A request in cycle r reads the link of the last cached entry. In cycle r + 1
+the link returns and reads that entry's head cell and descriptor, and in
+cycle r + 2 they land and the head file takes them at the end of the cycle.
+Refills are served one per cycle, round robin after the last stream served,
+so a request can wait for up to 31 others. The stream being dequeued goes
+ahead of the round robin whenever it is waiting for a refill. Its link is
+therefore read no later than the cycle that dequeues its last cached entry,
+while the tag is still in the list. A later read could follow a link that
+was rewritten after the tag was released, granted to another stream and
+appended to there.
+
+In one cycle a stream can see a dequeue, a landing refill and an append. They
+apply in that order, each filling the first free place of the head file. The
+cases that the append stage opens work out as follows, and a drop is a
+dequeue here.
+
+- A dequeue in the fetch cycle of an enqueue of the same stream acts on the
+  list without the new entry. The append in the next cycle finds the smaller
+  count, and when the list is now empty it goes straight to the head.
+- A dequeue in the append cycle applies first. When it takes the last entry,
+  the appended entry is the head in the next cycle and the count stays at
+  one. The append still writes the link of the dequeued tag, which is never
+  read, because a refill reads a tag's link only when an entry was appended
+  behind it, and that append rewrites the link.
+- An append meets a refill in flight whose entry is the old tail. The append
+  is not taken into the head file while that refill has not landed, because
+  the count then exceeds the cached entries. It is only linked behind the old
+  tail. The refill lands the old tail, and the next refill reads its link,
+  written at the end of the append cycle, at the earliest in the cycle after
+  the landing.
+- The head cell of a tag is written in its fetch cycle, and a refill reads
+  it at the earliest two cycles after the append that links the tag.
+
+The bound checker of the queue manager holds these cases as assertions: an
+append links the old tail exactly when its list holds entries in the append
+cycle, an append to a list that is empty after that cycle's dequeue is the
+head in the next cycle, and an append never enters the head file ahead of a
+refill of its stream in flight.
 
 Class accounting counts cells per class. Cells are reserved at admission,
 released one by one as the buffer frees them, and released in one step for
@@ -285,7 +332,10 @@ reach the counts a few cycles late. Both delays can only refuse more.
 
 The request is compared with the rooms of all four classes at once, and its
 class then picks the outcome and the count to update, because the class
-arrives from the tracker as late as the cell count. A ready list count
+arrives from the tracker as late as the cell count. The grown count adds the
+whole release and the request in one carry-save step ahead of a single
+carry chain. The class sizes of ``CLASS_CELLS`` are read from a register
+copy, so a write reaches the rooms one cycle later. A ready list count
 changes by flipping the bits of its increment or decrement, picked by the
 append and the dequeue.
 
@@ -472,11 +522,15 @@ the sequencer's answer in 16-bit halves. Both upper results are registered,
 and the borrow of the lower half picks one on the way to the grant. In the
 tag rule, the shared tags in use are compared with the shared total in one
 three-input sum, and a take only picks which bits of the class count flip.
+The tag rule reads a register copy of the class sizes of ``CLASS_TAGS``, so
+a write reaches it one cycle later.
 
 Each accelerator has a table of 16 job slots, taken at commit and freed when
 the tile's result has been received or the tile ends missing.
 
-The timer keeps a wait flag, start time and generation per job slot. The
+The timer keeps a wait flag, start time and generation per job slot. Each
+accelerator's port time counts the cycles in which its result port was
+ready, and a ready only picks which bits of the count flip. The
 dispatcher's report of a tile's last beat starts a wait, and the writer's
 report of a result header stops it. Both are matched to a slot by tag, and
 the matches are registered before the generations are compared and the
@@ -501,12 +555,15 @@ cycles after the wait reached ``TIMEOUT`` still raises no request. A header
 taken later meets the raised request at the tag state port, where the first
 of the two to be served wins.
 
-The tag state port serves one request per cycle. Commits always go first.
+The tag state port serves one request per cycle. Its requester queues and
+round robin form a module of their own, beside the read and compare stages. Commits always go first.
 Every other request is chosen one cycle ahead into a registered turn, so
 that no ready to another unit depends on the round robin. Timeouts come
 first, round robin over the accelerators, then flush reports, then the
 grants and the other requests, which take turns. A requester is not chosen
-for the cycle after it was served. Result checks wait in a queue of two
+for the cycle after it was served. The round robin is two priority picks,
+one over the requesters at and above the pointer and one over all, and the
+first pick wins when it finds one. Result checks wait in a queue of two
 whose ready is a register, because the writer's result port takes a header
 in the cycle its check is accepted. The time to act on a timeout is
 derived in the interface specification, section Timeouts.
@@ -514,7 +571,9 @@ derived in the interface specification, section Timeouts.
 The port reads the tag state in one cycle and compares and writes it in the
 next. A RAM read in the cycle of a write to the same tag returns the old
 record, so the compare stage takes the record of the previous cycle's write
-when the tags match. Requests for one tag in back-to-back cycles therefore
+when the tags match. The two tags are compared as the request moves from the
+read stage to the compare stage, so no tag compare sits in front of the
+record pick. Requests for one tag in back-to-back cycles therefore
 see each other's writes, and no request waits for a pending write.
 
 A flush report is not chosen while the check queue holds a check of the same

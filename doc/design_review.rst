@@ -36,6 +36,11 @@ the mechanism and the assertion that now holds it.
 Cases marked U come from a later review of the documents alone, made after
 the scheduler's slack and deficit arithmetic was pipelined.
 
+QM4 to QM7 and T11 come from the structural changes made to close the clock
+in the queue manager and the tile tracker, each unit synthesized alone under
+the layout constraints. QM5 to QM7 and T12 are the cases that the added
+register stages open, worked through the RTL one by one.
+
 SC1 and RG1 are hazards found by reasoning while the scheduler's time copy
 and the register block's write stage were added. These changes keep the
 cycles in which a scheduler decision reads its inputs, and the register
@@ -750,3 +755,92 @@ Yvetot-TDF test plan.
        The port keeps its four check steps.
      - ``make synth`` (worst ingress port path +368.5 ps),
        ``test_corners.py::test_edge_tiles_odd_offsets``
+   * - QM4
+     - The stream read from the descriptor RAM steered the head file, the
+       tail and the next-tag write in the cycle of the read (``head``, -40.0
+       ps in ``make synth``). Synthesized alone, the queue manager's worst
+       path ran from the enqueue arbiter to the write of every head cell
+       macro (-1,245.9 ps), and the class sizes and the whole release
+       reached the class rooms through chained carry chains.
+     - timing
+     - The descriptor is registered in a fetch stage and the list takes the
+       entry in the append stage, two cycles after the enqueue. The head
+       cell RAM is written from the fetch stage. The accounting reads a
+       register copy of the class sizes and adds the release and the
+       request in one carry-save step.
+     - ``make pnr-synth-qm`` (worst slack from -1,245.9 ps to -58.2 ps, now
+       from the abort arbiter into the reclaim job FIFO and from the
+       commit's stream into the refill link read), ``test_cbqm.py``
+   * - QM5
+     - A dequeue of a stream in the fetch cycle of an enqueue of the same
+       stream, dispatch or drop. A list decision taken from the fetch stage
+       would see the entry that the dequeue takes. When that is the last
+       one, the append links the tail of an empty list and keeps the new
+       entry out of the head file.
+     - data corruption
+     - The fetch stage only registers. Every decision of the append is made
+       in the append stage from the list as it stands there, so the
+       dequeue of the fetch cycle is already in the count.
+     - ``test_cbqm.py::test_append_stage_hazards`` (fetch-cycle dispatches
+       and drops on lists of one to four entries; run once against a copy
+       of the RTL that takes the link decision in the fetch stage, where
+       the checker stopped it), checker assertions that an append links
+       the old tail exactly when its list holds entries
+   * - QM6
+     - An append meets the dequeue of the last entry of its list in the
+       append cycle, dispatch or drop. The entry must become the head in
+       the next cycle with a count of one, and the link that the append
+       writes for the dequeued tag must never be followed.
+     - data corruption
+     - The dequeue applies before the append, which then finds an empty
+       head file and goes straight in. A tag's link is read only when an
+       entry was appended behind it, and that append rewrites the link.
+     - ``test_cbqm.py::test_append_stage_hazards`` (last-entry cases),
+       checker assertion that an append to a list emptied in its cycle is
+       the head in the next cycle, the ready list proof
+   * - QM7
+     - An append to a stream whose refill of the old tail is in flight,
+       with a dispatch or drop of the stream in the append cycle. Taken
+       into the head file, the new entry would pass the old tail.
+     - data corruption
+     - An append enters the head file only when its list holds no entry
+       outside it, counting a refill that lands in that cycle. Otherwise it
+       is only linked behind the old tail, and the next refill reads that
+       link at the earliest in the cycle after the landing.
+     - ``test_cbqm.py::test_append_stage_hazards`` (appends behind a refill
+       in flight, with and without a commit in the append cycle), checker
+       assertion that an append never enters the head file ahead of a
+       refill in flight, ``test_top.py::test_r2_enqueue_meets_dequeue``
+   * - T11
+     - Synthesized alone, the tracker failed on the class sizes into the
+       tag rule (``shared_step_last``, -112.7 ps), the compare of
+       back-to-back tags in front of the record pick of the tag state port
+       (``last_write_record``, -86.0 ps), the port ready into the port time
+       add (-68.2 ps) and the rotating round robin of the tag state port
+       (-26.5 ps). In ``make synth`` the timer's request ran from its start
+       match (-33.0 ps).
+     - timing
+     - The tag rule reads a register copy of the class sizes. The tags of
+       back-to-back requests are compared in the read stage. A port ready
+       only picks the bits of the port time that flip. The round robin is
+       two priority picks. The start, stop and release that reach the
+       picked slot in the cycle of its request are found with the pick and
+       registered. The requester queues and round robin of the tag state
+       port moved to a module of their own.
+     - ``make pnr-synth-tracker`` (worst slack from -112.7 ps to -55.1 ps,
+       now the port ready into the port time and the tag state read into
+       the record written), equivalence of the round robin and of the
+       timer to their earlier RTL at the proof sizes, ``state.sby``
+   * - T12
+     - A start of a new wait, a header of the waited generation or a
+       release of the slot (a flush, or a slot freed and taken again) in
+       the cycle in which the picked slot's request is raised. The touch
+       registered with the pick must be the touch of that cycle, or a
+       request is raised for a wait that has ended.
+     - wrong result
+     - The registered touch is formed from the matches before their
+       registers and from the wait flag and generation that the slot
+       holds in the request cycle, so it equals the touch of that cycle.
+     - checker assertions that the registered touch equals the touch of
+       its cycle and that no request is raised for a touched slot,
+       ``test_timeouts.py``, ``test_faults.py::test_random_timeouts``
