@@ -68,6 +68,16 @@ module ytd_queue_manager_accounting
     cfg_held <= class_cfg;
   end
 
+  // CARRY-SAVE STEP
+  // Three terms become a sum and a carry word, so that a sum of many terms needs one carry chain.
+  function automatic sum_t save_sum(sum_t a, sum_t b, sum_t c);
+    return a ^ b ^ c;
+  endfunction
+
+  function automatic sum_t save_carry(sum_t a, sum_t b, sum_t c);
+    return ((a & b) | (a & c) | (b & c)) << 1;
+  endfunction
+
   // FREES AND ABORT RELEASES
   logic abort_held;
   class_t abort_class_held;
@@ -315,32 +325,45 @@ module ytd_queue_manager_accounting
   // admission, taken off at the next check, cover what it misses. A whole release reaches this
   // room a cycle after the used count, because the release comes late from the admission
   // pipeline and the sum would not fit behind it.
+  // The room is reserve - used + decrement - others_late - both takes, six terms and the four
+  // ones of the negations, summed in carry-save steps ahead of one carry chain.
   sum_t [NUM_CLASSES-1:0][TAKE_AGES-1:0] take_other;
-  sum_t [NUM_CLASSES-1:0] shared_taken;  // others_late and the two takes
   sum_t [NUM_CLASSES-1:0] shared_behind_next;
 
   always_comb begin
     for (int class_index = 0; class_index < NUM_CLASSES; class_index++) begin
+      sum_t own_sum;
+      sum_t own_carry;
+      sum_t taken_sum;
+      sum_t taken_carry;
+      sum_t mid_sum;
+      sum_t mid_carry;
+      sum_t low_sum;
+      sum_t low_carry;
+      sum_t last_sum;
+      sum_t last_carry;
+
       for (int age = 0; age < TAKE_AGES; age++) begin
         take_other[class_index][age] = '0;
         if (take_valid[age] && (take_class[age] != class_t'(class_index))) begin
           take_other[class_index][age] = take_cells[age];
         end
       end
-      shared_taken[class_index] = fast_add(
-        others_late[class_index],
-        fast_add(
-          take_other[class_index][0], take_other[class_index][1], 1'b0
-        ),
-        1'b0
-      );
-      shared_behind_next[class_index] = fast_add(
-        fast_add(
-          reserve_room[class_index], decrement[class_index], 1'b0
-        ),
-        ~shared_taken[class_index],
-        1'b1
-      );
+      own_sum = save_sum(sum_t'(cfg_held[class_index].reserve), ~sum_t'(used[class_index]),
+                         decrement[class_index]);
+      own_carry = save_carry(sum_t'(cfg_held[class_index].reserve), ~sum_t'(used[class_index]),
+                             decrement[class_index]);
+      taken_sum = save_sum(~others_late[class_index], ~take_other[class_index][0],
+                           ~take_other[class_index][1]);
+      taken_carry = save_carry(~others_late[class_index], ~take_other[class_index][0],
+                               ~take_other[class_index][1]);
+      mid_sum = save_sum(own_sum, own_carry, taken_sum);
+      mid_carry = save_carry(own_sum, own_carry, taken_sum);
+      low_sum = save_sum(mid_sum, mid_carry, taken_carry);
+      low_carry = save_carry(mid_sum, mid_carry, taken_carry);
+      last_sum = save_sum(low_sum, low_carry, sum_t'(4));
+      last_carry = save_carry(low_sum, low_carry, sum_t'(4));
+      shared_behind_next[class_index] = fast_add(last_sum, last_carry, 1'b0);
     end
   end
 
