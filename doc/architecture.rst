@@ -334,7 +334,8 @@ The request is compared with the rooms of all four classes at once, and its
 class then picks the outcome and the count to update, because the class
 arrives from the tracker as late as the cell count. The grown count adds the
 whole release and the request in one carry-save step ahead of a single
-carry chain. The class sizes of ``CLASS_CELLS`` are read from a register
+carry chain, and the shared room behind sums its six terms in carry-save
+steps the same way. The class sizes of ``CLASS_CELLS`` are read from a register
 copy, so a write reaches the rooms one cycle later. A ready list count
 changes by flipping the bits of its increment or decrement, picked by the
 append and the dequeue.

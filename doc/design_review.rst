@@ -766,8 +766,9 @@ Yvetot-TDF test plan.
      - The descriptor is registered in a fetch stage and the list takes the
        entry in the append stage, two cycles after the enqueue. The head
        cell RAM is written from the fetch stage. The accounting reads a
-       register copy of the class sizes and adds the release and the
-       request in one carry-save step.
+       register copy of the class sizes, adds the release and the request
+       in one carry-save step and sums the shared room behind in
+       carry-save steps.
      - ``make pnr-synth-qm`` (worst slack from -1,245.9 ps to -58.2 ps, now
        from the abort arbiter into the reclaim job FIFO and from the
        commit's stream into the refill link read), ``test_cbqm.py``
