@@ -69,7 +69,8 @@ module ytd_tile_tracker_state_requests
     output class_t                    select_class,
     output tag_end_e                  select_reason,
     output logic                      grant_pop,
-    output logic                      check_pop
+    output logic                      check_pop,
+    output tag_id_t                   check_head_tag_id
 );
 
   localparam int unsigned GRANT_DEPTH = 4;
@@ -132,7 +133,6 @@ module ytd_tile_tracker_state_requests
   logic check_pending;
   tag_id_t check_queue_tag_id[CHECK_DEPTH];
   acc_t check_queue_acc[CHECK_DEPTH];
-  tag_id_t check_head_tag_id;
   acc_t check_head_acc;
 
   assign check_ready = check_count != 2'(CHECK_DEPTH);
