@@ -545,9 +545,15 @@ once in 16 cycles, and compares its elapsed port time with ``TIMEOUT`` in
 16-bit halves over four register stages. An expired slot is flagged until
 its request is raised. Each accelerator picks its lowest flagged slot into a
 register and raises it in the next cycle into a queue of two requests for
-the tag state port, from registered flags only. A header
-or release in the cycle of the request is not seen there, and the request
-then loses its compare-and-set.
+the tag state port, from registered flags only. The start, stop or release
+that reaches the wait table at the picked slot in the cycle of the request
+is found with the pick one cycle earlier, from the tag matches before their
+registers and from the wait flag and generation that the slot will hold.
+A slot restarted, answered for the waited generation, or released (a flush,
+or a slot freed and taken again) in that cycle therefore raises no request,
+and its flag is cleared. A header or release that is matched only in the
+cycle of the request is not seen there, and the request then loses its
+compare-and-set.
 
 A header that stops a wait also drops the slot from every stage of the sweep
 and clears its expiry flag. The sweep reads port time two cycles late and
