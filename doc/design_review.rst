@@ -769,9 +769,9 @@ Yvetot-TDF test plan.
        register copy of the class sizes, adds the release and the request
        in one carry-save step and sums the shared room behind in
        carry-save steps.
-     - ``make pnr-synth-qm`` (worst slack from -1,245.9 ps to -58.2 ps, now
-       from the abort arbiter into the reclaim job FIFO and from the
-       commit's stream into the refill link read), ``test_cbqm.py``
+     - ``make pnr-synth-qm`` (worst slack from -1,245.9 ps to -40.0 ps, now
+       from the abort arbiter into the reclaim job FIFO and from the cell
+       request into the used count, both from input ports), ``test_cbqm.py``
    * - QM5
      - A dequeue of a stream in the fetch cycle of an enqueue of the same
        stream, dispatch or drop. A list decision taken from the fetch stage
