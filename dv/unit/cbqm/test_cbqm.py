@@ -24,6 +24,7 @@ from ytd_fields import (
     unpack_array,
 )
 
+TAG_W = (NUM_TAGS - 1).bit_length()
 TAG_COUNT_W = NUM_TAGS.bit_length()
 STATUS_NAMES = {0: "ok", 1: "class limit", 2: "no room"}
 HEAD_WAIT_LIMIT = 16
@@ -1103,8 +1104,11 @@ def hazard_sample(bench, lists, stream, tag):
     append = lists.append_valid.value == 1 and int(lists.append_tag.value) == tag
     busy = int(lists.busy.value) >> stream & 1
     landing = lists.land.value == 1 and int(lists.land_stream.value) == stream
+    # A refill in flight that has not landed holds its tag at the link RAM's output
+    old_tail = field(int(lists.tail.value), stream, TAG_W)
+    refill_tail = busy and not landing and int(lists.next_tag.value) == old_tail
     count = field(int(lists.count.value), stream, TAG_COUNT_W)
-    return commit, fetch, append, busy and not landing, count
+    return commit, fetch, append, refill_tail, count
 
 
 @cocotb.test()
