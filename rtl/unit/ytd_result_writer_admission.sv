@@ -95,34 +95,65 @@ module ytd_result_writer_admission
   // HEADER ARBITER
   // Round robin from the port after the last pick, which is held as the mask of the ports
   // above it. The pick is one-hot, so the take and the header select need no decoder.
+  // The pick is registered, made among the ports that present a header and are not taken,
+  // which keeps the round robin off the header select, the descriptor read and tready. A
+  // picked port is only taken while it still presents its header out of a flush, because a
+  // flush or the accelerator's reset can withdraw the header in the cycle of the pick.
+  typedef struct packed {
+    logic [NUM_ACCS-1:0] chosen;
+    logic [NUM_ACCS-1:0] above;
+  } rr_pick_t;
+
   logic check_busy;
   logic check_done;
+  logic check_free;  // a header can be read in this cycle
   logic [NUM_ACCS-1:0] above_last;
-  logic [NUM_ACCS-1:0] masked_request;
-  logic [NUM_ACCS-1:0] pool;
   logic [NUM_ACCS-1:0] above_pick;
   logic [NUM_ACCS-1:0] pick;
+  logic [NUM_ACCS-1:0] pick_live;
+  rr_pick_t pick_after_read;  // the next pick if a header is read
+  rr_pick_t pick_after_hold;  // and if none is
   acc_t pick_port;
   logic pick_valid;
   logic [STREAM_DATA_W-1:0] picked_header;
 
-  assign masked_request = header_request & above_last;
-  assign pool = (masked_request != '0) ? masked_request : header_request;
-
-  // Ports above the lowest one in a set
-  function automatic logic [NUM_ACCS-1:0] above_lowest(logic [NUM_ACCS-1:0] ports);
-    logic [NUM_ACCS-1:0] above;
-    above[0] = 1'b0;
+  // Lowest port of the requests above the base, else of all requests, and the ports above it
+  function automatic rr_pick_t round_robin(logic [NUM_ACCS-1:0] requests,
+                                           logic [NUM_ACCS-1:0] above_base);
+    logic [NUM_ACCS-1:0] masked;
+    logic [NUM_ACCS-1:0] pool;
+    rr_pick_t result;
+    masked = requests & above_base;
+    pool = (masked != '0) ? masked : requests;
+    result.above[0] = 1'b0;
     for (int port = 1; port < NUM_ACCS; port++) begin
-      above[port] = above[port-1] || ports[port-1];
+      result.above[port] = result.above[port-1] || pool[port-1];
     end
-    return above;
+    result.chosen = pool & ~result.above;
+    return result;
   endfunction
 
-  assign above_pick = above_lowest(pool);
+  // The next pick is made for both outcomes of this cycle's check at once, and check_free,
+  // which the tracker's and the sequencer's ready signals reach late, selects between them.
+  assign pick_after_read = round_robin(header_request & ~pick_live,
+                                       pick_valid ? above_pick : above_last);
+  assign pick_after_hold = round_robin(header_request, above_last);
 
-  assign pick = pool & ~above_pick;
-  assign pick_valid = header_request != '0;
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      pick <= '0;
+      above_pick <= '0;
+    end else if (check_free) begin
+      pick <= pick_after_read.chosen;
+      above_pick <= pick_after_read.above;
+    end else begin
+      pick <= pick_after_hold.chosen;
+      above_pick <= pick_after_hold.above;
+    end
+  end
+
+  assign pick_live  = pick & header_request;
+  assign pick_valid = pick_live != '0;
 
   always_comb begin
     pick_port = '0;
@@ -133,9 +164,12 @@ module ytd_result_writer_admission
     end
   end
 
-  assign header_read = pick_valid && (!check_busy || check_done);
+  // A port's take is formed from its own request, which equals pick_live & header_read
+  // because the pick is one-hot, and keeps the other ports off its tready.
+  assign check_free  = !check_busy || check_done;
+  assign header_read = pick_valid && check_free;
   assign header_tag  = picked_header[TAG_W-1:0];
-  assign header_take = pick & {NUM_ACCS{header_read}};
+  assign header_take = pick_live & {NUM_ACCS{check_free}};
 
   // CHECK REQUESTS
   logic check_new;
