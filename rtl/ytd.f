@@ -40,6 +40,9 @@ rtl/unit/ytd_dispatcher.sv
 rtl/unit/ytd_result_writer_fifo.sv
 rtl/unit/ytd_result_writer_admission.sv
 rtl/unit/ytd_result_writer_data_stage.sv
+rtl/unit/ytd_result_writer_row_position.sv
+rtl/unit/ytd_result_writer_port_control.sv
+rtl/unit/ytd_result_writer_port_queue.sv
 rtl/unit/ytd_result_writer_row_engine.sv
 rtl/unit/ytd_result_writer_burst_buffer.sv
 rtl/unit/ytd_result_writer_issue.sv

@@ -111,7 +111,10 @@ module ytd_result_writer
   burst_entry_t [NUM_ACCS-1:0] queue_head;
   logic [NUM_ACCS-1:0] queue_valid;
   logic [NUM_ACCS-1:0] queue_pop;
+  logic [NUM_ACCS-1:0] head_killed;
+  /* verilator lint_off UNUSEDSIGNAL */  // read by the bound checker only
   logic [NUM_ACCS-1:0][NUM_PACKET_IDS-1:0] kill;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic [NUM_ACCS-1:0] flush_result;
   logic [NUM_ACCS-1:0] result_error;
   logic [NUM_ACCS-1:0] result_length;
@@ -150,6 +153,7 @@ module ytd_result_writer
         .queue_head       (queue_head[port]),
         .queue_valid      (queue_valid[port]),
         .queue_pop        (queue_pop[port]),
+        .head_killed      (head_killed[port]),
         .kill             (kill[port]),
         .flush_result     (flush_result[port]),
         .result_error     (result_error[port]),
@@ -187,7 +191,7 @@ module ytd_result_writer
       .queue_valid   (queue_valid),
       .queue_head    (queue_head),
       .queue_pop     (queue_pop),
-      .kill          (kill),
+      .head_killed   (head_killed),
       .buffer_read   (buffer_read),
       .buffer_beat   (buffer_beat),
       .record_valid  (frame.record_valid),

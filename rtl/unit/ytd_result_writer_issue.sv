@@ -11,7 +11,7 @@ module ytd_result_writer_issue
     input  logic         [NUM_ACCS-1:0]                     queue_valid,
     input  burst_entry_t [NUM_ACCS-1:0]                     queue_head,
     output logic         [NUM_ACCS-1:0]                     queue_pop,
-    input  logic         [NUM_ACCS-1:0][NUM_PACKET_IDS-1:0] kill,
+    input  logic         [NUM_ACCS-1:0]                     head_killed,  // of the packet at the head
     output logic         [NUM_ACCS-1:0]                     buffer_read,
     input  out_beat_t    [NUM_ACCS-1:0]                     buffer_beat,
 
@@ -71,7 +71,6 @@ module ytd_result_writer_issue
   logic [NUM_SOURCES-1:0] request;
   logic [NUM_SOURCES-1:0] waiting;  // bursts held back by the outstanding limit alone
   logic [NUM_SOURCES-1:0] candidates;
-  logic [NUM_ACCS-1:0] head_killed;
   logic can_burst;
   logic can_burst_later;
 
@@ -81,7 +80,6 @@ module ytd_result_writer_issue
 
   always_comb begin
     for (int port = 0; port < NUM_ACCS; port++) begin
-      head_killed[port] = kill[port][queue_head[port].packet_id];
       waiting[port] = 1'b0;
       if (!queue_valid[port]) begin
         request[port] = 1'b0;
@@ -195,9 +193,12 @@ module ytd_result_writer_issue
   assign job_push = grant && !pick_token;
   assign record_ready = pick_record && aw_free && rst_n;
 
+  // A port's pop is formed from its own head alone. The pick is one-hot, so this equals
+  // grant && pick[port], without the other ports' heads in front of the pop.
   always_comb begin
     for (int port = 0; port < NUM_ACCS; port++) begin
-      queue_pop[port] = grant && pick[port];
+      queue_pop[port] = pick[port] && request[port] &&
+          (aw_free || head_token[port] || head_killed[port]);
     end
   end
 

@@ -38,6 +38,16 @@ package ytd_result_writer_pkg;
     DECIDE_LATE  = 2'd2
   } decide_e;
 
+  // PORT STATES of a row engine
+  typedef enum logic [2:0] {
+    PORT_IDLE,
+    PORT_CHECK,
+    PORT_ROWS,
+    PORT_FINAL,
+    PORT_TOKEN,
+    PORT_DISCARD
+  } port_state_e;
+
   // DESCRIPTOR COPY, written at grant and read at result admission
   typedef struct packed {
     stream_t stream;
