@@ -16,6 +16,8 @@ rtl/assert/ytd_regs_bind.sv
 rtl/assert/ytd_regs_checker.sv
 rtl/assert/ytd_result_writer_bind.sv
 rtl/assert/ytd_result_writer_checker.sv
+rtl/assert/ytd_result_writer_port_queue_bind.sv
+rtl/assert/ytd_result_writer_port_queue_checker.sv
 rtl/assert/ytd_scheduler_bind.sv
 rtl/assert/ytd_scheduler_checker.sv
 rtl/assert/ytd_tile_tracker_bind.sv

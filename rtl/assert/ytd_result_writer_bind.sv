@@ -20,6 +20,8 @@ bind ytd_result_writer ytd_result_writer_checker u_checker (
     .m_axi_bready       (m_axi_bready),
     .res_tready         (res_tready),
     .timed_out          (timed_out),
+    .header_request     (header_request),
+    .header_take        (header_take),
     .result_check_valid (result.check_valid),
     .result_check_ready (result.check_ready),
     .result_check_tag_id(result.check_tag_id),

@@ -27,6 +27,8 @@ module ytd_result_writer_checker
     // RESULT PORTS
     input logic [NUM_ACCS-1:0] res_tready,
     input logic [NUM_ACCS-1:0] timed_out,
+    input logic [NUM_ACCS-1:0] header_request,
+    input logic [NUM_ACCS-1:0] header_take,
 
     // TRACKER
     input logic    result_check_valid,
@@ -182,6 +184,14 @@ module ytd_result_writer_checker
   // The top gates res_tready in the first cycle of reset, the unit from the second
   ready_low_in_reset :
   assert property (@(posedge clk) !rst_n && $past(!rst_n) |-> (res_tready == '0) && !record_ready);
+
+  // The header pick is registered, so a flush or the accelerator's reset can withdraw the
+  // header in the cycle of the take. A take needs the port's request in that same cycle.
+  header_take_one :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(header_take));
+
+  header_take_requested :
+  assert property (@(posedge clk) disable iff (!rst_n) (header_take & ~header_request) == '0);
 
   // A result that times out takes no beat after the cycle in which its wait reached the limit
   for (genvar port = 0; port < NUM_ACCS; port++) begin : g_port

@@ -7,15 +7,15 @@ module ytd_result_writer_port_control
     input logic rst_n,
 
     // RESULT STREAM
-    input logic                     tvalid,
-    input tag_id_t                  header_tag_id,  // of the beat presented
-    input logic                     tlast,
-    input logic                     tuser,
-    input logic                     flushing,
-    input logic                     acc_reset,
-    input logic                     abandon,
-    input tag_id_t                  abandon_tag_id,
-    input time_t                    timeout,
+    input logic    tvalid,
+    input tag_id_t header_tag_id,   // of the beat presented
+    input logic    tlast,
+    input logic    tuser,
+    input logic    flushing,
+    input logic    acc_reset,
+    input logic    abandon,
+    input tag_id_t abandon_tag_id,
+    input time_t   timeout,
 
     // ADMISSION
     input  logic      header_take,
@@ -28,21 +28,21 @@ module ytd_result_writer_port_control
     input  tile_idx_t decide_tile_index,
 
     // ROW ENGINE
-    input  logic                         take,
-    input  logic                         row_ready,
-    input  logic                         row_take,
-    input  logic                         early_last,
-    input  logic                         late_last,
-    input  logic                         packet_last_beat,
-    input  logic                         need_final,
-    input  logic                         queue_full,
-    output port_state_e                  state,
-    output logic                         checking,  // state is PORT_CHECK, in a flop of its own
-    output logic                         abandon_pending,
-    output logic       [PACKET_ID_W-1:0] packet_id,
-    output tile_end_t                    tile_end,
-    output logic                         kill_set,
-    output logic       [PACKET_ID_W-1:0] kill_id,
+    input logic take,
+    input logic row_ready,
+    input logic row_take,
+    input logic early_last,
+    input logic late_last,
+    input logic packet_last_beat,
+    input logic need_final,
+    input logic queue_full,
+    output port_state_e state,
+    output logic checking,  // state is PORT_CHECK, in a flop of its own
+    output logic abandon_pending,
+    output logic [PACKET_ID_W-1:0] packet_id,
+    output tile_end_t tile_end,
+    output logic kill_set,
+    output logic [PACKET_ID_W-1:0] kill_id,
 
     // EVENTS
     output logic flush_result,
@@ -273,7 +273,7 @@ module ytd_result_writer_port_control
     if (state == PORT_CHECK) begin
       kill_set = decide && (decide_kind == DECIDE_START)
           && (abandon_pending || abandon_match || flush_cut);
-      kill_id  = packet_id + 1'b1;
+      kill_id = packet_id + 1'b1;
     end else if (state inside {PORT_ROWS, PORT_TOKEN}) begin
       kill_set = abandon_pending;
     end

@@ -10,11 +10,11 @@ module ytd_result_writer_port_queue
     input logic rst_n,
 
     // ROW ENGINE
-    input  logic                         queue_push,
-    input  burst_entry_t                 queue_entry,
-    output logic                         stored_full,
-    output logic         [  COUNT_W-1:0] queue_stored,
-    input  logic                         kill_set,
+    input  logic                           queue_push,
+    input  burst_entry_t                   queue_entry,
+    output logic                           stored_full,
+    output logic         [    COUNT_W-1:0] queue_stored,
+    input  logic                           kill_set,
     input  logic         [PACKET_ID_W-1:0] kill_id,
 
     // ISSUE STAGE
@@ -119,10 +119,10 @@ module ytd_result_writer_port_queue
   logic set_after_pop;
   logic set_after_hold;
 
-  assign flag_after_pop = kill_cleared[following_head.packet_id];
+  assign flag_after_pop  = kill_cleared[following_head.packet_id];
   assign flag_after_hold = kill[held_head.packet_id];
-  assign set_after_pop = kill_id == following_head.packet_id;
-  assign set_after_hold = kill_id == held_head.packet_id;
+  assign set_after_pop   = kill_id == following_head.packet_id;
+  assign set_after_hold  = kill_id == held_head.packet_id;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin

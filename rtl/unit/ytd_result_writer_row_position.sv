@@ -18,15 +18,15 @@ module ytd_result_writer_row_position
     input logic position_step,  // a beat of the rows taken
 
     // DECODE OF THE BEAT AT THE POSITION
-    output logic    [AXI_ADDR_W-LANE_W-1:0] beat_index,
-    output logic    [   LANE_W-1:0] shift,
-    output logic                    packet_last_beat,
-    output logic                    core_beat,
-    output logic                    core_last_beat,
-    output logic                    low_any,
-    output logic                    high_any,
-    output logic    [AXI_STRB_W-1:0] low_mask,   // one cycle after the take
-    output logic    [AXI_STRB_W-1:0] high_mask   // one cycle after the take
+    output logic [AXI_ADDR_W-LANE_W-1:0] beat_index,
+    output logic [           LANE_W-1:0] shift,
+    output logic                         packet_last_beat,
+    output logic                         core_beat,
+    output logic                         core_last_beat,
+    output logic                         low_any,
+    output logic                         high_any,
+    output logic [       AXI_STRB_W-1:0] low_mask,          // one cycle after the take
+    output logic [       AXI_STRB_W-1:0] high_mask          // one cycle after the take
 );
 
   tile_geom_t geom;
@@ -59,7 +59,7 @@ module ytd_result_writer_row_position
   logic [ROW_COUNT_W-1:0] row_next;
   logic [ROW_BEAT_W-1:0] beat_next;
 
-  assign row_next = row + 1'b1;
+  assign row_next  = row + 1'b1;
   assign beat_next = beat + 1'b1;
 
   always_comb begin
@@ -225,8 +225,8 @@ module ytd_result_writer_row_position
 
   always_ff @(posedge clk) begin
     if (position_load) begin
-      next_low <= first_low;
-      next_high <= first_high;
+      next_low   <= first_low;
+      next_high  <= first_high;
       next_carry <= first_carry;
     end else if (position_step && row_last_beat && core_row) begin
       {next_carry, next_low} <= following_low;
@@ -266,10 +266,10 @@ module ytd_result_writer_row_position
       start_rem <= start_rem_next;
       end_rem <= end_rem_next;
       if (row_last_beat) begin
-        row <= row_next;
+        row  <= row_next;
         beat <= '0;
         if (core_row) begin
-          row_addr <= row_addr_next;
+          row_addr  <= row_addr_next;
           beat_addr <= row_addr_next;
         end else begin
           beat_addr <= row_addr;
