@@ -1423,3 +1423,114 @@ async def test_reset_mid_traffic(dut):
     await bench.run_until_idle(100000)
     bench.check_final(after)
     bench.finish()
+
+
+@cocotb.test()
+async def test_flush_at_header_pick(dut):
+    """A flush that starts in the cycle after a header is first presented, in which the
+    admission's registered pick takes it, discards the result whole and the port recovers."""
+    bench = await make_bench(dut)
+    bench.add_stream(3, 4, [Level(150, 12, 290, 30, 0x5_0000_0000 + 4096 - 12, 0x40000, 2048)])
+    await bench.release_reset()
+    port = 5
+    level = bench.levels[(3, 0)]
+    tiles = [bench.make_tile(3, 0, 0, x, y, acc=port)
+             for y in range(level.tiles_y) for x in range(level.tiles_x)]
+    victims = tiles[:2]
+    rest = tiles[2:]
+    await bench.send_grants()
+
+    # The header is seen at the rising edge that ends its first cycle, and the flush is driven
+    # from the falling edge of the next cycle on
+    for victim in victims:
+        victim.fault = "flushed"
+        flushed_before = bench.model_counts["FLUSH_RESULT"]
+        await bench.sources[port].send(AxiStreamFrame(victim.packet(), tuser=0))
+        waited = 0
+        await bench.step()
+        while not bench.read(f"res{port}_tvalid"):
+            waited += 1
+            if waited > 1000:
+                raise CheckError("watchdog: the header was not presented in 1000 cycles")
+            await bench.step()
+        bench.flushing |= 1 << port
+        presented = bench.cycle
+        while not bench.sources[port].idle():
+            await bench.step()
+        await bench.run(20)
+        bench.flushing = 0
+        await bench.run(4)
+        if bench.model_counts["FLUSH_RESULT"] != flushed_before + 1:
+            bench.error(f"tag {victim.tag}: the header presented before cycle {presented} was "
+                        f"not discarded by the flush")
+        dut._log.info(f"tag {victim.tag}: flush from the cycle after its header, {presented}")
+
+    await start_traffic(bench, rest)
+    await bench.run_until_idle(100000)
+    for victim in victims:
+        if victim.bytes_written or victim.ends or victim.tracker_ok:
+            bench.error(f"tag {victim.tag}: result flushed at its header was not discarded")
+    bench.check_final(rest)
+    bench.check_counts(*COUNTERS)
+    bench.finish()
+
+
+def aw_held_while(flag):
+    """Pause generator for AW that follows a flag the test sets."""
+    while True:
+        yield flag["hold"]
+
+
+@cocotb.test()
+async def test_flush_sweep_queued_bursts(dut):
+    """A flush and abandon swept over the first cycles of a result, whose bursts wait in the port
+    queue behind a held AW, so that the kill meets a push into the empty queue, a pop and a push
+    in one cycle, and the end token of the packet before it."""
+    bench = await make_bench(dut)
+    bench.add_stream(3, 4, [Level(150, 12, 290, 30, 0x5_0000_0000 + 4096 - 12, 0x40000, 2048)])
+    await bench.release_reset()
+    port = 3
+    level = bench.levels[(3, 0)]
+    tiles = [bench.make_tile(3, frame, 0, x, y, acc=port) for frame in range(3)
+             for y in range(level.tiles_y) for x in range(level.tiles_x)]
+    offsets = [4 + 6 * index for index in range(len(tiles) // 2)]
+    pairs = [(tiles[2 * index], tiles[2 * index + 1]) for index in range(len(offsets))]
+    await bench.send_grants()
+    aw = {"hold": False}
+    bench.ram.aw_channel.set_pause_generator(aw_held_while(aw))
+
+    # Each round sends a whole result and then the victim behind it, holds AW from the victim's
+    # header on so that bursts queue, and starts the flush a swept number of cycles after it
+    for offset, (before, victim) in zip(offsets, pairs):
+        await bench.send_result(before)
+        victim.fault = "abandon"
+        bench.expect_bytes(victim)
+        await bench.sources[port].send(AxiStreamFrame(victim.packet(), tuser=0))
+        waited = 0
+        while not (bench.packet_tile[port] is victim and bench.in_packet[port]):
+            waited += 1
+            if waited > 5000:
+                raise CheckError(f"watchdog: tag {victim.tag} was not taken in 5000 cycles")
+            await bench.step()
+        aw["hold"] = True
+        await bench.run(offset)
+        bench.flushing |= 1 << port
+        bench.abandon = 1 << port
+        bench.abandon_tag_id = victim.tag_id
+        await bench.run(offset % 3)
+        aw["hold"] = False
+        while not bench.sources[port].idle():
+            await bench.step()
+        await bench.run(20)
+        bench.flushing = 0
+        await bench.run(4)
+        dut._log.info(f"tag {victim.tag}: flush {offset} cycles after its header, "
+                      f"{victim.bytes_written} of {victim.core_size()} bytes written")
+
+    await bench.run_until_idle(100000)
+    for _, victim in pairs:
+        if 1 in victim.dones or END_WRITTEN in victim.ends:
+            bench.error(f"abandoned tag {victim.tag} reported written")
+    bench.check_final([tile for pair in pairs for tile in pair])
+    bench.check_counts("FLUSH_RESULT")
+    bench.finish()
