@@ -552,6 +552,15 @@ stops at 16 beats, at a 4 KB boundary and at the end of the row. The
 destination of pixel (x, y) is the surface base plus ``(frame mod 4)`` buffer
 pitches, plus ``y`` strides, plus ``x`` pixels.
 
+The admission's round robin over the headers is registered. It picks among
+the ports that present a header and were not taken, so a header is taken no
+sooner than the cycle after it is first presented. The port's ``res_tready``
+stays low in that first cycle, which the specification allows. A flush or the
+accelerator's reset can withdraw a header in the cycle of its pick, so a
+picked port is only taken while it still presents its header out of a flush.
+The next pick is made for both outcomes of the current check and selected by
+whether the check is free.
+
 The geometry is formed in seven register stages after the descriptor read:
 
 - the descriptor itself, registered before the configuration select behind it
@@ -567,6 +576,11 @@ No stage holds more than one carry chain, and none of 40 bits. The row engines
 step the row address through 12-bit carry-select halves and add the carry into
 the high bits at the following row, so that their increment starts from a
 flop.
+
+A row engine is built from three parts: the row position with its beat
+decode and lane masks, the port control with the packet state, flushes,
+timeouts and the tile outcome, and the port queue. The emit decision, burst
+formation and the room check stay in the row engine itself.
 
 The row engine works in two stages:
 
@@ -606,6 +620,15 @@ sequencer's record writes, sends AW and then W, and pushes each burst into a
 While ``CTRL.DRAIN`` is set no new burst starts. When the B of a tile's last
 burst returns, the tile ends written, unless a burst had an error response,
 the result flagged an error, its length was wrong, or it was abandoned.
+
+The port queue holds eight entries. Its head is read from the storage at the
+read pointer, so a pop only moves the pointer. The head's token flag, and the
+kill flag of the head's packet, are held in registers of their own. The kill
+flag register takes the flag of the next cycle's head under the next cycle's
+kill flags, so a kill set in the cycle in which its packet reaches the head
+is seen at once. A port's pop is formed from its own head, the grant
+conditions and its bit of the one-hot pick, so no port's head depends on
+another port's queue in the same cycle.
 
 The round robin of the issue stage is registered. Its one-hot pick is
 granted in the next cycle if that source still requests, and the next pick

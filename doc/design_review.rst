@@ -53,6 +53,10 @@ answer, inside the unit and with no change at its ports. We worked the cases
 of FS4 through the RTL. No review from the documents alone was made for
 them.
 
+WR1 to WR3 came from giving the result writer its margin in synthesis. WR1
+is the timing case, WR2 and WR3 are hazards of the registers it added, found
+by reasoning. No review from the documents alone was made for them.
+
 The last column names the tests that exist for a case, at the unit or the
 top level. Where a test shows only part of a case, the row says which part
 has no test yet. A test that fails is listed under Known issues in the
@@ -750,3 +754,43 @@ Yvetot-TDF test plan.
        The port keeps its four check steps.
      - ``make synth`` (worst ingress port path +368.5 ps),
        ``test_corners.py::test_edge_tiles_odd_offsets``
+   * - WR1
+     - A port's queue head was loaded by its pop, and the pop was the
+       issue stage's grant, which ORed the requests, kill lookups and token
+       flags of all eight heads. Every head thus depended in the same cycle
+       on the other ports' queues (the head register of one port from the
+       pick, -15.6 ps in the full design).
+     - timing
+     - A port's pop is formed from its own head, the shared grant conditions
+       and its bit of the one-hot pick. The head is read at the read pointer
+       and only its token flag and its packet's kill flag are registers. The
+       admission's header pick and the issue stage's requests start from
+       registers too.
+     - ``make pnr-synth-writer``, ``test_writer.py``
+   * - WR2
+     - The admission's header pick is registered. A port presents a header,
+       is picked, and in the cycle of the pick its flush starts or the
+       accelerator's reset withdraws the header. A take made from the pick
+       alone would admit the header during the flush, or a header that is
+       no longer there.
+     - data corruption
+     - A picked port is only taken while it still requests in that cycle,
+       that is, idle, with ``res_tvalid`` and out of a flush. The flush
+       discard takes the header instead. Assertions
+       ``header_take_requested`` and ``header_take_one``.
+     - ``test_writer.py::test_flush_at_header_pick`` (the flush only, no
+       test withdraws a header by reset in the cycle of its pick)
+   * - WR3
+     - The kill flag of the packet at a queue head is a register. A flush
+       or abandon kills a packet in the cycle in which its first burst is
+       pushed into the empty queue, or in which a pop and a push in one
+       cycle bring its burst to the head, or in which the token of the
+       packet before it leaves and clears its own flag. A flag read from the
+       old head would issue a killed burst.
+     - data corruption
+     - The register takes the flag of the next cycle's head under the next
+       cycle's flags, with the set winning over the clear. Assertions
+       ``head_killed_held``, ``kill_at_new_head``, ``last_entry_replaced``
+       and ``empty_push_at_head`` in the port queue's checker.
+     - ``test_writer.py::test_flush_sweep_queued_bursts`` (the sweep does
+       not show which of the three meetings it reached)
