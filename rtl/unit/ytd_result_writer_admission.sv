@@ -135,8 +135,9 @@ module ytd_result_writer_admission
 
   // The next pick is made for both outcomes of this cycle's check at once, and check_free,
   // which the tracker's and the sequencer's ready signals reach late, selects between them.
-  assign pick_after_read = round_robin(header_request & ~pick_live,
-                                       pick_valid ? above_pick : above_last);
+  assign pick_after_read = round_robin(
+      header_request & ~pick_live, pick_valid ? above_pick : above_last
+  );
   assign pick_after_hold = round_robin(header_request, above_last);
 
   always_ff @(posedge clk) begin

@@ -8,12 +8,12 @@ module ytd_result_writer_issue
     input logic drain,
 
     // PORT QUEUES AND BUFFERS
-    input  logic         [NUM_ACCS-1:0]                     queue_valid,
-    input  burst_entry_t [NUM_ACCS-1:0]                     queue_head,
-    output logic         [NUM_ACCS-1:0]                     queue_pop,
-    input  logic         [NUM_ACCS-1:0]                     head_killed,  // of the packet at the head
-    output logic         [NUM_ACCS-1:0]                     buffer_read,
-    input  out_beat_t    [NUM_ACCS-1:0]                     buffer_beat,
+    input  logic         [NUM_ACCS-1:0] queue_valid,
+    input  burst_entry_t [NUM_ACCS-1:0] queue_head,
+    output logic         [NUM_ACCS-1:0] queue_pop,
+    input  logic         [NUM_ACCS-1:0] head_killed,  // of the packet at the head
+    output logic         [NUM_ACCS-1:0] buffer_read,
+    input  out_beat_t    [NUM_ACCS-1:0] buffer_beat,
 
     // RECORDS
     input  logic                                     record_valid,
