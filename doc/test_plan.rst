@@ -175,6 +175,12 @@ writer alone (``test_writer.py``), and the frame sequencer alone
    * - ``test_writer.py::test_reset_mid_traffic``
      - a reset with bursts in flight, then a grant and a result in the first
        cycles after it
+   * - ``test_writer.py::test_flush_at_header_pick``
+     - a flush that starts in the cycle after a header is first presented,
+       the cycle of the registered header pick, discards the result whole
+   * - ``test_writer.py::test_flush_sweep_queued_bursts``
+     - a flush and abandon swept over the first 52 cycles of a result whose
+       bursts wait behind a held AW, with no burst of it issued
    * - ``test_seq.py::test_records_under_outcome_stream``
      - a tile outcome in every cycle does not hold records back, each record
        reaches the writer 11 cycles after it starts
