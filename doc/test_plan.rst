@@ -180,7 +180,7 @@ writer alone (``test_writer.py``), and the frame sequencer alone
        the cycle of the registered header pick, discards the result whole
    * - ``test_writer.py::test_flush_sweep_queued_bursts``
      - a flush and abandon swept over the first 52 cycles of a result whose
-       bursts wait behind a held AW, with no burst of it issued
+       bursts wait behind a held AW, and the result never ends written
    * - ``test_seq.py::test_records_under_outcome_stream``
      - a tile outcome in every cycle does not hold records back, each record
        reaches the writer 11 cycles after it starts
