@@ -34,6 +34,9 @@ rtl/unit/ytd_tile_tracker_slots.sv
 rtl/unit/ytd_tile_tracker_timer.sv
 rtl/unit/ytd_tile_tracker.sv
 rtl/unit/ytd_scheduler_min_tree.sv
+rtl/unit/ytd_scheduler_slack.sv
+rtl/unit/ytd_scheduler_class_pick.sv
+rtl/unit/ytd_scheduler_commit.sv
 rtl/unit/ytd_scheduler.sv
 rtl/unit/ytd_egress_engine.sv
 rtl/unit/ytd_dispatcher.sv

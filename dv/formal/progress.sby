@@ -17,6 +17,9 @@ prep -top ytd_progress_formal
 ../../rtl/if/ytd_status_if.sv
 ../../rtl/if/ytd_commit_if.sv
 ../../rtl/unit/ytd_scheduler_min_tree.sv
+../../rtl/unit/ytd_scheduler_slack.sv
+../../rtl/unit/ytd_scheduler_class_pick.sv
+../../rtl/unit/ytd_scheduler_commit.sv
 ../../rtl/unit/ytd_scheduler.sv
 ../../rtl/assert/ytd_scheduler_progress_proof_checker.sv
 ../../rtl/assert/ytd_scheduler_progress_proof_bind.sv
@@ -30,6 +33,9 @@ ytd_acc_status_if.sv
 ytd_status_if.sv
 ytd_commit_if.sv
 ytd_scheduler_min_tree.sv
+ytd_scheduler_slack.sv
+ytd_scheduler_class_pick.sv
+ytd_scheduler_commit.sv
 ytd_scheduler.sv
 ytd_scheduler_progress_proof_checker.sv
 ytd_scheduler_progress_proof_bind.sv

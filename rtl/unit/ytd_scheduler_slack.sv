@@ -1,0 +1,224 @@
+// Scheduler head snapshot, eligibility and slack, ahead of the class min-trees.
+module ytd_scheduler_slack
+  import ytd_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+    input time_t                    now,
+    input head_t [ NUM_STREAMS-1:0] head,
+    input logic  [NUM_CONTEXTS-1:0] frame_closed,
+    input logic  [ NUM_STREAMS-1:0] late_drop,
+    input logic  [ NUM_STREAMS-1:0] taken,         // head leaving with the commit on the bus
+
+    input logic                         mark_valid,
+    input logic      [  NUM_MODELS-1:0] mark_affinity,
+    input logic      [CELL_COUNT_W-1:0] mark_cells,
+    input estimate_t [ NUM_STREAMS-1:0] mark_estimate,
+
+    output logic [NUM_STREAMS-1:0] drop_flag,  // late under the drop policy, or frame closing
+    output logic [NUM_STREAMS-1:0] snap_late,
+    output logic [NUM_STREAMS-1:0] snap_late_drop,
+    output tag_t [NUM_STREAMS-1:0] snap_tag,
+
+    output logic        [NUM_CLASSES-1:0][NUM_STREAMS-1:0] leaf_valid,
+    output logic        [NUM_STREAMS-1:0]                  leaf_saturated,
+    output logic        [NUM_STREAMS-1:0][     TIME_W-1:0] leaf_key,
+    output tag_t        [NUM_STREAMS-1:0]                  leaf_tag,
+    output tile_cells_t [NUM_STREAMS-1:0]                  leaf_cells
+);
+
+  // HEAD SNAPSHOT
+  // Every decision and the drop scan read the heads from here, one cycle after the head file.
+  logic [NUM_STREAMS-1:0] head_late;
+  logic [NUM_STREAMS-1:0] head_closed;
+  logic [NUM_STREAMS-1:0] snap_valid;
+  model_t [NUM_STREAMS-1:0] snap_model;
+  tile_cells_t [NUM_STREAMS-1:0] snap_cells;
+  class_t [NUM_STREAMS-1:0] snap_class;
+  localparam int unsigned REMAIN_HALF_W = TIME_W / 2;
+
+  // deadline - now in halves, the upper one for both borrows of the lower
+  logic [NUM_STREAMS-1:0][REMAIN_HALF_W:0] snap_remain_low;  // with its borrow
+  logic [NUM_STREAMS-1:0][REMAIN_HALF_W-1:0] snap_remain_high;
+  logic [NUM_STREAMS-1:0][REMAIN_HALF_W-1:0] snap_remain_high_less;  // less one
+
+  // Local time
+  // The copy is loaded from the port one cycle ahead and equals now in every cycle, because the
+  // time base counts up by one from reset. The subtractions below then start at a flop, and the
+  // port drives one incrementer, split in halves like the subtractions.
+  time_t time_now;
+  (* keep *) logic time_carry;  // lower half all ones
+
+  assign time_carry = &now[REMAIN_HALF_W-1:0];
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      time_now <= now;
+    end else begin
+      time_now[REMAIN_HALF_W-1:0] <= now[REMAIN_HALF_W-1:0] + 1'b1;
+      time_now[TIME_W-1:REMAIN_HALF_W] <= now[TIME_W-1:REMAIN_HALF_W] + time_carry;
+    end
+  end
+
+  // Late test
+  // The sign of late_time - now is found from four slices of a quarter each, every slice for both
+  // borrows in, and the borrows then pick along the slices. The slices are kept whole so that
+  // synthesis cannot fold them back into one 32-bit ripple chain.
+  localparam int unsigned LATE_SLICES = 4;
+  localparam int unsigned SLICE_W = TIME_W / LATE_SLICES;
+
+  (* keep *)logic [NUM_STREAMS-1:0][LATE_SLICES-1:0] late_out;  // borrow or sign, no borrow in
+  (* keep *)logic [NUM_STREAMS-1:0][LATE_SLICES-1:0] late_out_less;  // with a borrow in
+
+  for (genvar stream = 0; stream < NUM_STREAMS; stream++) begin : g_head_state
+    for (genvar slice = 0; slice < LATE_SLICES; slice++) begin : g_slice
+      logic [SLICE_W-1:0] late_part;
+      logic [SLICE_W-1:0] now_part;
+      logic [  SLICE_W:0] difference;
+      logic [  SLICE_W:0] difference_less;
+
+      assign late_part = head[stream].late_time[slice*SLICE_W+:SLICE_W];
+      assign now_part = time_now[slice*SLICE_W+:SLICE_W];
+      assign difference = {1'b0, late_part} - {1'b0, now_part};
+      assign difference_less = {1'b0, late_part} + {1'b1, ~now_part};
+
+      // the top slice gives the sign, the others their borrow
+      if (slice == LATE_SLICES - 1) begin : g_sign
+        assign late_out[stream][slice] = difference[SLICE_W-1];
+        assign late_out_less[stream][slice] = difference_less[SLICE_W-1];
+      end else begin : g_borrow
+        assign late_out[stream][slice] = difference[SLICE_W];
+        assign late_out_less[stream][slice] = difference_less[SLICE_W];
+      end
+    end
+
+    always_comb begin
+      logic borrow;
+      borrow = 1'b0;
+      for (int slice = 0; slice < LATE_SLICES; slice++) begin
+        borrow = borrow ? late_out_less[stream][slice] : late_out[stream][slice];
+      end
+      head_late[stream] = borrow;
+    end
+
+    assign head_closed[stream] = frame_closed[head[stream].frame_context];
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      snap_valid <= '0;
+      drop_flag  <= '0;
+    end else begin
+      for (int stream = 0; stream < NUM_STREAMS; stream++) begin
+        snap_valid[stream] <= head[stream].valid && !taken[stream];
+        drop_flag[stream] <= head[stream].valid && !taken[stream]
+            && (head_closed[stream] || (head_late[stream] && late_drop[stream]));
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int stream = 0; stream < NUM_STREAMS; stream++) begin
+      snap_late[stream] <= head_late[stream];
+      snap_late_drop[stream] <= head_late[stream] && late_drop[stream];
+      snap_tag[stream] <= head[stream].tag;
+      snap_model[stream] <= head[stream].model;
+      snap_cells[stream] <= head[stream].cells;
+      snap_class[stream] <= head[stream].tile_class;
+      snap_remain_low[stream] <= {1'b0, head[stream].deadline[REMAIN_HALF_W-1:0]}
+          - {1'b0, time_now[REMAIN_HALF_W-1:0]};
+      snap_remain_high[stream] <= head[stream].deadline[TIME_W-1:REMAIN_HALF_W]
+          - time_now[TIME_W-1:REMAIN_HALF_W];
+      snap_remain_high_less[stream] <= head[stream].deadline[TIME_W-1:REMAIN_HALF_W]
+          + ~time_now[TIME_W-1:REMAIN_HALF_W];
+    end
+  end
+
+  // ELIGIBILITY AND SLACK
+  // The estimate is subtracted in three parts, the middle and top parts for both borrows, and the
+  // borrows then pick the parts. Synthesis builds each sum for the clock it sees, which is relaxed
+  // when another unit misses it, so the parts are kept whole and the stage holds a 12-bit chain by
+  // construction.
+  localparam int unsigned PART_W = ESTIMATE_W / 2;
+  localparam int unsigned TOP_W = TIME_W - ESTIMATE_W;
+
+  typedef struct packed {
+    logic [PART_W:0] low;  // with its borrow
+    logic [PART_W:0] middle;
+    logic [PART_W:0] middle_less;  // less one
+    logic [TOP_W-1:0] top;
+    logic [TOP_W-1:0] top_less;
+  } slack_parts_t;
+
+  (* keep *) slack_parts_t [NUM_STREAMS-1:0] slack_parts;
+  logic [NUM_STREAMS-1:0] saturated;
+  logic [NUM_STREAMS-1:0][TIME_W-1:0] slack;
+
+  for (genvar stream = 0; stream < NUM_STREAMS; stream++) begin : g_slack
+    logic [TIME_W-1:0] remain;
+    estimate_t estimate;
+
+    assign remain = {
+      snap_remain_low[stream][REMAIN_HALF_W]
+            ? snap_remain_high_less[stream] : snap_remain_high[stream],
+      snap_remain_low[stream][REMAIN_HALF_W-1:0]
+    };
+    assign estimate = mark_estimate[stream];
+    assign slack_parts[stream] = '{
+            low: {1'b0, remain[PART_W-1:0]} - {1'b0, estimate[PART_W-1:0]},
+            middle: {1'b0, remain[ESTIMATE_W-1:PART_W]} - {1'b0, estimate[ESTIMATE_W-1:PART_W]},
+            middle_less: {
+            1'b0
+            ,
+            remain[ESTIMATE_W-1:PART_W]
+            } + {
+            1'b1
+            ,
+            ~estimate[ESTIMATE_W-1:PART_W]
+            },
+            top: remain[TIME_W-1:ESTIMATE_W],
+            top_less: remain[TIME_W-1:ESTIMATE_W] - 1'b1
+        };
+  end
+
+  // Only the low end can overflow, because the estimate is unsigned
+  for (genvar stream = 0; stream < NUM_STREAMS; stream++) begin : g_join
+    slack_parts_t parts;
+    logic middle_borrow;
+
+    assign parts = slack_parts[stream];
+    assign middle_borrow = parts.low[PART_W] ? parts.middle_less[PART_W] : parts.middle[PART_W];
+    assign saturated[stream] = middle_borrow && (parts.top == {1'b1, {(TOP_W - 1) {1'b0}}});
+    assign slack[stream] = {
+      middle_borrow ? parts.top_less : parts.top,
+      parts.low[PART_W] ? parts.middle_less[PART_W-1:0] : parts.middle[PART_W-1:0],
+      parts.low[PART_W-1:0]
+    };
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      leaf_valid <= '0;
+    end else begin
+      for (int stream = 0; stream < NUM_STREAMS; stream++) begin
+        for (int class_index = 0; class_index < NUM_CLASSES; class_index++) begin
+          leaf_valid[class_index][stream] <= mark_valid && snap_valid[stream] && !drop_flag[stream]
+              && mark_affinity[snap_model[stream]]
+              && (CELL_COUNT_W'(snap_cells[stream]) <= mark_cells)
+              && (snap_class[stream] == class_t'(class_index));
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int stream = 0; stream < NUM_STREAMS; stream++) begin
+      leaf_saturated[stream] <= saturated[stream];
+      leaf_key[stream] <= slack[stream];
+      leaf_tag[stream] <= snap_tag[stream];
+      leaf_cells[stream] <= snap_cells[stream];
+    end
+  end
+
+endmodule
