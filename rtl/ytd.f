@@ -1,5 +1,6 @@
 rtl/pkg/ytd_pkg.sv
 rtl/unit/ytd_result_writer_pkg.sv
+rtl/unit/ytd_regs_pkg.sv
 rtl/if/ytd_cfg_if.sv
 rtl/if/ytd_status_if.sv
 rtl/if/ytd_acc_status_if.sv
@@ -19,6 +20,9 @@ rtl/if/ytd_frame_if.sv
 rtl/ram/ytd_ram_1rw.sv
 rtl/ram/ytd_ram_1r1w.sv
 rtl/unit/ytd_regs_counters.sv
+rtl/unit/ytd_regs_access.sv
+rtl/unit/ytd_regs_config.sv
+rtl/unit/ytd_regs_tables.sv
 rtl/unit/ytd_regs.sv
 rtl/unit/ytd_ingress_port.sv
 rtl/unit/ytd_cell_buffer_free_list.sv

@@ -1,6 +1,7 @@
 // APB4 register block with configuration, derived values, counters and interrupt status.
 module ytd_regs
   import ytd_pkg::*;
+  import ytd_regs_pkg::*;
 (
     input logic clk,
     input logic rst_n,
@@ -26,60 +27,10 @@ module ytd_regs
     input count_vec_t                [NUM_EVENT_SOURCES-1:0] events
 );
 
-  localparam int unsigned SUM_W = TILE_COUNT_W + 3;
-  localparam int unsigned GRID_TILES_W = 2 * GRID_COUNT_W;
-  localparam int unsigned COUNTER_INDEX_W = 9;
-
-  typedef logic [APB_DATA_W-1:0] word_t;
-
-  // Register offsets inside each group, in words
-  localparam logic [2:0] GLOBAL_ID = 3'd0;
-  localparam logic [2:0] GLOBAL_CTRL = 3'd1;
-  localparam logic [2:0] GLOBAL_STATUS = 3'd2;
-  localparam logic [2:0] GLOBAL_TIMEOUT = 3'd3;
-  localparam logic [2:0] GLOBAL_IRQ_STATUS = 3'd4;
-  localparam logic [2:0] GLOBAL_IRQ_ENABLE = 3'd5;
-  localparam logic [2:0] GLOBAL_NOW = 3'd6;
-
-  localparam logic [1:0] CLASS_WEIGHT = 2'd0;
-  localparam logic [1:0] CLASS_RESERVE = 2'd1;
-  localparam logic [1:0] CLASS_LIMIT = 2'd2;
-  localparam logic [1:0] CLASS_TAGS = 2'd3;
-
-  localparam logic [2:0] ACC_CTRL = 3'd0;
-  localparam logic [2:0] ACC_AFFINITY = 3'd1;
-  localparam logic [2:0] ACC_JOBS = 3'd2;
-  localparam logic [2:0] ACC_CELLS = 3'd3;
-  localparam logic [2:0] ACC_STATUS = 3'd4;
-
-  localparam logic [3:0] STREAM_CTRL = 4'd0;
-  localparam logic [3:0] STREAM_BUDGET = 4'd1;
-  localparam logic [3:0] STREAM_GRACE = 4'd2;
-  localparam logic [3:0] STREAM_LIMITS = 4'd3;
-  localparam logic [3:0] STREAM_RING_BASE_LO = 4'd4;
-  localparam logic [3:0] STREAM_RING_BASE_HI = 4'd5;
-  localparam logic [3:0] STREAM_RING_SIZE = 4'd6;
-  localparam logic [3:0] STREAM_RING_WRITE = 4'd7;
-  localparam logic [3:0] STREAM_RING_READ = 4'd8;
-  localparam logic [3:0] STREAM_STATUS = 4'd9;
-
-  localparam logic [2:0] LEVEL_GRID = 3'd0;
-  localparam logic [2:0] LEVEL_TILE = 3'd1;
-  localparam logic [2:0] LEVEL_FRAME = 3'd2;
-  localparam logic [2:0] LEVEL_SURFACE_LO = 3'd3;
-  localparam logic [2:0] LEVEL_SURFACE_HI = 3'd4;
-  localparam logic [2:0] LEVEL_BUFFER_PITCH = 3'd5;
-  localparam logic [2:0] LEVEL_ROW_STRIDE = 3'd6;
-  localparam logic [2:0] LEVEL_BASE = 3'd7;
-
-  localparam logic [CELL_COUNT_W-1:0] CLASS_LIMIT_RESET = CELL_COUNT_W'(NUM_CELLS);
-  localparam logic [TAG_COUNT_W-1:0] CLASS_TAG_LIMIT_RESET = TAG_COUNT_W'(NUM_TAGS);
-
   // CONFIGURATION STATE
   global_cfg_t global_q;
   logic [NUM_STREAMS-1:0] irq_status;
   logic [NUM_STREAMS-1:0] irq_enable;
-  logic [NUM_ACCS-1:0] flushing_before;
   class_cfg_t [NUM_CLASSES-1:0] class_q;
   acc_cfg_t [NUM_ACCS-1:0] acc_q;
   stream_cfg_t [NUM_STREAMS-1:0] stream_q;
@@ -87,626 +38,126 @@ module ytd_regs
   time_t now;
 
   // DERIVED STATE
-  logic [NUM_STREAMS-1:0][NUM_LEVELS-1:0][GRID_TILES_W-1:0] level_tiles;
   logic [NUM_STREAMS-1:0][NUM_LEVELS-1:0][SUM_W-1:0] level_base;
-  logic        [NUM_STREAMS-1:0][NUM_LEVELS-1:0][       SUM_W-1:0] level_total;  // tiles up to and including the level
+  logic [NUM_STREAMS-1:0][NUM_LEVELS-1:0][SUM_W-1:0] level_total;  // tiles up to and including the level
   logic [NUM_STREAMS-1:0][TILE_COUNT_W-1:0] expected_tiles;
-
-  function automatic word_t merge_bytes(word_t old_word, word_t new_word,
-                                        logic [APB_DATA_W/8-1:0] strobe);
-    word_t merged;
-    for (int byte_index = 0; byte_index < APB_DATA_W / 8; byte_index++) begin
-      merged[byte_index*8+:8] = strobe[byte_index] ? new_word[byte_index*8+:8]
-                                                   : old_word[byte_index*8+:8];
-    end
-    return merged;
-  endfunction
-
-  // READ VIEWS
-  function automatic word_t class_word(class_cfg_t cfg_class, logic [1:0] offset);
-    word_t word = '0;
-    unique case (offset)
-      CLASS_WEIGHT:  word[WEIGHT_W-1:0] = cfg_class.weight;
-      CLASS_RESERVE: word[CELL_COUNT_W-1:0] = cfg_class.reserve;
-      CLASS_LIMIT:   word[CELL_COUNT_W-1:0] = cfg_class.limit;
-      CLASS_TAGS: begin
-        word[TAG_COUNT_W-1:0] = cfg_class.tag_reserve;
-        word[16+:TAG_COUNT_W] = cfg_class.tag_limit;
-      end
-    endcase
-    return word;
-  endfunction
-
-  // The derived fields of the structures are read from their own flops
-  /* verilator lint_off UNUSEDSIGNAL */
-  function automatic word_t stream_word(stream_cfg_t cfg_stream, logic [3:0] offset,
-                                        logic [RING_IDX_W-1:0] ring_write, frame_t window_start,
-                                        logic [CONTEXTS_PER_STREAM-1:0] context_busy,
-                                        logic [TILE_COUNT_W-1:0] expected);
-    word_t word = '0;
-    case (offset)
-      STREAM_CTRL: begin
-        word[0] = cfg_stream.enable;
-        word[1] = cfg_stream.late_drop;
-        word[4+:LEVEL_W] = cfg_stream.last_level;
-        word[8+:BPP_W] = cfg_stream.bytes_per_pixel;
-      end
-      STREAM_BUDGET: word = cfg_stream.budget;
-      STREAM_GRACE: word = cfg_stream.grace;
-      STREAM_LIMITS: begin
-        word[LEN_W-1:0]  = cfg_stream.max_payload;
-        word[16+:HALO_W] = cfg_stream.max_halo;
-      end
-      STREAM_RING_BASE_LO: word[31:8] = cfg_stream.ring_base[31:8];
-      STREAM_RING_BASE_HI: word[7:0] = cfg_stream.ring_base[AXI_ADDR_W-1:32];
-      STREAM_RING_SIZE: word[RING_LOG2_W-1:0] = cfg_stream.ring_log2;
-      STREAM_RING_WRITE: word[RING_IDX_W-1:0] = ring_write;
-      STREAM_RING_READ: word[RING_IDX_W-1:0] = cfg_stream.ring_read;
-      STREAM_STATUS: begin
-        word[FRAME_W-1:0] = window_start;
-        word[16+:CONTEXTS_PER_STREAM] = context_busy;
-        word[20+:TILE_COUNT_W] = expected;
-      end
-      default: word = '0;
-    endcase
-    return word;
-  endfunction
-
-  function automatic word_t level_word(level_cfg_t cfg_level, logic [2:0] offset,
-                                       logic [TILE_COUNT_W-1:0] tile_base);
-    word_t word = '0;
-    unique case (offset)
-      LEVEL_GRID: begin
-        word[GRID_COUNT_W-1:0] = cfg_level.tiles_x;
-        word[8+:GRID_COUNT_W]  = cfg_level.tiles_y;
-      end
-      LEVEL_TILE: begin
-        word[DIM_W-1:0] = cfg_level.tile_width;
-        word[16+:DIM_W] = cfg_level.tile_height;
-      end
-      LEVEL_FRAME: begin
-        word[FRAME_DIM_W-1:0] = cfg_level.frame_width;
-        word[16+:FRAME_DIM_W] = cfg_level.frame_height;
-      end
-      LEVEL_SURFACE_LO: word = cfg_level.surface_base[31:0];
-      LEVEL_SURFACE_HI: word[7:0] = cfg_level.surface_base[AXI_ADDR_W-1:32];
-      LEVEL_BUFFER_PITCH: word = cfg_level.buffer_pitch;
-      LEVEL_ROW_STRIDE: word[STRIDE_W-1:0] = cfg_level.stride;
-      default: word[TILE_COUNT_W-1:0] = tile_base;
-    endcase
-    return word;
-  endfunction
-  /* verilator lint_on UNUSEDSIGNAL */
-
-  // ADDRESS DECODE
-  typedef struct packed {
-    logic global_hit;
-    logic class_hit;
-    logic acc_hit;
-    logic estimate_hit;
-    logic counter_hit;
-    logic stream_hit;
-    logic level_hit;
-  } decode_t;
-
-  function automatic decode_t decode(logic [APB_ADDR_W-1:0] addr);
-    decode_t hit;
-    logic aligned = addr[1:0] == 2'b00;
-    hit.global_hit = aligned && addr[15:5] == '0 && addr[4:2] <= GLOBAL_NOW;
-    hit.class_hit = aligned && addr[15:6] == 10'h001;
-    hit.acc_hit = aligned && addr[15:8] == 8'h01 && addr[4:2] <= ACC_STATUS;
-    hit.estimate_hit = aligned && addr[15:9] == 7'h02;
-    hit.counter_hit = aligned && addr[15:11] == 5'h01 &&
-        addr[10:2] < COUNTER_INDEX_W'(NUM_COUNTERS);
-    hit.stream_hit = aligned && addr[15:11] == 5'h02 && addr[5:2] <= STREAM_STATUS;
-    hit.level_hit = aligned && addr[15:13] == 3'h1 && !addr[5];
-    return hit;
-  endfunction
-
-  // APB SETUP STAGE
-  logic                       setup;
-  logic                       access;
-  logic                       access_q;
-  logic                       write_q;
-  logic    [            12:2] addr_q;
-  word_t                      wdata_q;
-  logic    [APB_DATA_W/8-1:0] strb_q;
-  decode_t                    hit_q;
-  word_t                      global_read;
-  word_t                      class_read;
-  word_t                      acc_read;
-  word_t                      estimate_read;
-  word_t                      stream_read;
-  word_t                      level_read;
-  word_t                      counter_read;
-
-  assign setup  = psel && !penable && !access_q && !pready;
-  assign access = access_q && psel && penable;
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      access_q <= 1'b0;
-      write_q <= 1'b0;
-      addr_q <= '0;
-      wdata_q <= '0;
-      strb_q <= '0;
-      hit_q <= '0;
-    end else begin
-      access_q <= setup;
-      if (setup) begin
-        write_q <= pwrite;
-        addr_q  <= paddr[12:2];
-        wdata_q <= pwdata;
-        strb_q  <= pstrb;
-        hit_q   <= decode(paddr);
-      end
-    end
-  end
-
-  // FLUSH VIEW
-  // The credit counters load one cycle after the tracker ends a flush, so the status keeps its
-  // flush bit for that cycle. A read then never shows a finished flush with zero credits.
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      flushing_before <= '1;
-    end else begin
-      flushing_before <= acc_status.flushing;
-    end
-  end
-
-  // The first mux level is registered at the setup edge to halve the read path. These words
-  // have no reset, which would be one more input on that path, and are only used under hit_q.
-  // They follow paddr in every cycle outside an access and hold from the setup edge until pready,
-  // so that psel stays off their load enable. The stream and level groups are read in the access
-  // cycle instead, from a copy of the registered address (see APB ACCESS STAGE).
-  logic read_hold;
-
-  assign read_hold = access_q || pready;
-
-  always_ff @(posedge clk) begin
-    if (!read_hold) begin
-      automatic class_t class_index = paddr[5:4];
-      automatic acc_t acc = paddr[7:5];
-      automatic acc_t estimate_acc = paddr[8:6];
-      automatic model_t estimate_model = paddr[5:2];
-
-      unique case (paddr[4:2])
-        GLOBAL_ID: global_read <= BLOCK_ID;
-        GLOBAL_CTRL: global_read <= word_t'(global_q.drain);
-        GLOBAL_STATUS: global_read <= word_t'(status.axi_idle);
-        GLOBAL_TIMEOUT: global_read <= global_q.timeout;
-        GLOBAL_IRQ_STATUS: global_read <= word_t'(irq_status);
-        GLOBAL_IRQ_ENABLE: global_read <= word_t'(irq_enable);
-        default: global_read <= now;
-      endcase
-
-      class_read <= class_word(class_q[class_index], paddr[3:2]);
-
-      case (paddr[4:2])
-        ACC_CTRL: acc_read <= word_t'(acc_q[acc].enable);
-        ACC_AFFINITY: acc_read <= word_t'(acc_q[acc].affinity);
-        ACC_JOBS: acc_read <= word_t'(acc_q[acc].jobs);
-        ACC_CELLS: acc_read <= word_t'(acc_q[acc].cells);
-        default: begin
-          acc_read <= '0;
-          acc_read[JOB_COUNT_W-1:0] <= acc_status.job_credits[acc];
-          acc_read[8] <= acc_status.flushing[acc] || flushing_before[acc];
-          acc_read[16+:CELL_COUNT_W] <= acc_status.cell_credits_shown[acc];
-        end
-      endcase
-
-      estimate_read <= word_t'(acc_q[estimate_acc].estimate[estimate_model]);
-    end
-  end
-
-  ytd_regs_counters u_counters (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .events    (events),
-      .read_index(paddr[10:2]),
-      .read_data (counter_read)
-  );
-
-  // APB ACCESS STAGE
-  stream_t write_stream;
-  stream_t write_level_stream;
-  level_t  write_level;
-  logic    mapped;
-  logic    stream_locked;
-  logic    enable_refused;
-  logic    write_error;
-  logic    write_enable;
-  word_t   stream_merged;
-  word_t   level_merged;
-  word_t   other_merged;
-  word_t   read_word;
-
-  assign write_stream = addr_q[10:6];
-  assign write_level_stream = addr_q[12:8];
-  assign write_level = addr_q[7:6];
-  assign mapped = hit_q != '0;
-
-  // Stream and level reads
-  // These groups hold most of the configuration, so their whole read mux runs in the access cycle
-  // from a copy of the address register rather than from paddr after the input delay.
-  (* keep *) logic [12:2] read_addr;
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      read_addr <= '0;
-    end else if (setup) begin
-      read_addr <= paddr[12:2];
-    end
-  end
-
-  assign stream_read = stream_word(
-      stream_q[read_addr[10:6]],
-      read_addr[5:2],
-      status.ring_write[read_addr[10:6]],
-      status.window_start[read_addr[10:6]],
-      status.context_busy[read_addr[10:6]],
-      expected_tiles[read_addr[10:6]]
-  );
-
-  assign level_read = level_word(
-      level_q[read_addr[12:8]][read_addr[7:6]],
-      read_addr[4:2],
-      TILE_COUNT_W'(level_base[read_addr[12:8]][read_addr[7:6]])
-  );
-
-  // The merged words reuse the reads of this access, which no other write can change in between
-  assign stream_merged = merge_bytes(stream_read, wdata_q, strb_q);
-  assign level_merged = merge_bytes(level_read, wdata_q, strb_q);
-  assign other_merged = merge_bytes(
-      hit_q.global_hit ? global_read : hit_q.class_hit ? class_read :
-      hit_q.acc_hit ? acc_read : estimate_read,
-      wdata_q,
-      strb_q
-  );
-
-  always_comb begin
-    stream_locked = 1'b0;
-    if (hit_q.stream_hit && stream_q[write_stream].enable) begin
-      stream_locked = !(addr_q[5:2] inside {STREAM_CTRL, STREAM_RING_WRITE, STREAM_RING_READ,
-                                             STREAM_STATUS});
-    end
-    if (hit_q.level_hit && stream_q[write_level_stream].enable) begin
-      stream_locked = addr_q[4:2] != LEVEL_BASE;
-    end
-  end
-
-  // Setting ENABLE checks the tile count of the levels up to the LAST_LEVEL being written. The
-  // fields are merged here from the stream's flops, not taken from the read word, to keep the
-  // read mux off the write check.
-  logic [LEVEL_W-1:0] ctrl_last_level;
-
-  assign ctrl_last_level = strb_q[0] ? wdata_q[4+:LEVEL_W] : stream_q[write_stream].last_level;
-  assign enable_refused = hit_q.stream_hit && addr_q[5:2] == STREAM_CTRL &&
-      !stream_q[write_stream].enable && strb_q[0] && wdata_q[0] &&
-      level_total[write_stream][ctrl_last_level] > SUM_W'(TILES_PER_FRAME);
-
-  assign write_error = !mapped || (write_q && (stream_locked || enable_refused));
-  assign write_enable = access && write_q && !write_error;
-
-  // WRITE APPLY STAGE
-  // A checked write is registered with its merged words and applied one cycle later, which keeps
-  // the write check off the load enables of the configuration flops. The write lands at the end of
-  // the cycle with pready, and the next access reads at its setup edge one cycle later at the
-  // earliest, so it sees the write.
-  logic                       apply;
-  /* verilator lint_off UNUSEDSIGNAL */
-  decode_t                    apply_hit;  // the counter hit is never written
-  /* verilator lint_on UNUSEDSIGNAL */
-  logic    [            12:2] apply_addr;
-  word_t                      apply_stream_word;
-  word_t                      apply_level_word;
-  word_t                      apply_other_word;
-  word_t                      apply_clear;  // written ones of an IRQ_STATUS write
-  logic                       apply_flush;
-  stream_t                    apply_stream;
-  stream_t                    apply_level_stream;
-  level_t                     apply_level;
-  class_t                     apply_class;
-  acc_t                       apply_acc;
-  acc_t                       apply_estimate_acc;
-  model_t                     apply_estimate_model;
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      apply <= 1'b0;
-    end else begin
-      apply <= write_enable;
-    end
-  end
-
-  // The words load in every cycle and are used only in the cycle after a checked write, so the
-  // check stays off their load enable.
-  always_ff @(posedge clk) begin
-    apply_hit <= hit_q;
-    apply_addr <= addr_q;
-    apply_stream_word <= stream_merged;
-    apply_level_word <= level_merged;
-    apply_other_word <= other_merged;
-    apply_clear <= merge_bytes('0, wdata_q, strb_q);
-    apply_flush <= strb_q[0] && wdata_q[1];
-  end
-
-  assign apply_stream = apply_addr[10:6];
-  assign apply_level_stream = apply_addr[12:8];
-  assign apply_level = apply_addr[7:6];
-  assign apply_class = apply_addr[5:4];
-  assign apply_acc = apply_addr[7:5];
-  assign apply_estimate_acc = apply_addr[8:6];
-  assign apply_estimate_model = apply_addr[5:2];
-
-  // The decode is one-hot, so the read mux is an AND-OR that holds no priority
-  assign read_word = ({APB_DATA_W{hit_q.global_hit}} & global_read)
-      | ({APB_DATA_W{hit_q.class_hit}} & class_read)
-      | ({APB_DATA_W{hit_q.acc_hit}} & acc_read)
-      | ({APB_DATA_W{hit_q.estimate_hit}} & estimate_read)
-      | ({APB_DATA_W{hit_q.counter_hit}} & counter_read)
-      | ({APB_DATA_W{hit_q.stream_hit}} & stream_read)
-      | ({APB_DATA_W{hit_q.level_hit}} & level_read);
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      pready  <= 1'b0;
-      pslverr <= 1'b0;
-      prdata  <= '0;
-    end else begin
-      pready  <= access;
-      pslverr <= access && write_error;
-      prdata  <= (access && !write_q && mapped) ? read_word : '0;
-    end
-  end
-
-  // GLOBAL, CLASS, ACCELERATOR AND ESTIMATE WRITES
-  logic  irq_clear_write;
-  word_t irq_clear;
-
-  assign irq_clear_write = apply && apply_hit.global_hit && apply_addr[4:2] == GLOBAL_IRQ_STATUS;
-  assign irq_clear = irq_clear_write ? apply_clear : '0;
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      global_q <= '0;
-      irq_enable <= '0;
-      acc_q <= '0;
-      cfg.flush_request <= '0;
-      for (int class_index = 0; class_index < NUM_CLASSES; class_index++) begin
-        class_q[class_index] <= '{
-            weight: WEIGHT_W'(1),
-            reserve: '0,
-            limit: CLASS_LIMIT_RESET,
-            tag_reserve: '0,
-            tag_limit: CLASS_TAG_LIMIT_RESET
-        };
-      end
-    end else begin
-      cfg.flush_request <= '0;
-      if (apply && apply_hit.global_hit) begin
-        unique case (apply_addr[4:2])
-          GLOBAL_CTRL: global_q.drain <= apply_other_word[0];
-          GLOBAL_TIMEOUT: global_q.timeout <= apply_other_word;
-          GLOBAL_IRQ_ENABLE: irq_enable <= apply_other_word[NUM_STREAMS-1:0];
-          default: ;
-        endcase
-      end
-      if (apply && apply_hit.class_hit) begin
-        unique case (apply_addr[3:2])
-          CLASS_WEIGHT:  class_q[apply_class].weight <= apply_other_word[WEIGHT_W-1:0];
-          CLASS_RESERVE: class_q[apply_class].reserve <= apply_other_word[CELL_COUNT_W-1:0];
-          CLASS_LIMIT:   class_q[apply_class].limit <= apply_other_word[CELL_COUNT_W-1:0];
-          CLASS_TAGS: begin
-            class_q[apply_class].tag_reserve <= apply_other_word[TAG_COUNT_W-1:0];
-            class_q[apply_class].tag_limit   <= apply_other_word[16+:TAG_COUNT_W];
-          end
-        endcase
-      end
-      if (apply && apply_hit.acc_hit) begin
-        case (apply_addr[4:2])
-          ACC_CTRL: begin
-            acc_q[apply_acc].enable <= apply_other_word[0];
-            cfg.flush_request[apply_acc] <= apply_flush;
-          end
-          ACC_AFFINITY: acc_q[apply_acc].affinity <= apply_other_word[NUM_MODELS-1:0];
-          ACC_JOBS: acc_q[apply_acc].jobs <= apply_other_word[JOB_COUNT_W-1:0];
-          ACC_CELLS: acc_q[apply_acc].cells <= apply_other_word[CELL_COUNT_W-1:0];
-          default: ;
-        endcase
-      end
-      if (apply && apply_hit.estimate_hit) begin
-        acc_q[apply_estimate_acc].estimate[apply_estimate_model] <= apply_other_word[ESTIMATE_W-1:0];
-      end
-    end
-  end
-
-  // INTERRUPT STATUS, a hardware set wins over a clear in the same cycle
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      irq_status <= '0;
-      irq <= 1'b0;
-    end else begin
-      irq_status <= (irq_status & ~irq_clear[NUM_STREAMS-1:0]) | status.irq_set;
-      irq <= |(irq_status & irq_enable);
-    end
-  end
-
-  // STREAM AND LEVEL WRITES
-  logic                       grid_write;
-  stream_t                    grid_stream;
-  level_t                     grid_level;
-  logic    [GRID_COUNT_W-1:0] grid_x;
-  logic    [GRID_COUNT_W-1:0] grid_y;
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      stream_q <= '0;
-      for (int s = 0; s < NUM_STREAMS; s++) begin
-        level_q[s] <= '0;
-      end
-    end else begin
-      if (apply && apply_hit.stream_hit) begin
-        unique case (apply_addr[5:2])
-          STREAM_CTRL: begin
-            stream_q[apply_stream].enable <= apply_stream_word[0];
-            stream_q[apply_stream].late_drop <= apply_stream_word[1];
-            if (!stream_q[apply_stream].enable) begin
-              stream_q[apply_stream].last_level <= apply_stream_word[4+:LEVEL_W];
-              stream_q[apply_stream].bytes_per_pixel <= apply_stream_word[8+:BPP_W];
-            end
-          end
-          STREAM_BUDGET: stream_q[apply_stream].budget <= apply_stream_word;
-          STREAM_GRACE: stream_q[apply_stream].grace <= apply_stream_word;
-          STREAM_LIMITS: begin
-            stream_q[apply_stream].max_payload <= apply_stream_word[LEN_W-1:0];
-            stream_q[apply_stream].max_halo <= apply_stream_word[16+:HALO_W];
-          end
-          STREAM_RING_BASE_LO: stream_q[apply_stream].ring_base[31:8] <= apply_stream_word[31:8];
-          STREAM_RING_BASE_HI:
-          stream_q[apply_stream].ring_base[AXI_ADDR_W-1:32] <= apply_stream_word[7:0];
-          STREAM_RING_SIZE: stream_q[apply_stream].ring_log2 <= apply_stream_word[RING_LOG2_W-1:0];
-          STREAM_RING_READ: stream_q[apply_stream].ring_read <= apply_stream_word[RING_IDX_W-1:0];
-          default: ;
-        endcase
-      end
-      if (apply && apply_hit.level_hit) begin
-        unique case (apply_addr[4:2])
-          LEVEL_GRID: begin
-            level_q[apply_level_stream][apply_level].tiles_x <= apply_level_word[GRID_COUNT_W-1:0];
-            level_q[apply_level_stream][apply_level].tiles_y <= apply_level_word[8+:GRID_COUNT_W];
-          end
-          LEVEL_TILE: begin
-            level_q[apply_level_stream][apply_level].tile_width  <= apply_level_word[DIM_W-1:0];
-            level_q[apply_level_stream][apply_level].tile_height <= apply_level_word[16+:DIM_W];
-          end
-          LEVEL_FRAME: begin
-            level_q[apply_level_stream][apply_level].frame_width  <= apply_level_word[FRAME_DIM_W-1:0];
-            level_q[apply_level_stream][apply_level].frame_height <= apply_level_word[16+:FRAME_DIM_W];
-          end
-          LEVEL_SURFACE_LO:
-          level_q[apply_level_stream][apply_level].surface_base[31:0] <= apply_level_word;
-          LEVEL_SURFACE_HI:
-          level_q[apply_level_stream][apply_level].surface_base[AXI_ADDR_W-1:32] <=
-              apply_level_word[7:0];
-          LEVEL_BUFFER_PITCH: level_q[apply_level_stream][apply_level].buffer_pitch <= apply_level_word;
-          LEVEL_ROW_STRIDE:
-          level_q[apply_level_stream][apply_level].stride <= apply_level_word[STRIDE_W-1:0];
-          default: ;
-        endcase
-      end
-    end
-  end
-
-  // The tile counts take the grid from the access stage, not from the apply stage, so that their
-  // sums settle before the next access can check ENABLE.
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      grid_write <= 1'b0;
-      grid_stream <= '0;
-      grid_level <= '0;
-      grid_x <= '0;
-      grid_y <= '0;
-    end else begin
-      grid_write <= write_enable && hit_q.level_hit && addr_q[4:2] == LEVEL_GRID;
-      grid_stream <= write_level_stream;
-      grid_level <= write_level;
-      grid_x <= level_merged[GRID_COUNT_W-1:0];
-      grid_y <= level_merged[8+:GRID_COUNT_W];
-    end
-  end
-
-  // LEVEL TILE COUNTS
-  // One multiplier serves every level because only a grid write changes a count. The sums
-  // settle two cycles after the write, before the next access can check ENABLE.
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      level_tiles <= '0;
-      level_base  <= '0;
-      level_total <= '0;
-    end else begin
-      if (grid_write) begin
-        level_tiles[grid_stream][grid_level] <= GRID_TILES_W'(grid_x) * GRID_TILES_W'(grid_y);
-      end
-      for (int s = 0; s < NUM_STREAMS; s++) begin
-        automatic logic [SUM_W-1:0] running = '0;
-        for (int l = 0; l < NUM_LEVELS; l++) begin
-          level_base[s][l] <= running;
-          running = running + SUM_W'(level_tiles[s][l]);
-          level_total[s][l] <= running;
-        end
-      end
-    end
-  end
-
-  always_comb begin
-    for (int s = 0; s < NUM_STREAMS; s++) begin
-      expected_tiles[s] = TILE_COUNT_W'(level_total[s][stream_q[s].last_level]);
-    end
-  end
-
-  // SMALLEST ESTIMATE PER MODEL
-  estimate_t [NUM_ACCS-1:0][NUM_MODELS-1:0] estimate_offered;
-  estimate_t [NUM_ACCS/2-1:0][NUM_MODELS-1:0] min_pair;
-  estimate_t [NUM_ACCS/4-1:0][NUM_MODELS-1:0] min_quad;
   estimate_t [NUM_MODELS-1:0] min_all;
-  logic [2:0] any_enabled;  // an accelerator enabled, beside the tree stages
-  logic acc_enable_any;
 
-  always_comb begin
-    acc_enable_any = 1'b0;
-    for (int a = 0; a < NUM_ACCS; a++) begin
-      acc_enable_any |= acc_q[a].enable;
-    end
+  // APB ACCESS AND WRITE APPLY STAGE
+  logic apply;
+  decode_t apply_hit;
+  logic [12:2] apply_addr;
+  word_t apply_stream_word;
+  word_t apply_level_word;
+  word_t apply_other_word;
+  word_t apply_clear;
+  logic apply_flush;
+  logic grid_write;
+  stream_t grid_stream;
+  level_t grid_level;
+  logic [GRID_COUNT_W-1:0] grid_x;
+  logic [GRID_COUNT_W-1:0] grid_y;
+
+  ytd_regs_access u_access (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .psel              (psel),
+      .penable           (penable),
+      .pwrite            (pwrite),
+      .paddr             (paddr),
+      .pwdata            (pwdata),
+      .pstrb             (pstrb),
+      .prdata            (prdata),
+      .pready            (pready),
+      .pslverr           (pslverr),
+      .global_q          (global_q),
+      .irq_status        (irq_status),
+      .irq_enable        (irq_enable),
+      .class_q           (class_q),
+      .acc_q             (acc_q),
+      .stream_q          (stream_q),
+      .level_q           (level_q),
+      .now               (now),
+      .level_base        (level_base),
+      .level_total       (level_total),
+      .expected_tiles    (expected_tiles),
+      .axi_idle          (status.axi_idle),
+      .ring_write        (status.ring_write),
+      .window_start      (status.window_start),
+      .context_busy      (status.context_busy),
+      .job_credits       (acc_status.job_credits),
+      .flushing          (acc_status.flushing),
+      .cell_credits_shown(acc_status.cell_credits_shown),
+      .events            (events),
+      .apply             (apply),
+      .apply_hit         (apply_hit),
+      .apply_addr        (apply_addr),
+      .apply_stream_word (apply_stream_word),
+      .apply_level_word  (apply_level_word),
+      .apply_other_word  (apply_other_word),
+      .apply_clear       (apply_clear),
+      .apply_flush       (apply_flush),
+      .grid_write        (grid_write),
+      .grid_stream       (grid_stream),
+      .grid_level        (grid_level),
+      .grid_x            (grid_x),
+      .grid_y            (grid_y)
+  );
+
+  // CONFIGURATION FILES
+  ytd_regs_config u_config (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .apply            (apply),
+      .apply_hit        (apply_hit),
+      .apply_addr       (apply_addr),
+      .apply_stream_word(apply_stream_word),
+      .apply_level_word (apply_level_word),
+      .apply_other_word (apply_other_word),
+      .apply_clear      (apply_clear),
+      .apply_flush      (apply_flush),
+      .irq_set          (status.irq_set),
+      .global_q         (global_q),
+      .irq_status       (irq_status),
+      .irq_enable       (irq_enable),
+      .irq              (irq),
+      .class_q          (class_q),
+      .acc_q            (acc_q),
+      .stream_q         (stream_q),
+      .level_q          (level_q),
+      .flush_request    (cfg.flush_request)
+  );
+
+  // DERIVED TABLES
+  logic [NUM_STREAMS-1:0][LEVEL_W-1:0] last_level;
+  logic [NUM_ACCS-1:0] acc_enable;
+  estimate_t [NUM_ACCS-1:0][NUM_MODELS-1:0] acc_estimate;
+
+  for (genvar stream = 0; stream < NUM_STREAMS; stream++) begin : g_last_level
+    assign last_level[stream] = stream_q[stream].last_level;
   end
 
-  function automatic estimate_t smaller(estimate_t first, estimate_t second);
-    return (second < first) ? second : first;
-  endfunction
-
-  // The offered estimates are registered before the first compare to keep the ENABLE
-  // fan-out off it. The tree then takes four cycles, well inside the 16 that an ESTIMATE or
-  // ENABLE write may take.
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      estimate_offered <= '1;
-    end else begin
-      for (int a = 0; a < NUM_ACCS; a++) begin
-        for (int m = 0; m < NUM_MODELS; m++) begin
-          estimate_offered[a][m] <= acc_q[a].enable ? acc_q[a].estimate[m] : '1;
-        end
-      end
-    end
+  for (genvar acc = 0; acc < NUM_ACCS; acc++) begin : g_acc
+    assign acc_enable[acc]   = acc_q[acc].enable;
+    assign acc_estimate[acc] = acc_q[acc].estimate;
   end
 
-  // With no accelerator enabled the smallest estimate reads zero, so that tiles admitted then
-  // are not late at once.
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      any_enabled <= '0;
-    end else begin
-      any_enabled[0]   <= acc_enable_any;
-      any_enabled[2:1] <= any_enabled[1:0];
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      min_pair <= '1;
-      min_quad <= '1;
-      min_all  <= '0;
-    end else begin
-      for (int m = 0; m < NUM_MODELS; m++) begin
-        for (int a = 0; a < NUM_ACCS / 2; a++) begin
-          min_pair[a][m] <= smaller(estimate_offered[2*a][m], estimate_offered[2*a+1][m]);
-        end
-        for (int a = 0; a < NUM_ACCS / 4; a++) begin
-          min_quad[a][m] <= smaller(min_pair[2*a][m], min_pair[2*a+1][m]);
-        end
-        min_all[m] <= any_enabled[2] ? smaller(min_quad[0][m], min_quad[1][m]) : '0;
-      end
-    end
-  end
+  ytd_regs_tables u_tables (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .grid_write    (grid_write),
+      .grid_stream   (grid_stream),
+      .grid_level    (grid_level),
+      .grid_x        (grid_x),
+      .grid_y        (grid_y),
+      .last_level    (last_level),
+      .acc_enable    (acc_enable),
+      .acc_estimate  (acc_estimate),
+      .level_base    (level_base),
+      .level_total   (level_total),
+      .expected_tiles(expected_tiles),
+      .min_all       (min_all)
+  );
 
   // TIME BASE
   always_ff @(posedge clk) begin
