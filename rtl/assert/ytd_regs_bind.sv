@@ -14,5 +14,5 @@ bind ytd_regs ytd_regs_checker u_checker (
     .now          (now),
     .stream_q     (stream_q),
     .level_q      (level_q),
-    .level_total  (level_total)
+    .level_total  (u_tables.level_total)
 );

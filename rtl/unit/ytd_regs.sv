@@ -39,7 +39,7 @@ module ytd_regs
 
   // DERIVED STATE
   logic [NUM_STREAMS-1:0][NUM_LEVELS-1:0][SUM_W-1:0] level_base;
-  logic [NUM_STREAMS-1:0][NUM_LEVELS-1:0][SUM_W-1:0] level_total;  // tiles up to and including the level
+  logic [NUM_STREAMS-1:0][NUM_LEVELS-1:0] level_over;  // tiles up to the level above the limit
   logic [NUM_STREAMS-1:0][TILE_COUNT_W-1:0] expected_tiles;
   estimate_t [NUM_MODELS-1:0] min_all;
 
@@ -79,7 +79,7 @@ module ytd_regs
       .level_q           (level_q),
       .now               (now),
       .level_base        (level_base),
-      .level_total       (level_total),
+      .level_over        (level_over),
       .expected_tiles    (expected_tiles),
       .axi_idle          (status.axi_idle),
       .ring_write        (status.ring_write),
@@ -154,7 +154,7 @@ module ytd_regs
       .acc_enable    (acc_enable),
       .acc_estimate  (acc_estimate),
       .level_base    (level_base),
-      .level_total   (level_total),
+      .level_over    (level_over),
       .expected_tiles(expected_tiles),
       .min_all       (min_all)
   );

@@ -27,7 +27,7 @@ module ytd_regs_access
     input level_cfg_t [NUM_STREAMS-1:0][NUM_LEVELS-1:0] level_q,
     input time_t now,
     input logic [NUM_STREAMS-1:0][NUM_LEVELS-1:0][SUM_W-1:0] level_base,
-    input logic [NUM_STREAMS-1:0][NUM_LEVELS-1:0][SUM_W-1:0] level_total,
+    input logic [NUM_STREAMS-1:0][NUM_LEVELS-1:0] level_over,
     input logic [NUM_STREAMS-1:0][TILE_COUNT_W-1:0] expected_tiles,
     input logic axi_idle,
     input logic [NUM_STREAMS-1:0][RING_IDX_W-1:0] ring_write,
@@ -339,7 +339,7 @@ module ytd_regs_access
   assign ctrl_last_level = strb_q[0] ? wdata_q[4+:LEVEL_W] : stream_q[write_stream].last_level;
   assign enable_refused = hit_q.stream_hit && addr_q[5:2] == STREAM_CTRL &&
       !stream_q[write_stream].enable && strb_q[0] && wdata_q[0] &&
-      level_total[write_stream][ctrl_last_level] > SUM_W'(TILES_PER_FRAME);
+      level_over[write_stream][ctrl_last_level];
 
   assign write_error = !mapped || (write_q && (stream_locked || enable_refused));
   assign write_enable = access && write_q && !write_error;

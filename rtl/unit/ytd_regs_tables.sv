@@ -16,23 +16,27 @@ module ytd_regs_tables
     input estimate_t [NUM_ACCS-1:0][NUM_MODELS-1:0] acc_estimate,
 
     output logic [NUM_STREAMS-1:0][NUM_LEVELS-1:0][SUM_W-1:0] level_base,
-    output logic [NUM_STREAMS-1:0][NUM_LEVELS-1:0][SUM_W-1:0] level_total,  // tiles up to and including the level
+    output logic [NUM_STREAMS-1:0][NUM_LEVELS-1:0] level_over,  // tiles up to the level above the limit
     output logic [NUM_STREAMS-1:0][TILE_COUNT_W-1:0] expected_tiles,
     output estimate_t [NUM_MODELS-1:0] min_all
 );
 
   localparam int unsigned GRID_TILES_W = 2 * GRID_COUNT_W;
 
+  logic [NUM_STREAMS-1:0][NUM_LEVELS-1:0][SUM_W-1:0] level_total;  // tiles up to and including the level
   logic [NUM_STREAMS-1:0][NUM_LEVELS-1:0][GRID_TILES_W-1:0] level_tiles;
 
   // LEVEL TILE COUNTS
   // One multiplier serves every level because only a grid write changes a count. The sums
   // settle two cycles after the write, before the next access can check ENABLE.
+  // The tile limit of that check is compared here beside each total, so the access stage reads
+  // one flag of the stream instead of a wide total and its compare.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       level_tiles <= '0;
       level_base  <= '0;
       level_total <= '0;
+      level_over  <= '0;
     end else begin
       if (grid_write) begin
         level_tiles[grid_stream][grid_level] <= GRID_TILES_W'(grid_x) * GRID_TILES_W'(grid_y);
@@ -43,6 +47,7 @@ module ytd_regs_tables
           level_base[s][l] <= running;
           running = running + SUM_W'(level_tiles[s][l]);
           level_total[s][l] <= running;
+          level_over[s][l]  <= running > SUM_W'(TILES_PER_FRAME);
         end
       end
     end
