@@ -13,14 +13,14 @@ module ytd_regs_counters
     output logic [      COUNTER_W-1:0] read_data
 );
 
-  localparam int unsigned HALF_SOURCES = NUM_EVENT_SOURCES / 2;
-  localparam int unsigned PART_W = COUNT_STEP_W + $clog2(HALF_SOURCES + 1);
-  localparam int unsigned STEP_W = PART_W + 1;
+  localparam int unsigned PART_SOURCES = 2;  // sources summed in the cycle after the port
+  localparam int unsigned PARTS = (NUM_EVENT_SOURCES + PART_SOURCES - 1) / PART_SOURCES;
+  localparam int unsigned PART_W = COUNT_STEP_W + $clog2(PART_SOURCES + 1);
+  localparam int unsigned STEP_W = COUNT_STEP_W + $clog2(NUM_EVENT_SOURCES + 1);
   localparam int unsigned LOW_W = COUNTER_W / 2;
   localparam int unsigned HIGH_W = COUNTER_W - LOW_W;
 
-  logic [NUM_COUNTERS-1:0][PART_W-1:0] low_sum;
-  logic [NUM_COUNTERS-1:0][PART_W-1:0] high_sum;
+  logic [NUM_COUNTERS-1:0][PARTS-1:0][PART_W-1:0] part_sum;
   logic [NUM_COUNTERS-1:0][STEP_W-1:0] step;
   logic [NUM_COUNTERS-1:0][LOW_W-1:0] count_low;
   logic [NUM_COUNTERS-1:0][HIGH_W-1:0] count_high;
@@ -30,24 +30,28 @@ module ytd_regs_counters
   logic read_carry;
 
   // SUM OVER SOURCES
+  // The events arrive late in the cycle from the other units, so only pairs of sources are added
+  // before the first register and the parts are summed from flops.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      low_sum <= '0;
-      high_sum <= '0;
+      part_sum <= '0;
       step <= '0;
     end else begin
       for (int index = 0; index < NUM_COUNTERS; index++) begin
-        automatic logic [PART_W-1:0] low = '0;
-        automatic logic [PART_W-1:0] high = '0;
-        for (int source = 0; source < HALF_SOURCES; source++) begin
-          low = low + PART_W'(events[source][index]);
+        automatic logic [STEP_W-1:0] total = '0;
+        for (int part = 0; part < PARTS; part++) begin
+          automatic logic [PART_W-1:0] sum = '0;
+          for (
+              int source = part * PART_SOURCES;
+              source < (part + 1) * PART_SOURCES && source < NUM_EVENT_SOURCES;
+              source++
+          ) begin
+            sum = sum + PART_W'(events[source][index]);
+          end
+          part_sum[index][part] <= sum;
+          total = total + STEP_W'(part_sum[index][part]);
         end
-        for (int source = HALF_SOURCES; source < NUM_EVENT_SOURCES; source++) begin
-          high = high + PART_W'(events[source][index]);
-        end
-        low_sum[index] <= low;
-        high_sum[index] <= high;
-        step[index] <= STEP_W'(low_sum[index]) + STEP_W'(high_sum[index]);
+        step[index] <= total;
       end
     end
   end
