@@ -326,6 +326,25 @@ stages, counted from the turn in cycle ``t``, are:
    * - ``t + 10``
      - commit on the bus
 
+The scheduler is split into modules along these stages. The top holds the
+turns, the configuration read, the trees with the tag and cell line beside
+them, and the decision carried to the check stage.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Module
+     - Holds
+   * - ``ytd_scheduler_slack``
+     - local time, head snapshot with late and drop flags, slack and
+       eligibility of the leaves
+   * - ``ytd_scheduler_min_tree``
+     - one class min-tree with its winner and runner-up
+   * - ``ytd_scheduler_class_pick``
+     - class quanta, charge terms, queued classes, class pick and deficits
+   * - ``ytd_scheduler_commit``
+     - winner fetch, drop scan, candidate checks, commit and counter events
+
 The class is picked at the commit stage, so the deficits form a one-cycle
 loop there and every decision sees the charges of the decisions before it.
 Each deficit carries its sign flags (positive now, positive once the quantum
@@ -398,8 +417,7 @@ so it equals ``now`` in every cycle and the subtractions start at a flop. A
 checker assertion holds the copy to the port, and the register block's
 checker holds the time base to one step a cycle. ``deadline - now`` is
 formed in halves with the upper half for both borrows. The late flag is the
-sign of ``late_time - now``, formed from four byte slices, each for both
-borrows in. The estimate is subtracted in three parts with the middle and
+sign of a plain ``late_time - now``. The estimate is subtracted in three parts with the middle and
 top parts for both borrows, which the borrows then pick. The trees rank each
 entry by one unsigned number (invalid, then not saturated, then the slack
 with its sign bit inverted), so each node holds a single byte-wise compare
@@ -410,6 +428,49 @@ and not after the slack sums, whose saturation flag comes last. Synthesis
 builds each sum for the clock it sees, and that clock is relaxed when
 another unit misses it, so we keep the stages short by construction rather
 than by the adders it chooses.
+
+We keep a hand-built structure only where the unit run shows that its plain
+form loses the margin. Each figure below is the worst slack of ``make
+pnr-synth-scheduler`` with that one piece written plainly, against 124.0 ps
+for the split scheduler with every piece kept:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Piece
+     - Plain form
+     - Worst slack
+   * - late flag from four slices for both borrows
+     - one 32-bit subtraction (now used)
+     - 156.9 ps
+   * - local time incremented in halves
+     - one 32-bit increment
+     - 78.0 ps
+   * - estimate subtracted in three kept parts
+     - parts not kept
+     - -110.6 ps
+   * - byte-wise rank compare in the trees
+     - one compare
+     - -79.4 ps
+   * - kept sums of each candidate
+     - sums not kept
+     - -70.5 ps
+   * - copy of the deficits for the sign sums
+     - no copy
+     - -9.9 ps
+   * - carry-select deficit sums
+     - plain sums
+     - 10.9 ps
+   * - three-operand charge terms through a carry-save row
+     - plain sums
+     - 10.2 ps
+
+The figures for the parts not kept and the sums not kept were taken with the
+plain late flag in place.
+
+With these pieces the unit run gives 156.9 ps, short of the 167 ps we aim
+at. Its worst path starts at the local time, which feeds the subtractions of
+every stream, and ends in the lower half of ``deadline - now``.
 
 The trees carry the stream number alone, which keeps the load on each
 node's select small. The tags and cells of the leaves pass beside the trees
@@ -679,7 +740,26 @@ Registers
 
 The APB4 slave completes each access in three cycles, with ``pready`` in
 the third. Configuration sits in flops and reaches the units through the
-configuration interface. The access is pipelined as follows:
+configuration interface. The block is split into modules, which share the
+register offsets and the decode of the package ``ytd_regs_pkg``:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Module
+     - Holds
+   * - ``ytd_regs_access``
+     - setup and access stages, read words, write check, merged words, write
+       apply stage, and the counters with their read port
+   * - ``ytd_regs_config``
+     - global, class, accelerator, estimate, stream and level flops,
+       interrupt status and flush requests
+   * - ``ytd_regs_tables``
+     - level tile counts and bases, the tile limit flag of each level, and
+       the smallest estimate per model
+
+The top holds the time base and drives the configuration interface. The
+access is pipelined as follows:
 
 - The setup edge registers the address and its decode. The small groups
   (global, class, accelerator, estimate) also register their read word
@@ -697,8 +777,15 @@ configuration interface. The access is pipelined as follows:
 - A ``LEVEL_GRID`` write passes its grid to the tile counts from the access
   cycle, not from the apply stage, so the counts settle before the next
   access can check ``ENABLE``.
+- The tile limit of that check is compared beside each running total and
+  held as one flag per level, so the write check reads a flag of the stream
+  and not a wide total.
 
-Counters are 32 bits, wrapping and cleared only by reset. The interrupt
+Counters are 32 bits, wrapping and cleared only by reset. The events come
+from registers in the other units and arrive after the port delay, so each
+counter adds them two sources at a time in the first cycle and sums the
+parts from flops in the second. With this and the tile limit flags, ``make
+pnr-synth-regs`` gives a worst slack of 210.8 ps. The interrupt
 status is write-one-to-clear, and a set from hardware in the cycle of a
 clear wins. An unmapped address gets ``PSLVERR``, as does a write to a
 stream's locked registers while the stream is enabled.
