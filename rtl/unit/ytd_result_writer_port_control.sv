@@ -92,7 +92,7 @@ module ytd_result_writer_port_control
   logic in_progress;
   logic flush_cut;
   logic flush_owed;  // the flush started while the packet waited for its decision
-  logic stale_packet;
+  logic refused_packet;  // stale or late, counted at its decision
   logic abandon_match;
   logic reset_seen;  // the accelerator's reset cut the packet, so no tlast will come
 
@@ -136,7 +136,7 @@ module ytd_result_writer_port_control
       geom_valid <= 1'b0;
       checking <= 1'b0;
       flush_owed <= 1'b0;
-      stale_packet <= 1'b0;
+      refused_packet <= 1'b0;
     end else begin
       if (geom_load) begin
         geom_valid <= 1'b1;
@@ -166,7 +166,7 @@ module ytd_result_writer_port_control
           saw_flush <= 1'b0;
           reset_seen <= 1'b0;
           flush_owed <= 1'b0;
-          stale_packet <= 1'b0;
+          refused_packet <= 1'b0;
           // An abandon that met the token's last cycle came too late for that packet
           abandon_pending <= 1'b0;
           if (header_take) begin
@@ -188,7 +188,7 @@ module ytd_result_writer_port_control
             geom_valid <= 1'b0;
             abandon_pending <= 1'b0;
             flush_owed <= 1'b0;
-            stale_packet <= decide_kind == DECIDE_STALE;
+            refused_packet <= decide_kind != DECIDE_START;
             discard_after <= !packet_ended;
             packet_id <= packet_id + 1'b1;
             unique case (decide_kind)
@@ -312,11 +312,12 @@ module ytd_result_writer_port_control
   end
 
   // EVENTS
-  // A flush counts the packet in progress, unless the packet is stale, which counts it in
-  // STALE_RESULT alone. A packet still waiting for its decision is counted at the decision.
+  // A flush counts the packet in progress, unless the packet was refused as stale or late,
+  // which counts it in STALE_RESULT or LATE_RESULT alone. A packet still waiting for its
+  // decision is counted at the decision.
   assign flush_result = flush_take
-      || (flush_start && in_progress && (state != PORT_CHECK) && !stale_packet)
-      || (decide && (flush_owed || (flush_start && in_progress)) && (decide_kind != DECIDE_STALE));
+      || (flush_start && in_progress && (state != PORT_CHECK) && !refused_packet)
+      || (decide && (flush_owed || (flush_start && in_progress)) && (decide_kind == DECIDE_START));
   assign result_error = row_take && tlast && packet_last_beat && tuser;
   assign result_length = early_last || late_last || (start_rows && packet_ended);
 
