@@ -1507,13 +1507,6 @@ Known issues
   seeds (99.22 % at the least). Every miss is allowed by the
   specification, most of them because only the head of a ready list is
   considered.
-- ``test_rules.py::test_results_cut_by_flush`` fails. A tile of a frame
-  closed by its deadline is held on accelerator 0, its result is presented
-  and stalls after two rows, and ``acc_error`` is raised during the stall.
-  ``LATE_RESULT`` moves by one at the header as expected, but the flush adds
-  one to ``FLUSH_RESULT`` where the interface specification counts the
-  packet in ``LATE_RESULT`` alone. The same late result cut by the
-  accelerator's own reset counts once.
 - ``test_counter_timing`` checks the counter bound of one event at a time
   with no request pending at the tag state, so the longer bound under load
   is not measured.

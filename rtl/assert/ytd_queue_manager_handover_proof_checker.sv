@@ -169,7 +169,9 @@ module ytd_queue_manager_handover_proof_checker
   stream_t                 stream;
   logic        [FILL_W-1:0] jobs;
   logic        [FILL_W-1:0] ahead;
-  logic                    settled;  // placed in an earlier cycle
+  logic        [1:0]        age;  // cycles since placed, held at two
+  logic                    settled;
+  logic                    appended;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -178,10 +180,12 @@ module ytd_queue_manager_handover_proof_checker
       stream <= '0;
       jobs <= '0;
       ahead <= '0;
-      settled <= 1'b0;
+      age <= '0;
     end else begin
       jobs <= jobs + FILL_W'(drop_push) + FILL_W'(abort_push) - FILL_W'(walk_fire);
-      settled <= 1'b1;
+      if (age != 2'd2) begin
+        age <= age + 1'b1;
+      end
       if (place == TILE_WALK && walk_fire && ahead != '0) begin
         ahead <= ahead - 1'b1;
       end
@@ -189,23 +193,28 @@ module ytd_queue_manager_handover_proof_checker
         place <= TILE_LISTED;
         cells <= in_cells;
         stream <= in_stream;
-        settled <= 1'b0;
+        age <= '0;
       end else if (place == TILE_OUT && abort_in) begin
         place <= TILE_WALK;
         cells <= in_cells;
         ahead <= jobs + FILL_W'(drop_push) - FILL_W'(walk_fire);
-        settled <= 1'b0;
+        age <= '0;
       end else if (place == TILE_LISTED && dispatch_out) begin
         place <= TILE_OUT;
       end else if (place == TILE_LISTED && drop_move) begin
         place <= TILE_WALK;
         ahead <= jobs - FILL_W'(walk_fire);
-        settled <= 1'b0;
+        age <= '0;
       end else if (place == TILE_WALK && walk_out && ahead == '0) begin
         place <= TILE_OUT;
       end
     end
   end
+
+  // A walk job is pushed in the cycle it is placed, while a listed tile enters its
+  // list in the append stage, two cycles after its enqueue.
+  assign settled  = age != '0;
+  assign appended = age == 2'd2;
 
   // HEADS SHOWING THE WATCHED TILE
   logic [NUM_STREAMS-1:0] shown;
@@ -265,7 +274,7 @@ module ytd_queue_manager_handover_proof_checker
   assert property (@(posedge clk) disable iff (!rst_n || !watching) !(shown != '0) || head[stream].cells == cells);
 
   p_handover_queued :
-  assert property (@(posedge clk) disable iff (!rst_n || !watching) !(place == TILE_LISTED && settled) || queued[stream]);
+  assert property (@(posedge clk) disable iff (!rst_n || !watching) !(place == TILE_LISTED && appended) || queued[stream]);
 
   p_handover_walk_waits :
   assert property (@(posedge clk) disable iff (!rst_n || !watching) !(place == TILE_WALK && settled) || walk_valid);
