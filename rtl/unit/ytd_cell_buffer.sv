@@ -1,7 +1,10 @@
 // Sixteen rotating single-port banks with quarter free lists, cell chains, egress readers and reclaim walkers.
 module ytd_cell_buffer
   import ytd_pkg::*;
-(
+#(
+    // Rows of each bank. A layout of the buffer alone may take fewer, the shipped build never does.
+    parameter int unsigned BANK_ROWS = ROWS_PER_QUARTER
+) (
     input logic clk,
     input logic rst_n,
 
@@ -348,13 +351,13 @@ module ytd_cell_buffer
     assign owner = PHASE_W'(bank) - phase;
 
     ytd_ram_1rw #(
-        .DEPTH(ROWS_PER_QUARTER),
+        .DEPTH(BANK_ROWS),
         .WIDTH(STREAM_DATA_W)
     ) u_bank (
         .clk       (clk),
         .enable    (slot_enable[owner]),
         .write     (slot_write[owner]),
-        .addr      (slot_row[owner]),
+        .addr      (slot_row[owner][$clog2(BANK_ROWS)-1:0]),
         .write_data(slot_word[owner]),
         .read_data (bank_data[bank])
     );
