@@ -1237,6 +1237,31 @@ class Deadlines(TargetTest):
         model.counters["LATE_DISPATCH"] = min(late, late_bound)
 
 
+# ONE FRAME END TO END
+class OneFrameEndToEnd(TopTest):
+    """Two tiles of one frame from admission to the record read back, short enough for the netlist."""
+
+    settings = Settings(seed="one-frame", watchdog=20_000)
+
+    def configuration(self):
+        classes, accs, _ = super().configuration()
+        return classes, accs, streams_of(s2=plain_stream(2, frame_width=32, frame_height=12))
+
+    async def scenario(self):
+        env = self.env
+        model = env.model
+        await env.send(0, tile_header(2, 0, 0, 0, length=256))
+        await env.send(1, tile_header(2, 0, 1, 0, length=96))
+        await env.wait_quiet()
+
+        finals = [(tile.outcome, tile.final, tile.acc is not None) for tile in model.tiles]
+        if finals != [(ADMITTED, "written", True)] * 2:
+            model.error(f"tiles (outcome, final, dispatched): {finals}")
+        if env.software.checked[2] != 1 or model.frames[2].ring_read != 1:
+            model.error(f"stream 2: {env.software.checked[2]} records checked, RING_READ "
+                        f"{model.frames[2].ring_read}, expected one record read and freed")
+
+
 # TESTS
 @cocotb.test()
 async def test_registers_after_reset(dut):
@@ -1368,3 +1393,9 @@ async def test_sharing_weights(dut):
 async def test_deadlines(dut):
     """Bursts of loose and tight frames at 85% load: on-time fraction against 99%, admission order replayed below it."""
     await uvm_root().run_test(Deadlines)
+
+
+@cocotb.test()
+async def test_one_frame_end_to_end(dut):
+    """Two tiles of one frame admitted, dispatched, written and their completion record read and freed."""
+    await uvm_root().run_test(OneFrameEndToEnd)
