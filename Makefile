@@ -186,7 +186,7 @@ pnr-equiv-%:
 # The full synthesized netlist of make synth in the simulator: one top-level
 # test, and a start from unknown state
 NETLIST = $(SYNTH_DIR)/$(TOP).v
-NETLIST_TEST ?= test_registers_after_reset
+NETLIST_TEST ?= test_one_frame_end_to_end
 NETLIST_SOURCES = $(ROOT)/rtl/pkg/ytd_pkg.sv $(NETLIST) $(NETLIST_CELL_MODELS) $(ROOT)/dv/gate/ytd_macro_models.sv
 
 # A netlist older than the RTL is refused. make synth writes the netlist even
