@@ -1,11 +1,7 @@
 # UNITS LAID OUT ALONE
 # Each unit: its top module, parameters of that module, and the share of the
 # core that its cells and macros fill.
-PNR_UNITS = bank egress scheduler
-
-# Units synthesized alone under the layout SDC (make pnr-synth-UNIT) and not
-# yet laid out
-SYNTH_UNITS_ALONE = ingress cellbuf qm tracker dispatcher writer sequencer regs
+PNR_UNITS = bank egress scheduler ingress cellbuf dispatcher qm tracker writer sequencer regs
 
 # One cell buffer bank, 4,096 rows of 128 bits in RAM macros
 PNR_TOP_bank = ytd_ram_1rw
@@ -29,20 +25,76 @@ PNR_VERTICAL_PIN_LAYERS_scheduler = M5 M7
 PNR_PIN_ARGS_scheduler = -min_distance 1 -min_distance_in_tracks
 PNR_DENSITY_scheduler = 0.60
 
+# One ingress port. Its configuration input alone carries 32,588 bits, so
+# the pins set the die as for the scheduler.
+PNR_TOP_ingress = ytd_ingress_port
+PNR_PARAMETERS_ingress =
+PNR_DIE_ingress = 0 0 320 320
+PNR_CORE_ingress = 2 2 318 318
+PNR_VERTICAL_PIN_LAYERS_ingress = M5 M7
+PNR_PIN_ARGS_ingress = -min_distance 1 -min_distance_in_tracks
+PNR_DENSITY_ingress = 0.60
+
+# The cell buffer's own logic: free lists, chain RAMs, readers, walkers and
+# the slot rotation. Its sixteen banks keep 256 of their 4,096 rows, one
+# macro each, so that the buffer is not 256 bank macros.
+PNR_TOP_cellbuf = ytd_cell_buffer
+PNR_PARAMETERS_cellbuf = BANK_ROWS=256
+PNR_UTILIZATION_cellbuf = 30
+
+# The dispatcher with its credit counters, turn logic and eight egress engines
+PNR_TOP_dispatcher = ytd_dispatcher
+PNR_PARAMETERS_dispatcher =
+PNR_DIE_dispatcher = 0 0 340 340
+PNR_CORE_dispatcher = 2 2 338 338
+PNR_VERTICAL_PIN_LAYERS_dispatcher = M5 M7
+PNR_PIN_ARGS_dispatcher = -min_distance 1 -min_distance_in_tracks
+PNR_DENSITY_dispatcher = 0.60
+
+PNR_TOP_qm = ytd_queue_manager
+PNR_PARAMETERS_qm =
+PNR_DIE_qm = 0 0 350 350
+PNR_CORE_qm = 2 2 348 348
+PNR_VERTICAL_PIN_LAYERS_qm = M5 M7
+PNR_PIN_ARGS_qm = -min_distance 1 -min_distance_in_tracks
+PNR_DENSITY_qm = 0.60
+
+PNR_TOP_tracker = ytd_tile_tracker
+PNR_PARAMETERS_tracker =
+PNR_DIE_tracker = 0 0 330 330
+PNR_CORE_tracker = 2 2 328 328
+PNR_VERTICAL_PIN_LAYERS_tracker = M5 M7
+PNR_PIN_ARGS_tracker = -min_distance 1 -min_distance_in_tracks
+PNR_DENSITY_tracker = 0.60
+
+PNR_TOP_writer = ytd_result_writer
+PNR_PARAMETERS_writer =
+PNR_DIE_writer = 0 0 340 340
+PNR_CORE_writer = 2 2 338 338
+PNR_VERTICAL_PIN_LAYERS_writer = M5 M7
+PNR_PIN_ARGS_writer = -min_distance 1 -min_distance_in_tracks
+PNR_DENSITY_writer = 0.60
+
+PNR_TOP_sequencer = ytd_frame_sequencer
+PNR_PARAMETERS_sequencer =
+PNR_DIE_sequencer = 0 0 340 340
+PNR_CORE_sequencer = 2 2 338 338
+PNR_VERTICAL_PIN_LAYERS_sequencer = M5 M7
+PNR_PIN_ARGS_sequencer = -min_distance 1 -min_distance_in_tracks
+PNR_DENSITY_sequencer = 0.60
+
+PNR_TOP_regs = ytd_regs
+PNR_PARAMETERS_regs =
+PNR_DIE_regs = 0 0 370 370
+PNR_CORE_regs = 2 2 368 368
+PNR_VERTICAL_PIN_LAYERS_regs = M5 M7
+PNR_PIN_ARGS_regs = -min_distance 1 -min_distance_in_tracks
+PNR_DENSITY_regs = 0.60
+
 # Reset input of each unit, none for the bank
 PNR_RESET_bank =
 PNR_RESET_egress = rst_n
 PNR_RESET_scheduler = rst_n
-
-# Units synthesized alone, with their reset input
-PNR_TOP_ingress = ytd_ingress_port
-PNR_TOP_cellbuf = ytd_cell_buffer
-PNR_TOP_qm = ytd_queue_manager
-PNR_TOP_tracker = ytd_tile_tracker
-PNR_TOP_dispatcher = ytd_dispatcher
-PNR_TOP_writer = ytd_result_writer
-PNR_TOP_sequencer = ytd_frame_sequencer
-PNR_TOP_regs = ytd_regs
 PNR_RESET_ingress = rst_n
 PNR_RESET_cellbuf = rst_n
 PNR_RESET_qm = rst_n
