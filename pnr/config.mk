@@ -49,7 +49,11 @@ ifneq ($(PNR_DENSITY_$(PNR_UNIT)),)
 else
   export PLACE_DENSITY_LB_ADDON = 0.10
 endif
-export MACRO_PLACE_HALO = 2 2
+ifneq ($(PNR_MACRO_HALO_$(PNR_UNIT)),)
+  export MACRO_PLACE_HALO = $(PNR_MACRO_HALO_$(PNR_UNIT))
+else
+  export MACRO_PLACE_HALO = 2 2
+endif
 
 # TIMING
 export PRE_CTS_TCL = $(PNR_HOME)time_resets.tcl

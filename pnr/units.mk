@@ -1,6 +1,12 @@
 # UNITS LAID OUT ALONE
 # Each unit: its top module, parameters of that module, and the share of the
 # core that its cells and macros fill.
+#
+# The register-file macros bring about 150 pins out on one edge, three M4
+# tracks apart, and the placer keeps the halo in front of that edge only.
+# With 2 um it set them side by side, pins facing a neighbour's back, so a
+# unit with them takes 10 um. The router still leaves violations at those
+# pin edges (2,139 with 2 um and 2,032 with 10 um in the dispatcher).
 PNR_UNITS = bank egress scheduler ingress cellbuf dispatcher qm tracker writer sequencer regs
 
 # One cell buffer bank, 4,096 rows of 128 bits in RAM macros
@@ -40,11 +46,13 @@ PNR_DENSITY_ingress = 0.60
 # macro each, so that the buffer is not 256 bank macros.
 PNR_TOP_cellbuf = ytd_cell_buffer
 PNR_PARAMETERS_cellbuf = BANK_ROWS=256
+PNR_MACRO_HALO_cellbuf = 10 10
 PNR_UTILIZATION_cellbuf = 30
 
 # The dispatcher with its credit counters, turn logic and eight egress engines
 PNR_TOP_dispatcher = ytd_dispatcher
 PNR_PARAMETERS_dispatcher =
+PNR_MACRO_HALO_dispatcher = 10 10
 PNR_DIE_dispatcher = 0 0 340 340
 PNR_CORE_dispatcher = 2 2 338 338
 PNR_VERTICAL_PIN_LAYERS_dispatcher = M5 M7
@@ -53,6 +61,7 @@ PNR_DENSITY_dispatcher = 0.60
 
 PNR_TOP_qm = ytd_queue_manager
 PNR_PARAMETERS_qm =
+PNR_MACRO_HALO_qm = 10 10
 PNR_DIE_qm = 0 0 350 350
 PNR_CORE_qm = 2 2 348 348
 PNR_VERTICAL_PIN_LAYERS_qm = M5 M7
@@ -61,6 +70,7 @@ PNR_DENSITY_qm = 0.60
 
 PNR_TOP_tracker = ytd_tile_tracker
 PNR_PARAMETERS_tracker =
+PNR_MACRO_HALO_tracker = 10 10
 PNR_DIE_tracker = 0 0 330 330
 PNR_CORE_tracker = 2 2 328 328
 PNR_VERTICAL_PIN_LAYERS_tracker = M5 M7
@@ -69,6 +79,7 @@ PNR_DENSITY_tracker = 0.60
 
 PNR_TOP_writer = ytd_result_writer
 PNR_PARAMETERS_writer =
+PNR_MACRO_HALO_writer = 10 10
 PNR_DIE_writer = 0 0 340 340
 PNR_CORE_writer = 2 2 338 338
 PNR_VERTICAL_PIN_LAYERS_writer = M5 M7
@@ -77,6 +88,7 @@ PNR_DENSITY_writer = 0.60
 
 PNR_TOP_sequencer = ytd_frame_sequencer
 PNR_PARAMETERS_sequencer =
+PNR_MACRO_HALO_sequencer = 10 10
 PNR_DIE_sequencer = 0 0 340 340
 PNR_CORE_sequencer = 2 2 338 338
 PNR_VERTICAL_PIN_LAYERS_sequencer = M5 M7
