@@ -96,10 +96,40 @@ Units
    * - scheduler
      - ``ytd_scheduler``, whole
      - ``make pnr-scheduler``
+   * - ingress
+     - ``ytd_ingress_port``, one of the four ports
+     - ``make pnr-ingress``
+   * - cellbuf
+     - ``ytd_cell_buffer`` with ``BANK_ROWS=256``: free lists, chain RAMs,
+       readers, walkers and the slot rotation, with banks of 256 rows in
+       one RAM macro each
+     - ``make pnr-cellbuf``
+   * - dispatcher
+     - ``ytd_dispatcher``, whole, with its credit counters, turn logic and
+       eight egress engines
+     - ``make pnr-dispatcher``
+   * - qm
+     - ``ytd_queue_manager``, whole
+     - ``make pnr-qm``
+   * - tracker
+     - ``ytd_tile_tracker``, whole
+     - ``make pnr-tracker``
+   * - writer
+     - ``ytd_result_writer``, whole
+     - ``make pnr-writer``
+   * - sequencer
+     - ``ytd_frame_sequencer``, whole
+     - ``make pnr-sequencer``
+   * - regs
+     - ``ytd_regs``, whole
+     - ``make pnr-regs``
 
-Results of ``make pnr`` in ps at 1,667 ps, on this release's RTL. The
-scheduler, the egress engine and the bank macro wrapper have no change of RTL
-since these layouts.
+Results of ``make pnr`` in ps at 1,667 ps. The bank, the egress engine and
+the scheduler have no change of RTL since their layouts. The other units
+ran on the RTL of commit df91801 ("Cell buffer: bank depth parameter for a
+layout of the buffer alone"), whose RTL differs from this release's only by
+that parameter. A unit whose flow stopped before the sign-off timing has no
+slacks, and ``pnr/report.py`` fails on it.
 
 .. list-table::
    :header-rows: 1
@@ -144,14 +174,35 @@ since these layouts.
      - 124,313 of 124,313
      - 0
      - 509 s
+   * - ingress
+     - 26,707
+     - 0
+     - 544.1
+     - 36.1
+     - 943.1
+     - 19.6
+     - 36,798 of 36,798
+     - 0
+     - 147 s
+   * - regs
+     - 226,250
+     - 0
+     - 122.0
+     - 38.8
+     - 705.9
+     - 19.3
+     - 241,391 of 241,391
+     - 0
+     - 830 s
 
 Cells count logic, buffers and clock tree cells, without taps, fillers and
 decaps. Layout time is the sum of the flow's steps on a shared machine,
-with three cores for the bank and the egress engine and two for the
-scheduler.
+with three cores for the bank and the egress engine, two for the scheduler
+and the ingress port, and one for the others.
 
-All three units pass. The least setup slack of the scheduler is on a path
-from ``cfg.class_cfg`` into ``pair_less`` at both corners. The least hold
+The bank, the egress engine and the scheduler pass. The least setup slack
+of the scheduler is on a path from ``cfg.class_cfg`` into ``pair_less`` at
+both corners. The least hold
 slack is on a path from ``head.head`` straight into ``snap_model`` at WC,
 and from ``leaf_cells`` into ``tree_cells`` at BC.
 
@@ -162,6 +213,142 @@ M5 and M7, which gives 39,926 places on a die of 350 um square. M6 takes no
 pins, because the platform's power grid brings its M6 straps out as pins on
 the left and right edges. The clock tree reaches the registers 341 ps to
 354 ps after the edge at WC, and hold repair inserted 455 buffers.
+
+The ingress port and the register block pass. The least setup slack of
+the ingress port is on a path from ``cell_wr.cell_take`` into
+``cells_left`` at both corners, and that of the register block on a path
+from ``events`` into the counters' ``low_sum`` at WC. The least hold slack
+of the register block is on a path from ``pwdata`` into ``wdata_q`` at WC,
+and from ``min_all`` out to ``cfg.min_estimate`` at BC.
+
+The units with the platform's register-file macros, which hold every
+1R1W array of the design over 4,096 bits, do not route clean: the cell buffer, the
+dispatcher, the queue manager, the tile tracker, the result writer and the
+frame sequencer. The router stops with violations left because their count
+no longer falls, and the flow then stops, at the extraction of parasitics
+or, for the queue manager and the frame sequencer, at the end of detailed
+routing with nets left unrouted. These units have no sign-off timing and no sign-off report. Nearly all
+violations lie at the pin edges of those macros. In the dispatcher, 2,015
+of the 2,032 violations lie within 0.3 um of a macro's pin edge, and 1,147
+of them involve the macro's own M4 power stripes. The register-file macros
+bring their pins out three M4 tracks apart, and their M4 power stripes
+start 0.048 um inside the pin edge, level with some of the pins. The RAM
+macros of the bank, with pins six tracks apart and M4 blocked over the whole
+macro, route with no violation. With a 2 um halo the dispatcher ended at
+2,139 violations, and with 10 um in front of each pin edge at 2,032. An M4
+routing obstruction over each register-file macro from 0.048 um inward made
+it worse (more than 5,000 violations part way), so that run was stopped and
+the obstruction dropped. These six layouts are unfinished for this release.
+In five of them placement, the clock tree and global routing ran through,
+so their dies and pin settings work. The tile tracker's run had not ended
+when these notes were written.
+
+Where each of these layouts stopped, from ``make pnr-UNIT`` with one core.
+The time is the wall time of the target, unit synthesis included.
+The setup slack is the estimate of the global route step at WC, which the
+flow prints before detailed routing. It is not a sign-off figure, and
+there is none for hold.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Register-file macros
+     - Violations left
+     - Where the flow stopped
+     - Setup WC after global route
+     - Time to the stop
+   * - cellbuf
+     - 64 (and 16 RAM macros of the banks)
+     - 5,863
+     - extraction, 475 faults of the layout
+     - 180.3 ps
+     - 2,003 s
+   * - dispatcher
+     - 16
+     - 2,032
+     - extraction, 271 faults of the layout
+     - 130.6 ps
+     - 473 s
+   * - qm
+     - 36
+     - 4,215
+     - detailed route, with nets left unrouted
+     - 83.7 ps
+     - 1,022 s
+   * - tracker
+     - 6
+     - not known
+     - the run was started last and had not ended when these notes were
+       written
+     - not known
+     - not known
+   * - writer
+     - 72
+     - 2,706
+     - extraction, 220 faults of the layout
+     - 186.0 ps
+     - 619 s
+   * - sequencer
+     - 32
+     - 3,205
+     - detailed route, with nets left unrouted
+     - 224.9 ps
+     - 669 s
+
+Every unit that takes the configuration interface whole has its die set by
+its pins, as the scheduler has, with pins one track apart on M4, M5 and M7.
+Most of those bits are never read in the unit, so the die is far larger than
+its cells need. The ports are left as they are for this release.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Pins
+     - Die
+     - Cell area after unit synthesis
+   * - ingress
+     - 32,588
+     - 320 um square
+     - 1,924 um2
+   * - dispatcher
+     - 35,155
+     - 340 um square
+     - 16,028 um2
+   * - qm
+     - 36,993
+     - 350 um square
+     - 16,798 um2
+   * - tracker
+     - 33,387
+     - 330 um square
+     - 9,345 um2
+   * - writer
+     - 35,385
+     - 340 um square
+     - 27,049 um2
+   * - sequencer
+     - 34,432
+     - 340 um square
+     - 26,684 um2
+   * - regs
+     - 38,985
+     - 370 um square
+     - 23,968 um2
+
+The areas include the RAM macros of each unit. The cell buffer has 3,459
+pins and takes its die from a core utilization of 30 %.
+
+The cell buffer is laid out with ``BANK_ROWS=256``, a parameter of
+``ytd_cell_buffer`` that sets the rows of its sixteen banks and defaults to
+the full 4,096, so the shipped build is unchanged. Each bank is then one
+RAM macro of 256 rows instead of sixteen, 16 macros in place of 256. This
+leaves out the 240 other macros of the banks, the wiring from the slot
+rotation to them, and the upper four row bits of every bank address with
+their multiplexers, which synthesis removes because no bank reads them. One
+full bank is laid out alone as the unit ``bank``. The free lists and the
+chain RAMs keep their full depth.
 
 The scheduler one change earlier ("Scheduler: local copy of now, late
 test in byte slices, trees carry stream numbers only") passed on the same
@@ -190,10 +377,16 @@ its favour on the path from ``cfg.now``.
 What the layout leaves out
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-- The registers, the ingress ports, the rest of the cell buffer (chain RAMs,
-  free lists, readers and the slot rotation), the queue manager, the tile
-  tracker, the dispatcher outside its engines, the result writer and the
-  frame sequencer were not laid out.
+- The cell buffer, the dispatcher, the queue manager, the tile tracker, the
+  result writer and the frame sequencer have no routed layout free of
+  violations and no sign-off timing, as described above.
+- Three of the four ingress ports are not laid out, because every port runs
+  the same logic.
+- The cell buffer's banks are laid out at 256 rows, as described above.
+- The frame sequencer, the queue manager, the tile tracker, the result
+  writer, the scheduler and the register block are being restructured, and
+  their layouts here are of the RTL before that. They must be run again on
+  the merged RTL, one make target each.
 - In ``make synth`` of the full design on this release's RTL the frame
   sequencer misses the clock by 116.8 ps (its record builder's context
   pick), the queue manager by 40.0 ps, the tile tracker by 33.0 ps and the
@@ -224,27 +417,39 @@ Netlist checks
        cycles on ``rst_n`` (the bank has no reset), macros compared at their
        pins
      - ``make pnr-equiv``
-     - equivalent for all three units, on the layouts above (5 s for the
-       bank, 13 s for the egress engine, 2 minutes for the scheduler). The
-       scheduler's three earlier layouts on earlier versions of its RTL were
-       proved equivalent as well.
-   * - The full synthesized netlist runs ``test_registers_after_reset`` of the
-       top-level bench in the simulator
+     - equivalent for the ingress port (218 s) and the register block
+       (130 s) on the layouts above, and for the routed netlists of the
+       dispatcher (15 s), the result writer (231 s) and the cell buffer
+       at ``BANK_ROWS=256`` (14 s), whose layouts have violations left. The
+       tile tracker's was not run. The queue manager and the frame
+       sequencer have no routed netlist, so their checks fail. The bank, the egress engine and the
+       scheduler were proved equivalent on their layouts (5 s, 13 s and
+       2 minutes), and the scheduler's three earlier layouts on earlier
+       versions of its RTL as well.
+   * - The full synthesized netlist runs ``test_one_frame_end_to_end`` of
+       the top-level bench in the simulator: two tiles of one frame are
+       admitted, dispatched, written, and their completion record is read
+       and freed by the ring software model
      - ``make netlist-test``
-     - passed (12,385 ns simulated in 543 s, 10 minutes for the
-       target)
+     - passed (12,485 ns simulated in 855 s, 914 s for the target)
    * - The full synthesized netlist, started from unknown state with unknown
        data inputs, leaves a 16-cycle reset with every control output known
        for 64 cycles
      - ``make netlist-reset-x``
-     - passed (9 s for the target)
+     - passed (23 s for the target)
 
-Both netlist simulations ran on the netlist of ``make synth`` of this
-release's RTL. That synthesis misses the clock by 116.8 ps (771,769 cells).
-It exits with an error because of the miss, but writes the netlist first, so
-the simulations can run on it. Both simulations also passed on the netlists
-of three earlier versions of this release's RTL, where ``make netlist-test``
-took 10 to 24 minutes and ``make netlist-reset-x`` 9 s to 25 s.
+Both netlist simulations ran on the netlist of ``make synth`` of the RTL of
+commit df91801, whose RTL differs from this release's only by the cell
+buffer's bank depth parameter at its default. That synthesis misses the
+clock by 116.8 ps (771,769 cells) and took 11 minutes with
+``SYNTH_THREADS=2`` on a loaded machine. It exits with an error because of
+the miss, but writes the netlist first, so the simulations can run on it.
+The one-frame test also passed on the RTL in the simulator (``make sim-top
+SIM_TESTS=test_one_frame_end_to_end``, 12,485 ns). It replaces
+``test_registers_after_reset``, which moves no tile, as the test of
+``make netlist-test``. The earlier runs of that register test on the
+netlists of three earlier versions of this release's RTL took 10 to 24
+minutes. ``make netlist-reset-x`` took 9 s to 25 s on them.
 
 Both netlist simulations need the netlist of ``make synth`` and refuse one
 that is older than any RTL file. They run without
@@ -255,8 +460,9 @@ timing checks, with the platform's cell models and the RAM macro models of
 ``pslverr`` and ``irq``. Data, keep, last, IDs and the AW fields other than
 valid are left out, because they only count while their valid is asserted.
 To see that the check can fail, we ran a copy of the testbench, outside the
-repository, in which ``rst_n`` is high from the start, on each of the three netlists.
-It reported unknown control outputs in all 64 cycles and exited 1.
+repository, in which ``rst_n`` is high from the start, on each of the three
+earlier netlists. It reported unknown control outputs in all 64 cycles and
+exited 1. That copy was not run on this release's netlist.
 
 No simulation of a routed netlist, and none with back-annotated delays, was
 run.
