@@ -239,9 +239,8 @@ macro, route with no violation. With a 2 um halo the dispatcher ended at
 routing obstruction over each register-file macro from 0.048 um inward made
 it worse (more than 5,000 violations part way), so that run was stopped and
 the obstruction dropped. These six layouts are unfinished for this release.
-In five of them placement, the clock tree and global routing ran through,
-so their dies and pin settings work. The tile tracker's run had not ended
-when these notes were written.
+In all six, placement, the clock tree and global routing ran through, so
+their dies and pin settings work.
 
 Where each of these layouts stopped, from ``make pnr-UNIT`` with one core.
 The time is the wall time of the target, unit synthesis included.
@@ -278,11 +277,10 @@ there is none for hold.
      - 1,022 s
    * - tracker
      - 6
-     - not known
-     - the run was started last and had not ended when these notes were
-       written
-     - not known
-     - not known
+     - 258
+     - extraction, 52 faults of the layout
+     - 94.9 ps
+     - 202 s
    * - writer
      - 72
      - 2,706
@@ -419,11 +417,11 @@ Netlist checks
      - ``make pnr-equiv``
      - equivalent for the ingress port (218 s) and the register block
        (130 s) on the layouts above, and for the routed netlists of the
-       dispatcher (15 s), the result writer (231 s) and the cell buffer
-       at ``BANK_ROWS=256`` (14 s), whose layouts have violations left. The
-       tile tracker's was not run. The queue manager and the frame
-       sequencer have no routed netlist, so their checks fail. The bank, the egress engine and the
-       scheduler were proved equivalent on their layouts (5 s, 13 s and
+       dispatcher (15 s), the result writer (231 s), the tile tracker
+       (18 s) and the cell buffer at ``BANK_ROWS=256`` (14 s), whose
+       layouts have violations left. The queue manager and the frame
+       sequencer have no routed netlist, so their checks fail. The bank,
+       the egress engine and the scheduler were proved equivalent on their layouts (5 s, 13 s and
        2 minutes), and the scheduler's three earlier layouts on earlier
        versions of its RTL as well.
    * - The full synthesized netlist runs ``test_one_frame_end_to_end`` of
