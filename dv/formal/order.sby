@@ -1,6 +1,6 @@
 [options]
 mode bmc
-depth 23
+depth 24
 
 [engines]
 abc bmc3
@@ -17,6 +17,9 @@ chformal -remove */*after_outcomes*
 ../../rtl/if/ytd_frame_if.sv
 ../../rtl/if/ytd_status_if.sv
 ../../rtl/ram/ytd_ram_1r1w.sv
+../../rtl/unit/ytd_frame_sequencer_window.sv
+../../rtl/unit/ytd_frame_sequencer_outcome.sv
+../../rtl/unit/ytd_frame_sequencer_sweep.sv
 ../../rtl/unit/ytd_frame_sequencer_records.sv
 ../../rtl/unit/ytd_frame_sequencer.sv
 ../../rtl/assert/ytd_frame_sequencer_order_proof_checker.sv
@@ -30,6 +33,9 @@ ytd_window_if.sv
 ytd_frame_if.sv
 ytd_status_if.sv
 ytd_ram_1r1w.sv
+ytd_frame_sequencer_window.sv
+ytd_frame_sequencer_outcome.sv
+ytd_frame_sequencer_sweep.sv
 ytd_frame_sequencer_records.sv
 ytd_frame_sequencer.sv
 ytd_frame_sequencer_order_proof_checker.sv

@@ -83,8 +83,8 @@ CONTROLS = {
     ),
     "order": (
         "rtl/unit/ytd_frame_sequencer_records.sv",
-        [("          frame: ctx_frame[rec_pick_context],",
-          "          frame: ctx_frame[rec_pick_context] ^ FRAME_W'(1),")],
+        [("          frame: rec_slots_frame,",
+          "          frame: rec_slots_frame ^ FRAME_W'(1),")],
         "p_record_frame_order",
     ),
     "handover": (
