@@ -170,6 +170,7 @@ module ytd_queue_manager_handover_proof_checker
   logic        [FILL_W-1:0] jobs;
   logic        [FILL_W-1:0] ahead;
   logic                    settled;  // placed in an earlier cycle
+  logic                    appended;  // placed two or more cycles before
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -179,9 +180,11 @@ module ytd_queue_manager_handover_proof_checker
       jobs <= '0;
       ahead <= '0;
       settled <= 1'b0;
+      appended <= 1'b0;
     end else begin
       jobs <= jobs + FILL_W'(drop_push) + FILL_W'(abort_push) - FILL_W'(walk_fire);
       settled <= 1'b1;
+      appended <= settled;
       if (place == TILE_WALK && walk_fire && ahead != '0) begin
         ahead <= ahead - 1'b1;
       end
@@ -190,17 +193,20 @@ module ytd_queue_manager_handover_proof_checker
         cells <= in_cells;
         stream <= in_stream;
         settled <= 1'b0;
+        appended <= 1'b0;
       end else if (place == TILE_OUT && abort_in) begin
         place <= TILE_WALK;
         cells <= in_cells;
         ahead <= jobs + FILL_W'(drop_push) - FILL_W'(walk_fire);
         settled <= 1'b0;
+        appended <= 1'b0;
       end else if (place == TILE_LISTED && dispatch_out) begin
         place <= TILE_OUT;
       end else if (place == TILE_LISTED && drop_move) begin
         place <= TILE_WALK;
         ahead <= jobs - FILL_W'(walk_fire);
         settled <= 1'b0;
+        appended <= 1'b0;
       end else if (place == TILE_WALK && walk_out && ahead == '0) begin
         place <= TILE_OUT;
       end
@@ -254,6 +260,7 @@ module ytd_queue_manager_handover_proof_checker
 `endif
 
   // PROPERTIES
+  // An enqueued tile joins its list in the append stage, two cycles after the enqueue
 
   p_handover_listed :
   assert property (@(posedge clk) disable iff (!rst_n || !watching) !(shown != '0) || place == TILE_LISTED);
@@ -265,7 +272,7 @@ module ytd_queue_manager_handover_proof_checker
   assert property (@(posedge clk) disable iff (!rst_n || !watching) !(shown != '0) || head[stream].cells == cells);
 
   p_handover_queued :
-  assert property (@(posedge clk) disable iff (!rst_n || !watching) !(place == TILE_LISTED && settled) || queued[stream]);
+  assert property (@(posedge clk) disable iff (!rst_n || !watching) !(place == TILE_LISTED && appended) || queued[stream]);
 
   p_handover_walk_waits :
   assert property (@(posedge clk) disable iff (!rst_n || !watching) !(place == TILE_WALK && settled) || walk_valid);
