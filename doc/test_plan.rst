@@ -891,10 +891,10 @@ Planned
 Formal proofs
 -------------
 
-``make formal`` runs every proof of ``dv/formal`` with SymbiYosys, two at a
-time, and prints one line per property with its result. Each proof reads one
-unit, a wrapper that plays its neighbours under the assumptions below, and a
-proof checker of ``rtl/assert``. The checkers are also bound in every
+``make formal`` runs every proof of ``dv/formal`` with SymbiYosys, one solver
+per core (``FORMAL_JOBS``), and prints one line per property with its
+result. Each proof reads one unit, a wrapper that plays its neighbours under
+the assumptions below, and a proof checker of ``rtl/assert``. The checkers are also bound in every
 simulation through ``rtl/ytd_assert.f``, on Verilator and on the team's
 simulator. Because the proofs read SystemVerilog through ``read_slang``, each
 proved property is a clocked ``assert property`` of one expression, which the
@@ -993,27 +993,27 @@ wrap.
        held by the buffer), is never handed out while held, and the free
        count plus the rows held equals the list size
      - proved (pdr)
-     - 13 s, control 1 s
+     - 6 s, control 1 s
    * - ``pool``
      - ``ytd_tile_tracker_pool``
      - a tag is never taken while it has an owner, and a taken tag carries
        the generation of its last end
      - bounded, 14 cycles (bmc3)
-     - 13 s, control 1 s
+     - 9 s, control 1 s
    * - ``state``
      - ``ytd_tile_tracker_state``
      - a check, end or timeout of another generation never writes the tag,
        never ends it and is never accepted, and a write keeps the
        generation except at a grant or an end (one more)
      - proved (pdr)
-     - 2 s, control 2 s
+     - 1 s, control 1 s
    * - ``ready_list``
      - ``ytd_queue_manager_ready_lists``
      - the count of a list equals its entries, ``queued`` follows the count,
        and a dequeue takes the oldest entry, so an enqueue and a dequeue in
        one cycle lose and repeat nothing
      - bounded, 15 cycles (bmc3)
-     - 10 s, control 5 s
+     - 3 s, control 2 s
    * - ``handover``
      - ``ytd_queue_manager``
      - a tile closed by a port (an enqueue, or an abort with written cells)
@@ -1023,19 +1023,19 @@ wrap.
        keeps the job queue valid, leaves in its turn behind the jobs pushed
        before it, and carries its full cell count
      - bounded, 9 cycles (bmc3), covers reached
-     - 17 s, covers 4 s, control 7 s
+     - 6 s, covers 3 s, control 4 s
    * - ``outstanding``
      - ``ytd_result_writer_outstanding``
      - a tile outcome to the sequencer leaves only after the B of every
        burst pushed before it, and never without a token behind it
      - bounded, 12 cycles (bmc3)
-     - 5 s, control 2 s
+     - 3 s, control 1 s
    * - ``credit``
      - ``ytd_dispatcher``
      - the job and cell credits of each accelerator never exceed its
        advertised values
      - proved (k-induction, 3 cycles)
-     - 2 s, control 2 s
+     - 1 s, control 1 s
    * - ``cells``
      - ``ytd_cell_buffer``
      - a cell is taken only while free and by one port at a time, never
@@ -1043,28 +1043,28 @@ wrap.
        reader or walker that started its tile, and is freed within four
        cycles of that follower's last issue
      - bounded, 28 cycles (bmc3)
-     - 44 s, control 5 s
+     - 27 s, control 2 s
    * - ``progress``
      - ``ytd_scheduler``
      - an accelerator that stays ready with an eligible head sees a dispatch
        on the commit bus within the progress bound (Progress bound below)
      - bounded, 18 cycles (bmc3)
-     - 65 s, control 37 s
+     - 39 s, control 15 s
    * - ``records``
      - ``ytd_frame_sequencer``
      - a record of the watched stream leaves only when no write of its frame
        is in flight
-     - bounded, 17 cycles (bmc3), covers reached
-     - 25 s, covers 11 s, control 22 s
+     - bounded, 18 cycles (bmc3), covers reached
+     - 19 s, covers 5 s, control 13 s
    * - ``order``
      - ``ytd_frame_sequencer``
      - a record of the watched stream leaves only with a later frame than
        the stream's record before it
-     - bounded, 23 cycles (bmc3), covers reached
-     - 76 s, covers 16 s, control 34 s
+     - bounded, 24 cycles (bmc3), covers reached
+     - 15 s, covers 9 s, control 15 s
 
 The times are the wall time of the proof, its covers and its control in one
-``make formal`` at two jobs (Cost of the proofs below).
+``make formal`` at three jobs (Cost of the proofs below).
 
 Assumptions, each made in the proof's wrapper:
 
@@ -1164,7 +1164,10 @@ after an abort with written cells or a drop. The checker counts the jobs
 ahead of the watched one from the port events, so the job queue is checked
 against an order of its own rather than against its pointers. Its covers
 show that the 9 cycles reach a tile that leaves by each route after an
-earlier tile on the same head cell has left (step 5 in a cover run by hand).
+earlier tile on the same head cell has left (the walk route at step 5 and
+the dispatch route at step 7 of the target's cover run). An enqueued tile
+joins its list in the append stage, two cycles after the enqueue, so the
+checker expects its stream to show as queued only from then on.
 Each added cycle roughly triples the time (the eighth cycle took 2 s, the
 ninth 8 s).
 
@@ -1308,8 +1311,8 @@ Record order
 The requirement that each record follows every B response of its frame is
 checked in two halves, each bounded, that are put together by argument. The
 sequencer and the writer's outstanding table were not tried in one proof,
-because the sequencer alone needs 17 cycles and about 25 s to reach its
-first record. The halves are:
+because the sequencer alone needs 18 cycles to reach its first record. The
+halves are:
 
 - ``outstanding`` (writer): a tile outcome goes to the sequencer only after
   the B of every burst pushed before it.
@@ -1323,40 +1326,54 @@ follows every B of the frame's accepted results. The argument relies on the
 writer checking the frame before it pushes a burst, which neither proof
 shows.
 
-At the formal sizes a record reads its bitmap in 2 steps, and the first
-record of a stream leaves at step 15 after reset at the earliest, the second
-at step 21. A clocked assertion of a proof sees each cycle one step later,
-so a proof must run one cycle past the record it is to check. ``records``
-runs 17 cycles, which reaches the first record of a stream. ``order`` runs
-23 cycles, which reaches a second record of the watched stream, so the proof
-compares at least one pair. The cover of each proof checks this, and fails
-the target if a change of the record builder's latency moves the records
+At the formal sizes a record reads its bitmap in 2 steps, after a fetch of a
+stream step and a slot step that each end in a register. The first record of
+a stream leaves at step 16 after reset at the earliest, the second at step 22
+and the third at step 28 (a cover run by hand at 30 cycles, with a cover of
+the third record added to a copy of the checker). A clocked
+assertion of a proof sees each cycle one step later, so a proof must run one
+cycle past the record it is to check. ``records`` runs 18 cycles, which
+reaches the first record of a stream. ``order`` runs 24 cycles, which
+reaches a second record of the watched stream, so the proof compares at
+least one pair. The cover of each proof checks this, and fails the target
+if a change of the record builder's latency moves the records
 past the depth.
 
 The control of ``order`` writes each record with the frame of its pair
-partner (frame f XOR 1), so frames f and f + 1 leave as f + 1, f. A swap in
-the record engine itself was also tried by hand: the engine took the context
-one slot away from the stream's oldest frame without a record, in both the
-candidate and the pick. Both frames must then be open before the first
-record, so the swapped pair first leaves at step 22, and a bounded run of
-the ``order`` wrapper on it failed at step 23. The proof at 23 cycles does
-not reach that case. A run at 24 cycles was stopped after about five
-minutes, on a machine running over 30 jobs, because it would have made the
-target far longer.
+partner (frame f XOR 1) in the slot step, so frames f and f + 1 leave as
+f + 1, f. The frame of a record is taken from the stream's oldest frame
+without a record (``record_frame``), not from the context that the engine
+reads. A record engine that reads the fields of the wrong context therefore
+still writes the right frame, and ``order`` does not see that fault. The swap
+of contexts that was tried by hand on the earlier record engine, which took
+the frame from the context, was not repeated on this one.
 
-A third record of a stream leaves at step 27 at the earliest and is not
-reached either. So ``order`` compares the first pair of a stream's records
-only. A fault that shows only later, for instance after a restart of the
-stream or once the ring index wraps, is left to the assertion in simulation.
-An induction was not tried, because its invariants would have to name the
-record builder's internal state.
+The third record of the watched stream leaves at step 28, so a bounded proof
+must run 30 cycles to compare a second pair. We tried this once on the
+present RTL, on a machine with a load average near 20:
+
+- A bounded run of ``order`` at 30 cycles (bmc3) spent 10 s on its first 24
+  cycles and 35 s on the 25th, about four times the cycle before. It was
+  stopped 50 s into the 26th cycle. At that growth the last cycles would
+  take hours.
+- A proof by pdr of the same wrapper was stopped at a time-out of five
+  minutes. It had timed out on frame 9 eleven times without closing it.
+
+An induction with invariants on the record builder's state, a simpler
+environment in the wrapper and smaller sizes were not tried. The read steps
+of a record cannot go below two, because a frame of fewer than 256 tiles
+leaves the record engine one read step, for which its step index has no
+width. So ``order`` compares the first pair of a stream's records only,
+and seeing three records of one stream is still open. A fault that shows
+only later, for instance after a restart of the stream or once the ring
+index wraps, is left to the assertion in simulation.
 
 Cost of the proofs
 ~~~~~~~~~~~~~~~~~~
 
-``make formal`` took 215 s of wall time at two jobs, with its covers and
-controls, on a machine shared with other jobs (load average near 28 on 8
-cores). The times per proof are in the table above. ``progress``,
+``make formal FORMAL_JOBS=3`` took 70 s of wall time, with its covers and
+controls, on a machine shared with other jobs (load average between 6 and
+13 on 8 cores). The times per proof are in the table above. ``progress``,
 ``order``, ``cells`` and ``records`` take most of it, and each spends nearly
 all its time in the last two or three cycles of its depth. Each added cycle
 of depth roughly doubles or triples their time, so none can go much deeper
@@ -1373,9 +1390,12 @@ Not yet proved:
   (the ``handover`` proof covers the queue manager's part of the hand-over).
 - progress of the scheduler for a wait that starts later than four cycles
   after reset, and the wait of one head under the class shares.
-- frame order beyond the first records of a stream (Record order above),
-  and record order over the sequencer and the writer together, which is put
-  together by argument.
+- frame order beyond the first two records of a stream (Record order
+  above), and record order over the sequencer and the writer together,
+  which is put together by argument.
+- the fields of a record (counts, close time and bitmap) against the
+  context of its frame. Neither record proof would see a record engine that
+  reads the wrong context, because both follow the frame of the record.
 
 Mutants
 -------
