@@ -62,6 +62,82 @@ FS5 to FS7 came from the frame sequencer's record fetch, check count and
 tile count pipelines, added to meet the clock in synthesis. They are hazards
 found by reasoning, each worked through the RTL.
 
+Cases V1 to V9 come from a review of the architecture and the interface
+specification alone, made after the frame sequencer's record fetch (stream
+and slot steps) and the queue manager's fetch stage changed their pipelines,
+together with the tile tracker's registered timer pick. We worked a record
+pick against a tile outcome on the same context, a deadline close while the
+record is fetched, a dequeue and an append of one stream in each cycle in
+which a RAM read returns, and a flush in each of these cycles. The same pass
+took the earlier changes that had no review from the documents alone: the
+sequencer's open written one cycle after the window check, the register
+block's write stage, the scheduler's time copy and the tracker's split late
+time. The documents decide none of V1 to V9. Each row gives the case that
+fails under one reading and what the documents must say. No RTL was read for
+them, and the tests in their last column are proposed and do not exist yet.
+
+These cases were worked in the same pass and held, by the mechanism named:
+
+- A record pick and a tile outcome on the same context in one cycle. A quiet
+  context has no write in flight, a closing one takes no check, and an
+  outcome needs a write in flight, so no outcome reaches a context after it
+  was found quiet.
+- The last tile's outcome in cycle ``o`` and the record fetch. The tile's
+  count lands at the end of ``o + 2`` and keeps the context from quiet in
+  that cycle, so the stream step in ``o + 5`` reads the landed count.
+- Two outcomes of one context in ``o`` and ``o + 1`` that fill the frame. The
+  full test of the second adds the count that lands at the end of its own
+  cycle (FS7).
+- A check accepted in the cycle of a deadline close, then the record pick.
+  ``check_counted`` blocks quiet in the next cycle and the write in flight
+  after it (FS5).
+- A deadline close of another context of the picked stream during the stream
+  step. The slot step keeps only the quiet context's fields.
+- A release during the record fetch. A release needs the record's B, and the
+  context being fetched is still closing.
+- A pick in the cycle after a record start. No pick is made then, and the
+  flags of that cycle already see the context writing.
+- A dequeue and an append (of an earlier enqueue) of one stream in an
+  enqueue's fetch cycle. The fetch stage only registers, and the append stage
+  applies the dequeue first (QM5).
+- A dequeue of the last cached entry and an append in the cycle the refill's
+  link returns. The append finds an entry outside the head file and only
+  links behind the tail, and the next refill reads that link after the
+  landing.
+- A dequeue, a landing refill and an append in one cycle. They apply in that
+  order, and the append counts the landing entry (QM7). With both an append
+  and a dequeue the count keeps its value.
+- A refill that reads the old tail's link in the cycle an append writes it.
+  It cannot happen, because a tail with no entry behind it asks for no
+  refill.
+- A flush in each of the queue manager's cycles above. A flush acts on the
+  dispatch queue and the job slots, not on ready lists. A commit on the bus
+  in the flush's first cycle dequeues as usual, and its job is reclaimed with
+  the queue.
+- A flush in each of the sequencer's cycles above. A result in progress ends
+  by a missing outcome after its last issued B, which releases its write in
+  flight, and a check queued before the flush is answered first (U3).
+- Back-to-back window requests of one stream, and a frame check, a window
+  answer or a status read in an open's write cycle. They take the pending
+  open (FS4). An outcome or a record pick never meets a pending open,
+  because only free contexts are opened.
+- The register write stage. The next access reads at its setup edge, one
+  cycle after the apply, so it sees the write, and a second write merges its
+  bytes with the first. A W1C clear applied at the end of the ``pready``
+  cycle loses to a set in that cycle, and a set before it leaves
+  ``RING_WRITE`` advanced for the next read. Writes reach the register copies
+  of the class sizes within the two cycles that the specification allows.
+- The scheduler's time copy. ``now`` steps by one from reset and cannot be
+  written (SC1). In the first cycle after reset no list holds a head and
+  every accelerator is in a flush, so the copy's value in that cycle is
+  never used.
+- The tracker's split late time. Both upper results and the lower half come
+  from the same cycle's deadline and smallest estimate, so the borrow picks
+  exactly the deadline less the estimate, modulo 2\ :sup:`32`.
+- A header or release matched only in the cycle of the timer's request. The
+  header comes at least six cycles after the wait reached ``TIMEOUT``, where
+  the specification allows either outcome.
+
 The last column names the tests that exist for a case, at the unit or the
 top level. Where a test shows only part of a case, the row says which part
 has no test yet. A test that fails is listed under Known issues in the
@@ -893,3 +969,169 @@ Yvetot-TDF test plan.
      - checker assertions that the registered touch equals the touch of
        its cycle and that no request is raised for a touched slot,
        ``test_timeouts.py``, ``test_faults.py::test_random_timeouts``
+   * - V1
+     - Stream 2 holds frames 5 and 6 (window start 5, next frame 7), and
+       ``RING_READ`` has passed frame 5's record. A tile of frame 7 is
+       checked in cycle 10 and its open is written at the end of cycle 11.
+       The sweep releases frame 5's context at the end of cycle 10 or 11,
+       which moves the window start to 6. The open also writes the window
+       start, and the documents do not say how the two writes combine. If
+       the open writes the start it read in cycle 10, the start is 5 again
+       from cycle 12 while frame 5's context is free. A tile of frame 9 in
+       cycle 20 is then dropped as ``DROP_FRAME_AHEAD`` (9 - 5 = 4) inside
+       a window of 6 to 9, and ``STREAM_STATUS`` shows frame 5 as held.
+     - wrong result (not decided by the documents)
+     - The open writes the window start only when it restarts the window,
+       where the stream holds no context and no release can meet it. On the
+       held path only a release moves the start. The architecture, section
+       Window check, says so.
+     - ``test_seq.py::test_release_meets_open`` (to add), with the release
+       in the request cycle and in the write cycle of the open, then a tile
+       of the new oldest frame plus 3, which must be admitted
+   * - V2
+     - Stream 0 holds frame 5 only. A class 2 tile of frame 7 asks for
+       admission in cycle 10 while class 2 is at its limit. The window check
+       decides in cycle 10 to open frames 6 and 7, and the open is written
+       at the end of cycle 11 from registers, with no input from the grant.
+       The cell rule refuses the tile in cycle 11 (``DROP_CLASS_LIMIT``),
+       yet frames 6 and 7 open with the deadline 10 + ``BUDGET``. The
+       interface specification, section Frames, opens frames together with
+       an admitted tile, so the model opens frame 6 with its next tile, say
+       in cycle 500. A result of frame 6 taken between the two deadline
+       closes is ``LATE_RESULT`` in the fabric and accepted by the model.
+     - wrong result
+     - The specification says whether a tile refused by the cell or tag rule
+       opens its frames, including the first tile after the stream is
+       enabled. We propose that it does, because a request of the same
+       stream in cycle 11 is already checked against the pending open, and
+       a cancel would have to undo that check too.
+     - ``test_top.py::test_refused_tile_opens_frame`` (to add), with tiles
+       refused by the class limit and by the tag limit ahead of the next
+       frame, then tiles of the frames they would open, records checked
+       against the model
+   * - V3
+     - The sweep reads context 9 in cycle 100, finds it open with its
+       deadline plus ``GRACE`` passed, and acts in cycle 103. The last
+       tile's full test is in cycle 100, so the context is closing from 101
+       (complete, close time 100), its count lands at the end of 101, it is
+       quiet in 102, picked in 103 and read by the stream step in 104. The
+       act only checks that the context was not opened again, and the field
+       table does not list the sweep as a reader of the state. If the act
+       closes the context again in 103, the record gives the reason deadline
+       and close time 103 for a frame whose every tile was written, and the
+       fields changed after the context was found quiet. With the full test
+       in cycle 103 itself, both closes write the same fields at one edge,
+       and no priority is given.
+     - wrong result (not decided by the documents)
+     - The act closes only a context that is open in the act cycle, read
+       from the state flop, and a tile close in that cycle wins. The
+       interface specification, section Completion records, gives the reason
+       and close time when the last tile is written within the deadline
+       close's 160 cycles, or says that either is free.
+     - ``test_seq.py::test_last_tile_at_sweep`` (to add), with the last
+       tile's full test in each cycle from the sweep's read to one cycle
+       after its act
+   * - V4
+     - Context 6 was released long ago and holds its old frame's deadline.
+       An open of context 6 is decided in cycle 40 and written at the end
+       of cycle 41, and the sweep reads context 6 in cycle 41. The sweep
+       treats a context as opened in its write cycle, but the deadline it
+       reads is the register, which holds the old deadline until the end of
+       41. If the sweep takes the context as open with that deadline, its
+       act in cycle 44 finds no open after its read and closes the new
+       frame before its deadline plus ``GRACE``. Its later tiles are dropped
+       as ``DROP_FRAME_CLOSED`` and its record reports every tile missing.
+     - wrong result (not decided by the documents)
+     - The architecture, section Frame checks, tile outcomes and bitmaps,
+       says what the sweep reads in an open's write cycle. Either it reads
+       the registers (a free context, so no act), or it takes the pending
+       deadline and its reopen check counts an open written at the end of
+       the read cycle.
+     - ``test_seq.py::test_open_in_sweep_read_cycle`` (to add), with an
+       open written in each cycle from one before to three after the
+       sweep's read of its context. The cycles that
+       ``test_seq.py::test_reopen_during_sweep`` covers are not given in the
+       documents
+   * - V5
+     - Stream 4 holds tiles A, B and C, with A and B in the head file. A is
+       dispatched in cycle 50, the refill request in cycle 51 reads B's link,
+       and C lands at the end of cycle 53. In cycle 52 the stream still has
+       room in its head file and an entry beyond it, which is the stated
+       rule for a refill request, and B is still the last cached entry. A
+       second request in 52 reads B's link again, C lands twice and is
+       dispatched twice. The architecture implies one refill in flight per
+       stream (the next refill reads the old tail's link after the landing)
+       but never states it.
+     - data corruption (not decided by the documents)
+     - A stream with a refill in flight asks for no other refill until it
+       lands, and the architecture, section Queue manager, says so. A
+       dequeue of the last cached entry in that time needs no new request,
+       because that entry's link has been read.
+     - ``test_cbqm.py::test_refill_in_flight`` (to add) and a checker
+       assertion that a stream has at most one refill in flight
+   * - V6
+     - A refill of stream 7 requested in cycle 60 reads the landing entry's
+       descriptor in cycle 61, and an enqueue of stream 12 taken in cycle 61
+       reads its own descriptor in its cycle 0, also 61. Both read the queue
+       manager's descriptor copy, and the RAM wrappers have one read port.
+       The documents do not say whether the copy has a second port or a
+       second copy, or which read waits. If the enqueue's address wins, the
+       refill lands stream 12's tile in stream 7's head file.
+     - data corruption (not decided by the documents)
+     - The architecture says how the two reads share the copy. Either an
+       enqueue is not taken in the cycle after a refill request, which the
+       enqueue arbiter has in a register, with the enqueue's longest wait
+       given, or the refills read a copy of their own.
+     - ``test_cbqm.py::test_enqueue_meets_refill_read`` (to add), with
+       enqueues offered in every cycle while refills run, head files checked
+       against the model
+   * - V7
+     - Stream 3 is enabled with levels 0 and 1 of 16 x 9 and 8 x 5 tiles
+       (184). A write of 32 x 18 to level 0's ``LEVEL_GRID`` gets
+       ``PSLVERR`` and must be ignored. The grid reaches the tile counts
+       from the access cycle, not from the checked write of the apply
+       stage, and the documents do not say that the lock check gates it. If
+       it does not, the expected count becomes 616 and level 1's
+       ``LEVEL_BASE`` becomes 576, so every later frame waits for tiles that
+       cannot come and level 1 tiles set the wrong bitmap bits.
+     - data corruption (not decided by the documents)
+     - The grid passes to the tile counts only from a write that passes the
+       mapping and lock checks, with its bytes merged by ``pstrb``. The
+       architecture, section Registers, says so.
+     - ``test_top.py::test_locked_grid_write`` (to add), with whole and
+       byte writes of ``LEVEL_GRID`` while the stream is enabled, then
+       ``STREAM_STATUS``, ``LEVEL_BASE`` and the next records checked
+   * - V8
+     - A write that sets ``CTRL.DRAIN`` has ``pready`` in cycle 3 and is
+       applied at the end of cycle 3, so ``DRAIN`` takes effect in cycle 4
+       with no cycle to spare. In cycle 3 the issue stage, with ``DRAIN``
+       still clear, grants a burst whose AW is presented from cycle 4. A
+       ``STATUS`` read with its setup in cycle 4 registers its read word at
+       that edge. If the write master idle reaches the registers through a
+       register formed in cycle 3, the read shows ``AXI_IDLE`` with an AW
+       presented, and a fabric reset then cuts the burst. The documents do
+       not give the cycle of the idle on the status interface.
+     - data corruption (not decided by the documents)
+     - The write master idle is low from the cycle in which the issue stage
+       grants a burst, and the architecture, section Registers, gives its
+       cycle against the setup edge of a ``STATUS`` read.
+     - ``test_top.py::test_drain_then_status`` (to add), with ``DRAIN`` set
+       while a burst is ready in each cycle around the apply and
+       ``STATUS`` read at once, ``AXI_IDLE`` checked against the AW channel
+   * - V9
+     - Tile T of frame 9 of stream 0 times out and ends missing, and its
+       result header is taken in cycle 200 while frame 9 is still open. The
+       writer checks the tag with the tracker and the frame with the
+       sequencer in one step, and the sequencer counts a write in flight
+       for frame 9. The tracker refuses the tag, and the result is
+       discarded as ``STALE_RESULT`` with no burst. The documents name no
+       outcome that releases that write in flight, so frame 9 is never
+       quiet after its deadline close and the stream's records stop.
+     - hang (not decided by the documents)
+     - A result whose frame check was accepted and whose tag check was
+       refused sends a tile outcome that releases its write in flight and
+       sets no bit, or the frame check waits for the tag check. The
+       architecture, section Result writer, says which.
+     - ``test_top.py::test_stale_result_open_frame`` (to add), with a
+       timed-out tile's result taken while its frame is open, the frame's
+       record checked after its deadline close
