@@ -33,6 +33,8 @@ bind ytd_queue_manager ytd_queue_manager_checker #(
     .refill_request (u_ready_lists.request),
     .refill_stream  (u_ready_lists.request_stream),
     .refill_from    (u_ready_lists.request_from),
+    .refill_wait    (u_ready_lists.refill_wait),
+    .refill_wait_stream(u_ready_lists.refill_wait_stream),
     .req_valid      (reserve.req_valid),
     .resp_valid     (reserve.resp_valid),
     .used           (used),

@@ -38,6 +38,8 @@ module ytd_queue_manager_checker
     input logic refill_request,
     input stream_t refill_stream,
     input tag_t refill_from,
+    input logic refill_wait,
+    input stream_t refill_wait_stream,
 
     input logic req_valid,
     input logic resp_valid,
@@ -137,6 +139,16 @@ module ytd_queue_manager_checker
         refill_stream,
         refill_from
     );
+
+  // One refill in flight per stream. A second request before the landing would read the same
+  // link again and land one entry twice.
+  for (genvar stream = 0; stream < NUM_STREAMS; stream++) begin : g_one_refill
+    assert property (@(posedge clk) disable iff (!rst_n)
+        refill_request && (refill_stream == stream_t'(stream))
+        |-> !(refill_wait && (refill_wait_stream == stream_t'(stream)))
+        && !(land && (land_stream == stream_t'(stream))))
+    else $error("stream %0d asked for a refill with one in flight", stream);
+  end
 
   for (genvar stream = 0; stream < NUM_STREAMS; stream++) begin : g_front
     assert property (@(posedge clk) disable iff (!rst_n)

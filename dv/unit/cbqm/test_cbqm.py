@@ -1170,3 +1170,119 @@ async def test_append_stage_hazards(dut):
             if not seen[(case, kind)]:
                 bench.error(f"no {kind} met the case: {case}")
     bench.finish()
+
+
+# Cycles from a refill request to its landing, and the cycles checked after a dequeue
+REFILL_LAND = 2
+REFILL_WATCH = 12
+
+
+def refill_sample(lists, stream):
+    """Refill request and landing of the stream in this cycle."""
+    request = lists.request.value == 1 and int(lists.request_stream.value) == stream
+    land = lists.land.value == 1 and int(lists.land_stream.value) == stream
+    return request, land
+
+
+@cocotb.test()
+async def test_refill_in_flight(dut):
+    """A dequeue leaves room in a stream's head file with entries beyond it, alone and with a second dequeue in each cycle up to the refill's landing. The stream asks for one refill at a time, each lands two cycles after its request, and no entry is dispatched twice."""
+    bench = await make_bench(dut)
+    bench.schedule = False
+    lists = dut.u_queue_manager.u_ready_lists
+    stream = 4
+    second_offsets = (None, 1, 2, 3, 4)  # cycles from the first dequeue
+    requests_seen = 0
+    sent = 0
+    for second in second_offsets:
+        for index in range(4):
+            bench.new_tile(stream, 0, 1, port=index % NUM_PORTS)
+        sent += 4
+        while bench.ready.count(stream) < 4 or bench.admit_queue:
+            await bench.step()
+        await bench.run(12)
+
+        # First dequeue, and the second one a number of cycles after the first request
+        in_flight = []  # landing cycles of the refills of the stream
+        first_request = None
+        first_commit = None
+        committed = 0
+        for step in range(REFILL_WATCH):
+            wanted = committed == 0 or (second is not None and committed == 1
+                                        and bench.cycle + 1 == first_commit + second)
+            head = unpack_array(HEAD, bench.read("head"), NUM_STREAMS)[stream]
+            front = bench.ready.front(stream)
+            # A dequeue promotes the entry behind the head, which is the head in the next cycle
+            promoted = committed == 1 and bench.cycle + 1 == first_commit + 1
+            if wanted and front is not None and (promoted or (head["valid"] and head["tag"] == front.tag)):
+                idle = [reader.index for reader in bench.readers if reader.idle()]
+                bench.commit = (front, idle[0], False)
+                committed += 1
+                if first_commit is None:
+                    first_commit = bench.cycle + 1
+            await bench.step()
+            request, land = refill_sample(lists, stream)
+            if land:
+                if not in_flight or in_flight[0] != bench.cycle:
+                    bench.error(f"stream {stream}: refill landed in cycle {bench.cycle}, "
+                                f"expected at {in_flight[:1]}")
+                else:
+                    in_flight.pop(0)
+            if request:
+                requests_seen += 1
+                if first_request is None:
+                    first_request = bench.cycle
+                if in_flight:
+                    bench.error(f"stream {stream}: refill requested in cycle {bench.cycle} with one "
+                                f"in flight until cycle {in_flight[0]}")
+                in_flight.append(bench.cycle + REFILL_LAND)
+        if first_request is None:
+            bench.error(f"stream {stream}: no refill requested after the dequeue")
+        if second is not None and committed != 2:
+            bench.error(f"second dequeue {second} cycles after the first was not made")
+        bench.schedule = True
+        await bench.run_until_idle(4000)
+        bench.schedule = False
+
+    ends = Counter(id(tile) for tile in bench.done_tiles)
+    if len(ends) != sent or any(seen > 1 for seen in ends.values()):
+        bench.error(f"{len(ends)} of {sent} tiles read back, "
+                    f"{sum(seen > 1 for seen in ends.values())} of them more than once")
+    dut._log.info(f"{requests_seen} refill requests of stream {stream}")
+    bench.finish()
+
+
+ENQUEUE_MEETS_WANTED = 200
+
+
+@cocotb.test()
+async def test_enqueue_meets_refill_read(dut):
+    """Enqueues taken in every cycle while refills of other streams read their descriptors. Each head is checked against the model in every cycle."""
+    bench = await make_bench(dut)
+    lists = dut.u_queue_manager.u_ready_lists
+    meets = 0
+    sent = 0
+    for batch in range(8):
+        for index in range(400):
+            bench.new_tile(bench.rng.randrange(NUM_STREAMS), bench.rng.randrange(NUM_CLASSES), 1,
+                           port=index % NUM_PORTS)
+        sent += 400
+        start = bench.cycle
+        while bench.busy():
+            if bench.cycle - start > 60000:
+                raise CheckError("watchdog: traffic did not drain in 60000 cycles")
+            await bench.step()
+            if lists.enq_valid.value == 1 and lists.refill_wait.value == 1:
+                tag = int(lists.enq_tag.value)
+                streams = [tile.stream for entries in bench.ready.lists for tile in entries if tile.tag == tag]
+                if streams and streams[0] != int(lists.refill_wait_stream.value):
+                    meets += 1
+        if meets >= ENQUEUE_MEETS_WANTED:
+            break
+    dut._log.info(f"{meets} enqueues read their descriptor in a refill's read cycle of another stream")
+    if meets < ENQUEUE_MEETS_WANTED:
+        bench.error(f"{meets} enqueues met a refill read of another stream, the test needs "
+                    f"{ENQUEUE_MEETS_WANTED}")
+    if len(bench.done_tiles) != sent:
+        bench.error(f"{len(bench.done_tiles)} of {sent} tiles read back")
+    bench.finish()
