@@ -40,5 +40,9 @@ bind ytd_frame_sequencer ytd_frame_sequencer_checker u_checker (
     .stream_cfg         (cfg.stream_cfg),
     .ctx_deadline       (ctx_deadline),
     .ctx_reason         (ctx_reason),
+    .ctx_close_time     (ctx_close_time),
+    .opening            (u_window.opening),
+    .opening_stream     (u_window.opening_stream),
+    .opening_holding    (u_window.opening_holding),
     .word_valid         (word_valid)
 );

@@ -50,6 +50,10 @@ module ytd_frame_sequencer_checker
     input stream_cfg_t [NUM_STREAMS-1:0] stream_cfg,
     input time_t [NUM_CONTEXTS-1:0] ctx_deadline,
     input close_reason_e [NUM_CONTEXTS-1:0] ctx_reason,
+    input time_t [NUM_CONTEXTS-1:0] ctx_close_time,
+    input logic opening,
+    input stream_t opening_stream,
+    input logic opening_holding,
     input logic [NUM_CONTEXTS-1:0][TILES_PER_FRAME/32-1:0] word_valid
 );
 
@@ -119,6 +123,12 @@ module ytd_frame_sequencer_checker
     else $error("stream %0d interrupt without a record", stream);
   end
 
+  // The open writes the window start only for a stream that held nothing at its request, so no
+  // release of the stream meets it. A release that did would be lost under the open's start.
+  assert property (@(posedge clk) disable iff (!rst_n)
+      opening && !opening_holding |-> !(sweep_release && s3_context[CONTEXT_W-1:SLOT_W] == opening_stream))
+  else $error("stream %0d open restarted its window in the cycle of a release", opening_stream);
+
   // Contexts return in frame order
   assert property (@(posedge clk) disable iff (!rst_n)
       sweep_release |->
@@ -141,6 +151,15 @@ module ytd_frame_sequencer_checker
         ))
     ) >= 0)
     else $error("context %0d closed before its deadline and grace had passed", c);
+  end
+
+  // A frame closes once. The sweep's close three cycles after its read must not overwrite the
+  // reason and close time of a context that the last tile closed in the meantime.
+  for (genvar c = 0; c < NUM_CONTEXTS; c++) begin : g_close_once
+    assert property (@(posedge clk) disable iff (!rst_n)
+        $past(ctx_state[c]) != CTX_FREE && $past(ctx_state[c]) != CTX_OPEN
+        |-> $stable(ctx_reason[c]) && $stable(ctx_close_time[c]))
+    else $error("context %0d closed again after its close", c);
   end
 
   // RESULT FRAME CHECK

@@ -568,3 +568,181 @@ async def test_check_in_close_cycle(dut):
         raise CheckError(f"{len(model.records)} records, expected {number}")
     if model.errors:
         raise ModelError(model.errors[0])
+
+
+# Cycles from the sweep's read of a context to its act
+SWEEP_ACT = 3
+# Cycles from a tile outcome to the cycle in which its full test closes the frame
+OUTCOME_CLOSE = 2
+
+
+def sweep_read_cycle(bench, context, after):
+    """First cycle after the given one in which the sweep reads the context."""
+    return after + 1 + (context - after - 1) % SWEEP_PERIOD
+
+
+async def step_to(bench, cycle, **requests):
+    """Idle until the cycle before the given one, then step into it with the requests."""
+    while bench.cycle + 1 < cycle:
+        await bench.step(done=False)
+    if bench.cycle + 1 != cycle:
+        raise CheckError(f"bench at cycle {bench.cycle}, past cycle {cycle}")
+    await bench.step(done=False, **requests)
+
+
+# A RELEASE AROUND AN OPEN OF ITS STREAM
+@cocotb.test()
+async def test_release_meets_open(dut):
+    """A stream holds frames 5 and 6 with frame 5 recorded and passed by the read index. Frame 7 is
+    opened with the release of frame 5 in the cycle before the request, in its cycle, in the write
+    cycle of the open and one cycle later. The window then runs from 6, so a tile of frame 9 is
+    admitted and one of frame 10 is dropped as ahead."""
+    bench = await make_bench(dut, seed=53)
+    model = bench.model
+    for index, offset in zip((2, 3, 4, 5), (-1, 0, 1, 2)):
+        bench.configure(index, StreamConfig(enable=True, budget=20000, grace=0, expected=1, ring_log2=2,
+                                            ring_base=0x6_0000_0000 + index * 0x1_0000))
+        stream = model.streams[index]
+        await bench.idle(2)
+        await bench.step(window=(index, 5))
+        await bench.step()
+        await bench.step(window=(index, 6))
+        await bench.step(check=(index, 5, 0, True), done=False)
+        while index not in bench.software:
+            await bench.step()
+            if bench.cycle > 100000:
+                raise CheckError(f"stream {index}: frame 5 got no B")
+
+        # Read index moved ahead of the sweep visit that must release frame 5
+        context = index * CONTEXTS_PER_STREAM + 5 % CONTEXTS_PER_STREAM
+        read = sweep_read_cycle(bench, context, bench.cycle + 20)
+        release = read + SWEEP_ACT
+        bench.software[index] = (read - 10, bench.software[index][1])
+        returned = None
+        while bench.cycle < release + 3:
+            request = (index, 7) if bench.cycle + 1 == release - offset else None
+            await bench.step(window=request, done=False)
+            if returned is None and 5 not in stream.held:
+                returned = bench.cycle
+        if returned != release + 1:
+            raise CheckError(f"stream {index}: frame 5 returned in cycle {returned}, planned release "
+                             f"in cycle {release}")
+        window_start = unpack(bench.read("window_start"), 16, NUM_STREAMS)[index]
+        if window_start != 6:
+            raise CheckError(f"stream {index}, release {offset} cycles after the request: window start "
+                             f"{window_start}, expected 6")
+
+        # Frames 6 to 9 are in the window, 10 is not
+        await bench.step(window=(index, 9))
+        if bench.pending_window[0] != 0:
+            raise CheckError(f"stream {index}: frame 9 expected to be admitted, model {bench.pending_window[0]}")
+        await bench.step(window=(index, 10))
+        await bench.idle(2)
+    if model.errors:
+        raise ModelError(model.errors[0])
+
+
+# THE LAST TILE AROUND A DEADLINE CLOSE
+@cocotb.test()
+async def test_last_tile_at_sweep(dut):
+    """A frame of two tiles has passed its deadline when the sweep reads its context, and its last
+    tile closes it in each cycle from the read to one cycle after the sweep's act. A tile close up to
+    the act cycle is recorded as complete with its own close time, and a later one finds the frame
+    closed on its deadline."""
+    bench = await make_bench(dut, seed=61)
+    model = bench.model
+    index = 11
+    budget = 40
+    bench.configure(index, StreamConfig(enable=True, budget=budget, grace=0, expected=2, ring_log2=3,
+                                        ring_base=0x8_0000_0000))
+    stream = model.streams[index]
+    reasons = {}
+    for number, close_offset in enumerate((-3, -2, -1, 0, 1)):
+        context = index * CONTEXTS_PER_STREAM + number % CONTEXTS_PER_STREAM
+        read = sweep_read_cycle(bench, context, bench.cycle + 70)
+        act = read + SWEEP_ACT
+        close = act + close_offset
+
+        # Open with a deadline that passes 20 cycles before the read, after the visit before it
+        await step_to(bench, read - budget - 20, window=(index, number))
+        frame = stream.held[number]
+        await bench.step(check=(index, number, 0, True), done=False)
+        await bench.step(check=(index, number, 1, True), done=False)
+        await bench.step(done=False)
+        last = [flight for flight in bench.in_flight if flight[1] == 1]
+        bench.in_flight = [flight for flight in bench.in_flight if flight[1] != 1]
+        await bench.step(done=True)
+        bench.in_flight += last
+
+        # Last tile's outcome, alone in flight
+        while bench.cycle + 1 < close - OUTCOME_CLOSE:
+            await bench.step(done=False)
+        await bench.step(done=True)
+        while bench.cycle < close:
+            await bench.step(done=False)
+        close_now = bench.now
+        act_now = (close_now + act - close) & TIME_MASK
+        while frame.record_index is None:
+            await bench.step()
+            if bench.cycle > 200000:
+                raise CheckError(f"frame {number} got no record")
+        record = model.records[-1][1]
+        expected = (0, close_now) if close_offset <= 0 else (1, act_now)
+        reasons[close_offset] = record.reason
+        if (record.reason, record.close_time) != expected:
+            raise CheckError(f"last tile closing {close_offset} cycles after the sweep's act: record reason "
+                             f"{record.reason} at {record.close_time:#x}, expected {expected[0]} at "
+                             f"{expected[1]:#x}")
+        while stream.held:
+            await bench.step()
+    dut._log.info("record reason by tile close against the act cycle: %s", reasons)
+    if model.errors:
+        raise ModelError(model.errors[0])
+
+
+# AN OPEN AROUND THE SWEEP'S READ OF ITS CONTEXT
+@cocotb.test()
+async def test_open_in_sweep_read_cycle(dut):
+    """A context released long ago still holds its old frame's deadline, and it is opened again with
+    the open written in each cycle from one before to three after the sweep's read of it. The sweep
+    must not close the new frame on the old deadline, and the frame closes on its own."""
+    bench = await make_bench(dut, seed=67)
+    model = bench.model
+    index = 1
+    budget = 200
+    bench.configure(index, StreamConfig(enable=True, budget=budget, grace=0, expected=2, ring_log2=3,
+                                        ring_base=0x9_0000_0000))
+    stream = model.streams[index]
+    number = 0
+    for write_offset in (-1, 0, 1, 2, 3):
+        # An old frame on the context, closed on its deadline and returned
+        await bench.step(window=(index, number))
+        while stream.held:
+            await bench.step()
+            if bench.cycle > 400000:
+                raise CheckError(f"frame {number} never returned its context")
+        await bench.idle(2 * SWEEP_PERIOD)
+
+        # Same context, eight frames on, so that it opens alone, written at the sweep's read plus the offset
+        number += 2 * CONTEXTS_PER_STREAM
+        context = index * CONTEXTS_PER_STREAM + number % CONTEXTS_PER_STREAM
+        read = sweep_read_cycle(bench, context, bench.cycle + 10)
+        await step_to(bench, read + write_offset - 1, window=(index, number))
+        frame = stream.held[number]
+        while not frame.closed:
+            await bench.step()
+        late = time_after(bench.now, frame.deadline)
+        if frame.close_reason != 1 or late < 0:
+            raise CheckError(f"open written {write_offset} cycles after the sweep's read: frame {number} "
+                             f"closed with reason {frame.close_reason}, {late} cycles after its deadline")
+        while stream.held:
+            await bench.step()
+            if bench.cycle > 400000:
+                raise CheckError(f"frame {number} never returned its context")
+        number += 1
+    if model.errors:
+        raise ModelError(model.errors[0])
+
+
+def time_after(later, earlier):
+    return ((later - earlier + (1 << 31)) & TIME_MASK) - (1 << 31)
