@@ -1,15 +1,17 @@
 """Directed corner cases and review cases of the fabric at the top level."""
 
 import cocotb
-from cocotb.triggers import ClockCycles, RisingEdge
+from cocotb.triggers import ClockCycles, ReadOnly, RisingEdge
 from pyuvm import uvm_root
 
 from env.environment import Settings, TopTest
 from model.spec import (
-    ACC_CTRL, ACC_STATUS, COUNTER_INDEX, NUM_ACCS, NUM_CELLS, NUM_STREAMS, NUM_TAGS, STREAM_STATUS, AccConfig,
-    ClassConfig, LevelConfig, StreamConfig, reg_acc, reg_counter, reg_stream,
+    ACC_CTRL, ACC_STATUS, COUNTER_INDEX, LEVEL_BASE, LEVEL_GRID, NUM_ACCS, NUM_CELLS, NUM_STREAMS, NUM_TAGS,
+    REG_CTRL, REG_STATUS, STREAM_STATUS, AccConfig, ClassConfig, LevelConfig, StreamConfig, reg_acc, reg_counter,
+    reg_level, reg_stream,
 )
 from model.ytd_model import ADMITTED, WAITING
+from test_faults import DirectedFaultTest
 from test_top import plain_stream, streams_of, tile_header, tiles_of
 
 
@@ -560,6 +562,249 @@ class ReviewS4HeadDropAtClose(TopTest):
         await env.wait_accelerators([NUM_ACCS - 1])
 
 
+# V2 A TILE REFUSED BY THE CELL OR TAG RULE
+class ReviewV2RefusedTileOpensNoFrame(TopTest):
+    """Tiles ahead of the next frame refused by the cell and by the tag rule open no frame, and neither does a
+    refused first tile after the enable. The frames open with the next admitted tile and its deadline."""
+
+    settings = Settings(seed="v2", watchdog=40_000, memory_latency=(4, 30))
+    held_stream = 0
+    fresh_stream = 1
+
+    def configuration(self):
+        classes, accs, _ = super().configuration()
+        classes[2] = ClassConfig(limit=4)
+        classes[3] = ClassConfig(tag_limit=0)
+        streams = streams_of(s0=plain_stream(self.held_stream, frame_width=32, frame_height=12, budget=1500,
+                                             grace=50),
+                             s1=plain_stream(self.fresh_stream, frame_width=32, frame_height=12, budget=1500,
+                                             grace=50))
+        return classes, accs, streams
+
+    async def contexts_held(self, stream):
+        return await self.env.regs.read(reg_stream(stream, STREAM_STATUS)) >> 16 & 0xF
+
+    async def scenario(self):
+        env = self.env
+        model = env.model
+
+        # Stream 0 holds frame 5, then tiles of frame 7 are refused by the cell and by the tag rule
+        await env.send(0, tile_header(self.held_stream, 5, 0, 0))
+        await env.send(1, tile_header(self.held_stream, 7, 0, 0, length=1000, tile_class=2))
+        await env.send(2, tile_header(self.held_stream, 7, 1, 0, tile_class=3))
+
+        # The first tiles after the enable of stream 1 are refused too
+        await env.send(3, tile_header(self.fresh_stream, 9, 0, 0, length=1000, tile_class=2))
+        await env.send(3, tile_header(self.fresh_stream, 9, 1, 0, tile_class=3))
+        await env.wait_ingress_idle()
+        await ClockCycles(env.dut.clk, 100)
+        refused = [tile.outcome for tile in model.tiles if tile.header.frame in (7, 9)]
+        if refused != ["DROP_CLASS_LIMIT"] * 4:
+            model.error(f"refused tiles ended {refused}, expected four class limit drops")
+        held = await self.contexts_held(self.held_stream)
+        if held != 1 << (5 % 4):
+            model.error(f"stream {self.held_stream}: contexts {held:#x} held after the refused tiles, expected "
+                        f"frame 5's alone")
+        held = await self.contexts_held(self.fresh_stream)
+        if held:
+            model.error(f"stream {self.fresh_stream}: contexts {held:#x} held after refused first tiles")
+
+        # Frame 6 opens with its own tile, well after the refusals, and frame 3 is the first frame of stream 1
+        await ClockCycles(env.dut.clk, 500)
+        await env.send(0, tile_header(self.held_stream, 6, 0, 0))
+        await env.send(1, tile_header(self.fresh_stream, 3, 0, 0))
+        await env.wait_ingress_idle()
+        await ClockCycles(env.dut.clk, 20)
+        for stream, expected in ((self.held_stream, 1 << 1 | 1 << 2), (self.fresh_stream, 1 << 3)):
+            held = await self.contexts_held(stream)
+            if held != expected:
+                model.error(f"stream {stream}: contexts {held:#x} held, expected {expected:#x}")
+
+
+# V7 A LOCKED LEVEL_GRID WRITE
+class ReviewV7LockedGridWrite(TopTest):
+    """Whole and byte writes of LEVEL_GRID to an enabled stream get PSLVERR and change neither the grid, the
+    expected tile count nor the level bases, so the records of the next frame follow the grid programmed."""
+
+    settings = Settings(seed="v7", watchdog=40_000, memory_latency=(4, 30))
+    stream = 3
+
+    def configuration(self):
+        classes, accs, _ = super().configuration()
+        base = 0x2_0000_0000 * (self.stream + 1)
+        levels = [LevelConfig.from_frame(256, 108, 16, 12, surface=base, buffer_pitch=0x20000, stride=0x400),
+                  LevelConfig.from_frame(128, 60, 16, 12, surface=base + 0x100000, buffer_pitch=0x10000,
+                                         stride=0x400)]
+        return classes, accs, streams_of(s3=plain_stream(self.stream, last_level=1, levels=levels, budget=2000,
+                                                         grace=50))
+
+    async def scenario(self):
+        env = self.env
+        model = env.model
+        regs = env.regs
+        grid = reg_level(self.stream, 0, LEVEL_GRID)
+        await regs.write(grid, 32 | 18 << 8, error=True)
+        await regs.write(grid, 32, strobe=0b0001, error=True)
+        await regs.write(grid, 18 << 8, strobe=0b0010, error=True)
+        await ClockCycles(env.dut.clk, 8)
+
+        value = await regs.read(grid)
+        if value & 0xFFFF != 16 | 9 << 8:
+            model.error(f"LEVEL_GRID {value:#x} after refused writes, expected 16 x 9")
+        base = await regs.read(reg_level(self.stream, 1, LEVEL_BASE)) & 0x7FF
+        if base != 144:
+            model.error(f"level 1 LEVEL_BASE {base} after refused grid writes, expected 144")
+        expected = await regs.read(reg_stream(self.stream, STREAM_STATUS)) >> 20 & 0x7FF
+        if expected != 184:
+            model.error(f"STREAM_STATUS expected tiles {expected} after refused grid writes, expected 184")
+
+        # Tiles of both levels, and the frame closes on its deadline with its bitmap checked
+        for port, (level, tile_x, tile_y) in enumerate(((1, 0, 0), (1, 7, 4), (0, 15, 8), (0, 0, 0))):
+            await env.send(port, tile_header(self.stream, 0, tile_x, tile_y, level=level, length=150))
+        await env.wait_for(lambda: any(stream == self.stream for stream, _ in model.records), step=32)
+        fields = next(fields for stream, fields in model.records if stream == self.stream)
+        if (fields["expected"], fields["written"]) != (184, 4):
+            model.error(f"record of frame 0: {fields['written']} of {fields['expected']} tiles written, "
+                        f"expected 4 of 184")
+
+
+# V8 DRAIN SET WHILE A BURST IS READY, THEN STATUS
+class ReviewV8DrainThenStatus(TopTest):
+    """CTRL.DRAIN is set under traffic in many alignments with the issue stage, STATUS is read at once, and
+    DRAIN is cleared again. A read that shows AXI_IDLE must find no AW presented, no burst outstanding and no
+    W beat owed in its setup cycle, and no AW starts from two cycles after the DRAIN write completes."""
+
+    settings = Settings(seed="v8", watchdog=150_000, memory_latency=(4, 40))
+    stream = 15
+    rounds = 120
+
+    def configuration(self):
+        classes, accs, _ = super().configuration()
+        return classes, accs, streams_of(s15=plain_stream(self.stream, bytes_per_pixel=4, frame_width=128,
+                                                          frame_height=48))
+
+    async def watch(self):
+        """Per cycle: new AW, AW presented, bursts outstanding, W beats owed, and APB events."""
+        dut = self.env.dut
+        outstanding = 0
+        owed = 0
+        previous_waiting = False
+        cycle = 0
+        while True:
+            await RisingEdge(dut.clk)
+            await ReadOnly()
+            cycle += 1
+            aw_valid = bool(dut.m_axi_awvalid.value)
+            aw_start = aw_valid and not previous_waiting
+            self.cycles.append((aw_valid, aw_start, outstanding, owed))
+            if aw_valid and dut.m_axi_awready.value:
+                outstanding += 1
+                owed += 1
+            previous_waiting = aw_valid and not dut.m_axi_awready.value
+            if dut.m_axi_wvalid.value and dut.m_axi_wready.value and dut.m_axi_wlast.value:
+                owed -= 1
+            if dut.m_axi_bvalid.value and dut.m_axi_bready.value:
+                outstanding -= 1
+            if dut.psel.value and dut.pready.value and dut.penable.value:
+                address = int(dut.paddr.value)
+                if dut.pwrite.value and address == REG_CTRL:
+                    self.ctrl_done.append((len(self.cycles) - 1, int(dut.pwdata.value) & 1))
+            if dut.psel.value and not dut.penable.value and not dut.pwrite.value \
+                    and int(dut.paddr.value) == REG_STATUS:
+                self.status_setup.append(len(self.cycles) - 1)
+
+    async def scenario(self):
+        env = self.env
+        model = env.model
+        self.cycles = []
+        self.ctrl_done = []
+        self.status_setup = []
+        watcher = cocotb.start_soon(self.watch())
+        for frame in range(3):
+            for _, tile_x, tile_y in model.streams[self.stream].tiles():
+                await env.send((tile_x + tile_y) % 4, tile_header(self.stream, frame, tile_x, tile_y, length=600))
+        await env.wait_for(lambda: env.surface.bursts > 8, step=1)
+
+        start_after_apply = {}  # cycles from the DRAIN write's completion to an AW started in the read's setup
+        idle_seen = 0
+        for round_index in range(self.rounds):
+            await env.regs.write(REG_CTRL, 1)
+            done, _ = self.ctrl_done[-1]
+
+            # Some rounds read STATUS once, others until AXI_IDLE
+            for poll in range(env.rng.choice((1, 1, 80))):
+                status = await env.regs.read(REG_STATUS)
+                setup = self.status_setup[-1]
+                aw_valid, aw_start, outstanding, owed = self.cycles[setup]
+                if aw_start and poll == 0:
+                    start_after_apply[setup - done] = start_after_apply.get(setup - done, 0) + 1
+                if status & 1:
+                    idle_seen += 1
+                    if aw_valid or outstanding or owed:
+                        model.error(f"round {round_index}: AXI_IDLE read with setup {setup - done} cycles after "
+                                    f"the DRAIN write, with AW presented {aw_valid}, {outstanding} bursts "
+                                    f"outstanding and {owed} W bursts owed")
+                    break
+            await ClockCycles(env.dut.clk, env.rng.randint(0, 30))
+            await env.regs.write(REG_CTRL, 0)
+            await ClockCycles(env.dut.clk, 3)
+            cleared, _ = self.ctrl_done[-1]
+            late = [cycle for cycle in range(done + 2, cleared + 2) if self.cycles[cycle][1]]
+            if late:
+                model.error(f"round {round_index}: AW started {late[0] - done} cycles after the DRAIN write "
+                            f"completed")
+            if env.surface.bursts > 0 and all(tile.final for tile in model.tiles) and round_index > 10:
+                break
+            await ClockCycles(env.dut.clk, env.rng.randint(0, 12))
+        watcher.kill()
+        env.log.info("AXI_IDLE read %d times under DRAIN, AW started in the read's setup by cycles after "
+                     "the DRAIN write: %s", idle_seen, start_after_apply)
+        if not start_after_apply:
+            model.error("no AW started in the setup cycle of a STATUS read after DRAIN")
+        if not idle_seen:
+            model.error("no STATUS read under DRAIN showed AXI_IDLE")
+
+
+# V9 A STALE RESULT WHILE ITS FRAME IS OPEN
+class ReviewV9StaleResultOpenFrame(DirectedFaultTest):
+    """A tile times out and ends missing, and its result header is taken while its frame is still open. The
+    stale result must give back the frame's write in flight, so the frame closes on its deadline and gets its
+    record."""
+
+    settings = Settings(seed="v9", watchdog=40_000, memory_latency=(4, 20), result_latency=(4, 20))
+    timeout_cycles = 200
+    budget = 3000
+    grace = 100
+
+    async def scenario(self):
+        env = self.env
+        model = env.model
+        agent = env.accs[0]
+        agent.hold = lambda job: True
+        await self.set_timeout(self.timeout_cycles)
+        sent = env.cycle()
+        tile = await self.send_tile(0, 0, 0, 0, length=100)
+        await env.wait_for(lambda: any(job.tile is tile for job in agent.jobs), step=1)
+        names = ["WRITTEN", "STALE_RESULT", "TIMEOUT", "MISSING"]
+        before = await env.counter_values(names)
+        job, item, delta = await self.present_after_timeout(0, tile, 60, before)
+        if item.presented - sent >= self.budget:
+            model.error(f"result presented {item.presented - sent} cycles after the tile, past the frame's budget")
+        if delta != {"STALE_RESULT": 1, "TIMEOUT": 1, "MISSING": 1}:
+            model.error(f"timed-out tile's result moved the counters by {delta}")
+        model.tile_timeout(tile)
+        model.counters["STALE_RESULT"] += 1
+        model.forbid_rows(tile, 0, env.surface)
+        agent.hold = None
+
+        await self.wait_record(0)
+        fields = next(fields for stream, fields in model.records if stream == 20)
+        expected = model.streams[20].expected_tiles()
+        if (fields["reason"], fields["written"], fields["missing"]) != (1, 0, expected):
+            model.error(f"record of frame 0: reason {fields['reason']}, {fields['written']} written and "
+                        f"{fields['missing']} missing, expected a deadline close with all {expected} missing")
+
+
 # TESTS
 @cocotb.test()
 async def test_late_result_closed_frame(dut):
@@ -607,3 +852,27 @@ async def test_r4_full_ring(dut):
 async def test_s4_head_drop_at_close(dut):
     """S4: queued heads of a frame closed at its deadline are dropped, counted missing, and give cells and tags back."""
     await uvm_root().run_test(ReviewS4HeadDropAtClose)
+
+
+@cocotb.test()
+async def test_refused_tile_opens_no_frame(dut):
+    """V2: tiles refused by the cell or tag rule open no frame, also as the first tiles after an enable."""
+    await uvm_root().run_test(ReviewV2RefusedTileOpensNoFrame)
+
+
+@cocotb.test()
+async def test_locked_grid_write(dut):
+    """V7: LEVEL_GRID writes to an enabled stream are refused and leave the tile counts and level bases."""
+    await uvm_root().run_test(ReviewV7LockedGridWrite)
+
+
+@cocotb.test()
+async def test_drain_then_status(dut):
+    """V8: STATUS read right after DRAIN is set never shows AXI_IDLE with an AW presented or a burst owed."""
+    await uvm_root().run_test(ReviewV8DrainThenStatus)
+
+
+@cocotb.test()
+async def test_stale_result_open_frame(dut):
+    """V9: a timed-out tile's stale result taken while its frame is open, then the frame's deadline record."""
+    await uvm_root().run_test(ReviewV9StaleResultOpenFrame)
