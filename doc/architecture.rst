@@ -285,6 +285,16 @@ while the tag is still in the list. A later read could follow a link that
 was rewritten after the tag was released, granted to another stream and
 appended to there.
 
+A stream has at most one refill in flight. It asks for no other refill from
+its request until the end of the landing cycle, because a second request
+would read the same link and land one entry twice. A dequeue in that time
+needs no request of its own, since the link of the entry in flight has
+already been read. The refill reads the head cell and the descriptor from
+RAMs of its own, written at the grant (the descriptor) and in the fetch
+stage (the head cell). The enqueue's descriptor copy is a separate RAM, so
+an enqueue taken in a refill's read cycle reads its own copy and neither
+read waits.
+
 In one cycle a stream can see a dequeue, a landing refill and an append. They
 apply in that order, each filling the first free place of the head file. The
 cases that the append stage opens work out as follows, and a drop is a
@@ -310,8 +320,9 @@ dequeue here.
 The bound checker of the queue manager holds these cases as assertions: an
 append links the old tail exactly when its list holds entries in the append
 cycle, an append to a list that is empty after that cycle's dequeue is the
-head in the next cycle, and an append never enters the head file ahead of a
-refill of its stream in flight.
+head in the next cycle, an append never enters the head file ahead of a
+refill of its stream in flight, and a stream never asks for a refill while
+one of its own is in flight.
 
 Class accounting counts cells per class. Cells are reserved at admission,
 released one by one as the buffer frees them, and released in one step for
@@ -611,8 +622,12 @@ Result writer
 
 A shared admission stage takes one result start per cycle. It checks the tag
 with the tracker and the frame with the sequencer, which counts the write in
-flight in the same step, and loads the tile's geometry. A row engine per
-port drops the halo rows and columns, rotates the bytes to the destination
+flight in the same step, and loads the tile's geometry. The frame check does
+not wait for the tag check. A result whose frame check was accepted and whose
+tag check was refused is discarded as stale, and it still sends a tile outcome
+that releases its write in flight and sets no bitmap bit, so a frame whose
+tile timed out closes and gets its record as usual. A row engine per port
+drops the halo rows and columns, rotates the bytes to the destination
 alignment and fills a burst buffer with 32-byte beats and strobes. A burst
 stops at 16 beats, at a 4 KB boundary and at the end of the row. The
 destination of pixel (x, y) is the surface base plus ``(frame mod 4)`` buffer
@@ -739,12 +754,21 @@ cycle if the stream was enabled in both cycles. In the cycle of that write:
 - A request of the same stream is checked against the pending open instead
   of the stream's registers, with the window start as the registers hold it
   when the stream already held frames, since a release may move it.
+- The open writes the window start only when the stream held no frame at
+  the request, where the window restarts at the first frame opened. No
+  release can meet that write, because the stream holds no context. On a
+  stream that held frames only a release moves the window start, so a
+  release in the request cycle or in the write cycle is kept. The checker
+  asserts that a restart and a release of one stream never fall in one
+  cycle.
 - The window answer and a result frame check take a context whose open is
   pending as open, and the answer gives the pending deadline.
 - The busy contexts and window starts of the status show the pending open,
   so nothing changes at the ports.
 - Tile outcomes and the deadline sweep treat a context as opened in the
-  cycle in which it is written.
+  cycle in which it is written. A sweep that reads the context in that
+  cycle still reads the old deadline, and it counts the open as one made
+  since its read, so its act leaves the new frame alone.
 
 The open deadline ``now + BUDGET`` is added in 4-bit parts with both sums of
 each part registered, and the carries pick the parts after the register,
@@ -774,8 +798,17 @@ cycle, so it needs no 128-way select.
 A frame closes when its written count reaches the expected count, or when
 its deadline plus the stream's grace has passed, found by a sweep that
 visits each context once every 128 cycles. The sweep reads a context, takes
-the time difference in two halves and acts three cycles after the read,
-after checking that the context was not opened again in between.
+the time difference in two halves and acts three cycles after the read.
+The act is dropped when an open of the context was written in the read
+cycle or in any cycle up to the one before the act, since the frame read is
+then not the frame held. An open written in the act cycle meets a context
+that is still free, which the act never closes. The act closes a context
+only if its state flop shows it open in the act cycle, and a close by the
+last tile in the same cycle takes priority. A frame therefore closes once,
+and its reason and close time are those of its first close. A last tile
+whose close falls in or before the act cycle is recorded as complete with
+its own close time. The checker asserts that a closed context keeps its
+reason and close time until it is freed.
 
 Records
 ~~~~~~~
@@ -901,7 +934,16 @@ configuration interface. The access is pipelined as follows:
   later at the earliest, so it sees the write.
 - A ``LEVEL_GRID`` write passes its grid to the tile counts from the access
   cycle, not from the apply stage, so the counts settle before the next
-  access can check ``ENABLE``.
+  access can check ``ENABLE``. Only a write that passes the mapping and
+  lock checks reaches them, with its bytes merged by ``pstrb``, so a refused
+  write changes neither a tile count nor a ``LEVEL_BASE``.
+- ``STATUS.AXI_IDLE`` is formed from flops of the write master (the AW
+  register, the write job queue, the W buffer and the outstanding count)
+  and registered at the setup edge of the read. A burst granted by the issue
+  stage in cycle c has its AW presented from c + 1. A ``DRAIN`` write with
+  ``pready`` in cycle c is applied at the end of c, so a grant in c is the
+  last one, and the earliest read after the write has its setup in c + 1,
+  where that AW already clears ``AXI_IDLE``.
 
 Counters are 32 bits, wrapping and cleared only by reset. The interrupt
 status is write-one-to-clear, and a set from hardware in the cycle of a

@@ -981,13 +981,14 @@ Yvetot-TDF test plan.
        cycle 20 is then dropped as ``DROP_FRAME_AHEAD`` (9 - 5 = 4) inside
        a window of 6 to 9, and ``STREAM_STATUS`` shows frame 5 as held.
      - wrong result (not decided by the documents)
-     - The open writes the window start only when it restarts the window,
-       where the stream holds no context and no release can meet it. On the
-       held path only a release moves the start. The architecture, section
-       Window check, says so.
-     - ``test_seq.py::test_release_meets_open`` (to add), with the release
-       in the request cycle and in the write cycle of the open, then a tile
-       of the new oldest frame plus 3, which must be admitted
+     - No fault in the fabric. The open writes the window start only when the
+       stream held nothing at the request, where no release can meet it, and on
+       the held path only a release moves the start. The architecture, section
+       Window check, now says so, and the sequencer's checker asserts that a
+       restart and a release of one stream never fall in one cycle.
+     - ``test_seq.py::test_release_meets_open`` (release one cycle before, in,
+       one and two cycles after the request; window start 6, frame 9 admitted,
+       frame 10 ahead), checker assertion on restart and release
    * - V2
      - Stream 0 holds frame 5 only. A class 2 tile of frame 7 asks for
        admission in cycle 10 while class 2 is at its limit. The window check
@@ -1000,15 +1001,14 @@ Yvetot-TDF test plan.
        in cycle 500. A result of frame 6 taken between the two deadline
        closes is ``LATE_RESULT`` in the fabric and accepted by the model.
      - wrong result
-     - The specification says whether a tile refused by the cell or tag rule
-       opens its frames, including the first tile after the stream is
-       enabled. We propose that it does, because a request of the same
-       stream in cycle 11 is already checked against the pending open, and
-       a cancel would have to undo that check too.
-     - ``test_top.py::test_refused_tile_opens_frame`` (to add), with tiles
-       refused by the class limit and by the tag limit ahead of the next
-       frame, then tiles of the frames they would open, records checked
-       against the model
+     - No fault in the fabric. The tracker asks the window only for a tile that
+       holds its cells and its tag, so a tile refused by the cell or tag rule
+       opens nothing, and the model already worked so. The interface
+       specification, section Frames, now says that only an admitted tile opens
+       frames and counts as the first tile after an enable.
+     - ``test_corners.py::test_refused_tile_opens_no_frame`` (class limit and
+       tag limit refusals ahead of the next frame and as the first tiles after
+       an enable, ``STREAM_STATUS`` and records checked)
    * - V3
      - The sweep reads context 9 in cycle 100, finds it open with its
        deadline plus ``GRACE`` passed, and acts in cycle 103. The last
@@ -1023,14 +1023,16 @@ Yvetot-TDF test plan.
        in cycle 103 itself, both closes write the same fields at one edge,
        and no priority is given.
      - wrong result (not decided by the documents)
-     - The act closes only a context that is open in the act cycle, read
-       from the state flop, and a tile close in that cycle wins. The
-       interface specification, section Completion records, gives the reason
-       and close time when the last tile is written within the deadline
-       close's 160 cycles, or says that either is free.
-     - ``test_seq.py::test_last_tile_at_sweep`` (to add), with the last
-       tile's full test in each cycle from the sweep's read to one cycle
-       after its act
+     - No fault in the fabric. The act closes a context only if its state flop
+       is open in the act cycle, and a tile close in that cycle wins. The
+       architecture, section Frame checks, tile outcomes and bitmaps, gives
+       this rule, and the interface specification, section Frames, says that a
+       frame closes once and that either reason can be recorded when the last
+       tile is written in the deadline close's 160 cycles. The sequencer's
+       checker asserts that a closed context keeps its reason and close time.
+     - ``test_seq.py::test_last_tile_at_sweep`` (tile close from the sweep's
+       read to one cycle after its act, reason and close time checked), checker
+       assertion that a closed context keeps its reason and close time
    * - V4
      - Context 6 was released long ago and holds its old frame's deadline.
        An open of context 6 is decided in cycle 40 and written at the end
@@ -1042,16 +1044,15 @@ Yvetot-TDF test plan.
        frame before its deadline plus ``GRACE``. Its later tiles are dropped
        as ``DROP_FRAME_CLOSED`` and its record reports every tile missing.
      - wrong result (not decided by the documents)
-     - The architecture, section Frame checks, tile outcomes and bitmaps,
-       says what the sweep reads in an open's write cycle. Either it reads
-       the registers (a free context, so no act), or it takes the pending
-       deadline and its reopen check counts an open written at the end of
-       the read cycle.
-     - ``test_seq.py::test_open_in_sweep_read_cycle`` (to add), with an
-       open written in each cycle from one before to three after the
-       sweep's read of its context. The cycles that
-       ``test_seq.py::test_reopen_during_sweep`` covers are not given in the
-       documents
+     - No fault in the fabric. An open written in the sweep's read cycle counts
+       as an open since the read (``s0_open``), as do opens in the two cycles
+       after, so the act is dropped. An open written in the act cycle meets a
+       free context, which is never closed. The architecture, sections Window
+       check and Frame checks, tile outcomes and bitmaps, now gives these
+       cycles.
+     - ``test_seq.py::test_open_in_sweep_read_cycle`` (open written from one
+       cycle before to three after the sweep's read), and
+       ``test_seq.py::test_reopen_during_sweep``
    * - V5
      - Stream 4 holds tiles A, B and C, with A and B in the head file. A is
        dispatched in cycle 50, the refill request in cycle 51 reads B's link,
@@ -1063,12 +1064,14 @@ Yvetot-TDF test plan.
        stream (the next refill reads the old tail's link after the landing)
        but never states it.
      - data corruption (not decided by the documents)
-     - A stream with a refill in flight asks for no other refill until it
-       lands, and the architecture, section Queue manager, says so. A
-       dequeue of the last cached entry in that time needs no new request,
-       because that entry's link has been read.
-     - ``test_cbqm.py::test_refill_in_flight`` (to add) and a checker
-       assertion that a stream has at most one refill in flight
+     - No fault in the fabric. The stream's ``busy`` flag keeps it from asking
+       for a refill from its request until the end of the landing cycle. The
+       architecture, section Queue manager, now states one refill in flight per
+       stream, and the queue manager's checker asserts it from the refill
+       pipeline's own stages.
+     - ``test_cbqm.py::test_refill_in_flight`` (one dequeue, and a second one
+       to four cycles after it), checker assertion of one refill in flight per
+       stream
    * - V6
      - A refill of stream 7 requested in cycle 60 reads the landing entry's
        descriptor in cycle 61, and an enqueue of stream 12 taken in cycle 61
@@ -1078,13 +1081,13 @@ Yvetot-TDF test plan.
        second copy, or which read waits. If the enqueue's address wins, the
        refill lands stream 12's tile in stream 7's head file.
      - data corruption (not decided by the documents)
-     - The architecture says how the two reads share the copy. Either an
-       enqueue is not taken in the cycle after a refill request, which the
-       enqueue arbiter has in a register, with the enqueue's longest wait
-       given, or the refills read a copy of their own.
-     - ``test_cbqm.py::test_enqueue_meets_refill_read`` (to add), with
-       enqueues offered in every cycle while refills run, head files checked
-       against the model
+     - No fault in the fabric. The refills read a head cell RAM and a
+       descriptor copy of their own, separate from the enqueue's descriptor
+       copy, so neither read waits. The architecture, section Queue manager,
+       now says so.
+     - ``test_cbqm.py::test_enqueue_meets_refill_read`` (200 or more enqueues
+       taken in a refill's read cycle of another stream, heads checked against
+       the model every cycle)
    * - V7
      - Stream 3 is enabled with levels 0 and 1 of 16 x 9 and 8 x 5 tiles
        (184). A write of 32 x 18 to level 0's ``LEVEL_GRID`` gets
@@ -1095,12 +1098,12 @@ Yvetot-TDF test plan.
        ``LEVEL_BASE`` becomes 576, so every later frame waits for tiles that
        cannot come and level 1 tiles set the wrong bitmap bits.
      - data corruption (not decided by the documents)
-     - The grid passes to the tile counts only from a write that passes the
-       mapping and lock checks, with its bytes merged by ``pstrb``. The
-       architecture, section Registers, says so.
-     - ``test_top.py::test_locked_grid_write`` (to add), with whole and
-       byte writes of ``LEVEL_GRID`` while the stream is enabled, then
-       ``STREAM_STATUS``, ``LEVEL_BASE`` and the next records checked
+     - No fault in the fabric. The grid reaches the tile counts only from a
+       write that passed the mapping and lock checks (``write_enable``), with
+       its bytes merged by ``pstrb``. The architecture, section Registers, now
+       says so.
+     - ``test_corners.py::test_locked_grid_write`` (whole and byte writes, then
+       ``LEVEL_GRID``, ``LEVEL_BASE``, ``STREAM_STATUS`` and the next record)
    * - V8
      - A write that sets ``CTRL.DRAIN`` has ``pready`` in cycle 3 and is
        applied at the end of cycle 3, so ``DRAIN`` takes effect in cycle 4
@@ -1112,12 +1115,16 @@ Yvetot-TDF test plan.
        presented, and a fabric reset then cuts the burst. The documents do
        not give the cycle of the idle on the status interface.
      - data corruption (not decided by the documents)
-     - The write master idle is low from the cycle in which the issue stage
-       grants a burst, and the architecture, section Registers, gives its
-       cycle against the setup edge of a ``STATUS`` read.
-     - ``test_top.py::test_drain_then_status`` (to add), with ``DRAIN`` set
-       while a burst is ready in each cycle around the apply and
-       ``STATUS`` read at once, ``AXI_IDLE`` checked against the AW channel
+     - No fault in the fabric. ``AXI_IDLE`` is formed from the AW register, the
+       write job queue, the W buffer and the outstanding count, and registered
+       at the setup edge of the read, so an AW granted in the ``pready`` cycle
+       of the ``DRAIN`` write clears it from the next cycle, the earliest setup
+       of a read. The architecture, section Registers, now gives these cycles.
+       The interface specification, section Concurrent requests, already held
+       the rule at the ports.
+     - ``test_corners.py::test_drain_then_status`` (``AXI_IDLE`` checked
+       against AW, outstanding bursts and owed W beats in the read's setup
+       cycle, and no AW started under ``DRAIN``)
    * - V9
      - Tile T of frame 9 of stream 0 times out and ends missing, and its
        result header is taken in cycle 200 while frame 9 is still open. The
@@ -1128,10 +1135,10 @@ Yvetot-TDF test plan.
        outcome that releases that write in flight, so frame 9 is never
        quiet after its deadline close and the stream's records stop.
      - hang (not decided by the documents)
-     - A result whose frame check was accepted and whose tag check was
-       refused sends a tile outcome that releases its write in flight and
-       sets no bit, or the frame check waits for the tag check. The
-       architecture, section Result writer, says which.
-     - ``test_top.py::test_stale_result_open_frame`` (to add), with a
-       timed-out tile's result taken while its frame is open, the frame's
-       record checked after its deadline close
+     - No fault in the fabric. A stale result whose frame check was accepted
+       sends a tile outcome that releases its write in flight and sets no bit
+       (``send_done`` with ``written`` clear). The architecture, section Result
+       writer, now says so, and that the frame check does not wait for the tag
+       check.
+     - ``test_corners.py::test_stale_result_open_frame`` (timed-out tile's
+       result taken while its frame is open, then its deadline record)

@@ -730,17 +730,25 @@ frame difference taken as a signed 16-bit value.
   the restart. The frames skipped get no record.
 - The first tile after a stream is enabled opens its own frame only.
 
+Only an admitted tile opens frames. A tile dropped by a header check or by
+the cell or tag rule of its class (``DROP_CLASS_LIMIT``, ``DROP_NO_ROOM``)
+opens no frame and does not count as the first tile after an enable, so the
+frames open with the next admitted tile and get the deadline of its
+admission.
+
 An opened frame gets the deadline ``now + BUDGET`` and the stream's expected
 tile count, the sum of ``TILES_X * TILES_Y`` over its levels. Tile (tx, ty)
 of level ``l`` has index ``LEVEL_BASE[l] + ty * TILES_X + tx``, where
 ``LEVEL_BASE`` is the tile count of the lower levels.
 
-A frame closes when every expected tile is written, or when ``now`` passes
-its deadline plus the stream's ``GRACE``. The deadline close is made within
-160 cycles after that time and never before it. A closing frame takes no
-more tiles and no more results. Its record is written once no result of the
-frame is in flight, every earlier frame of the stream has its record, and
-the stream's ring has room.
+A frame closes when every expected tile is written, or when ``now`` passes its
+deadline plus the stream's ``GRACE``. The deadline close is made within 160
+cycles after that time and never before it. A frame closes once, and its
+record gives the reason and ``now`` of that close. When the last expected tile
+is written in those 160 cycles, either reason can be recorded. A closing frame
+takes no more tiles and no more results. Its record is written once no result
+of the frame is in flight, every earlier frame of the stream has its record,
+and the stream's ring has room.
 
 Completion records
 ~~~~~~~~~~~~~~~~~~
