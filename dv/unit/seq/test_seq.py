@@ -703,9 +703,10 @@ async def test_last_tile_at_sweep(dut):
 # AN OPEN AROUND THE SWEEP'S READ OF ITS CONTEXT
 @cocotb.test()
 async def test_open_in_sweep_read_cycle(dut):
-    """A context released long ago still holds its old frame's deadline, and it is opened again with
-    the open written in each cycle from one before to three after the sweep's read of it. The sweep
-    must not close the new frame on the old deadline, and the frame closes on its own."""
+    """A context released long ago still holds its old frame's deadline. After a disable and an enable the
+    same frame number opens it again, with the open written in each cycle from one before to three after the
+    sweep's read of it. The sweep must not close the new frame on the old deadline, and the frame closes on
+    its own."""
     bench = await make_bench(dut, seed=67)
     model = bench.model
     index = 1
@@ -713,8 +714,8 @@ async def test_open_in_sweep_read_cycle(dut):
     bench.configure(index, StreamConfig(enable=True, budget=budget, grace=0, expected=2, ring_log2=3,
                                         ring_base=0x9_0000_0000))
     stream = model.streams[index]
-    number = 0
-    for write_offset in (-1, 0, 1, 2, 3):
+    context = index * CONTEXTS_PER_STREAM
+    for number, write_offset in zip(range(0, 20, CONTEXTS_PER_STREAM), (-1, 0, 1, 2, 3)):
         # An old frame on the context, closed on its deadline and returned
         await bench.step(window=(index, number))
         while stream.held:
@@ -723,9 +724,13 @@ async def test_open_in_sweep_read_cycle(dut):
                 raise CheckError(f"frame {number} never returned its context")
         await bench.idle(2 * SWEEP_PERIOD)
 
-        # Same context, eight frames on, so that it opens alone, written at the sweep's read plus the offset
-        number += 2 * CONTEXTS_PER_STREAM
-        context = index * CONTEXTS_PER_STREAM + number % CONTEXTS_PER_STREAM
+        # Disable and enable, so that the same frame number opens the context again
+        stream.config.enable = False
+        model.set_enable(index, False)
+        await bench.idle(3)
+        stream.config.enable = True
+        model.set_enable(index, True)
+        await bench.idle(2)
         read = sweep_read_cycle(bench, context, bench.cycle + 10)
         await step_to(bench, read + write_offset - 1, window=(index, number))
         frame = stream.held[number]
@@ -739,7 +744,14 @@ async def test_open_in_sweep_read_cycle(dut):
             await bench.step()
             if bench.cycle > 400000:
                 raise CheckError(f"frame {number} never returned its context")
-        number += 1
+
+        # The next old frame takes the same context
+        stream.config.enable = False
+        model.set_enable(index, False)
+        await bench.idle(3)
+        stream.config.enable = True
+        model.set_enable(index, True)
+        await bench.idle(2)
     if model.errors:
         raise ModelError(model.errors[0])
 
