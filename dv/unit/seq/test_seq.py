@@ -576,7 +576,7 @@ SWEEP_ACT = 3
 OUTCOME_CLOSE = 2
 
 
-def sweep_read_cycle(bench, context, after):
+def sweep_read_cycle(context, after):
     """First cycle after the given one in which the sweep reads the context."""
     return after + 1 + (context - after - 1) % SWEEP_PERIOD
 
@@ -615,7 +615,7 @@ async def test_release_meets_open(dut):
 
         # Read index moved ahead of the sweep visit that must release frame 5
         context = index * CONTEXTS_PER_STREAM + 5 % CONTEXTS_PER_STREAM
-        read = sweep_read_cycle(bench, context, bench.cycle + 20)
+        read = sweep_read_cycle(context, bench.cycle + 20)
         release = read + SWEEP_ACT
         bench.software[index] = (read - 10, bench.software[index][1])
         returned = None
@@ -659,7 +659,7 @@ async def test_last_tile_at_sweep(dut):
     reasons = {}
     for number, close_offset in enumerate((-3, -2, -1, 0, 1)):
         context = index * CONTEXTS_PER_STREAM + number % CONTEXTS_PER_STREAM
-        read = sweep_read_cycle(bench, context, bench.cycle + 70)
+        read = sweep_read_cycle(context, bench.cycle + 70)
         act = read + SWEEP_ACT
         close = act + close_offset
 
@@ -731,7 +731,7 @@ async def test_open_in_sweep_read_cycle(dut):
         stream.config.enable = True
         model.set_enable(index, True)
         await bench.idle(2)
-        read = sweep_read_cycle(bench, context, bench.cycle + 10)
+        read = sweep_read_cycle(context, bench.cycle + 10)
         await step_to(bench, read + write_offset - 1, window=(index, number))
         frame = stream.held[number]
         while not frame.closed:
