@@ -66,6 +66,82 @@ WR1 to WR3 came from giving the result writer its margin in synthesis. WR1
 is the timing case, WR2 and WR3 are hazards of the registers it added, found
 by reasoning. No review from the documents alone was made for them.
 
+Cases V1 to V9 come from a review of the architecture and the interface
+specification alone, made after the frame sequencer's record fetch (stream
+and slot steps) and the queue manager's fetch stage changed their pipelines,
+together with the tile tracker's registered timer pick. We worked a record
+pick against a tile outcome on the same context, a deadline close while the
+record is fetched, a dequeue and an append of one stream in each cycle in
+which a RAM read returns, and a flush in each of these cycles. The same pass
+took the earlier changes that had no review from the documents alone: the
+sequencer's open written one cycle after the window check, the register
+block's write stage, the scheduler's time copy and the tracker's split late
+time. The documents decide none of V1 to V9. Each row gives the case that
+fails under one reading and what the documents must say. No RTL was read for
+them, and the tests in their last column are proposed and do not exist yet.
+
+These cases were worked in the same pass and held, by the mechanism named:
+
+- A record pick and a tile outcome on the same context in one cycle. A quiet
+  context has no write in flight, a closing one takes no check, and an
+  outcome needs a write in flight, so no outcome reaches a context after it
+  was found quiet.
+- The last tile's outcome in cycle ``o`` and the record fetch. The tile's
+  count lands at the end of ``o + 2`` and keeps the context from quiet in
+  that cycle, so the stream step in ``o + 5`` reads the landed count.
+- Two outcomes of one context in ``o`` and ``o + 1`` that fill the frame. The
+  full test of the second adds the count that lands at the end of its own
+  cycle (FS7).
+- A check accepted in the cycle of a deadline close, then the record pick.
+  ``check_counted`` blocks quiet in the next cycle and the write in flight
+  after it (FS5).
+- A deadline close of another context of the picked stream during the stream
+  step. The slot step keeps only the quiet context's fields.
+- A release during the record fetch. A release needs the record's B, and the
+  context being fetched is still closing.
+- A pick in the cycle after a record start. No pick is made then, and the
+  flags of that cycle already see the context writing.
+- A dequeue and an append (of an earlier enqueue) of one stream in an
+  enqueue's fetch cycle. The fetch stage only registers, and the append stage
+  applies the dequeue first (QM5).
+- A dequeue of the last cached entry and an append in the cycle the refill's
+  link returns. The append finds an entry outside the head file and only
+  links behind the tail, and the next refill reads that link after the
+  landing.
+- A dequeue, a landing refill and an append in one cycle. They apply in that
+  order, and the append counts the landing entry (QM7). With both an append
+  and a dequeue the count keeps its value.
+- A refill that reads the old tail's link in the cycle an append writes it.
+  It cannot happen, because a tail with no entry behind it asks for no
+  refill.
+- A flush in each of the queue manager's cycles above. A flush acts on the
+  dispatch queue and the job slots, not on ready lists. A commit on the bus
+  in the flush's first cycle dequeues as usual, and its job is reclaimed with
+  the queue.
+- A flush in each of the sequencer's cycles above. A result in progress ends
+  by a missing outcome after its last issued B, which releases its write in
+  flight, and a check queued before the flush is answered first (U3).
+- Back-to-back window requests of one stream, and a frame check, a window
+  answer or a status read in an open's write cycle. They take the pending
+  open (FS4). An outcome or a record pick never meets a pending open,
+  because only free contexts are opened.
+- The register write stage. The next access reads at its setup edge, one
+  cycle after the apply, so it sees the write, and a second write merges its
+  bytes with the first. A W1C clear applied at the end of the ``pready``
+  cycle loses to a set in that cycle, and a set before it leaves
+  ``RING_WRITE`` advanced for the next read. Writes reach the register copies
+  of the class sizes within the two cycles that the specification allows.
+- The scheduler's time copy. ``now`` steps by one from reset and cannot be
+  written (SC1). In the first cycle after reset no list holds a head and
+  every accelerator is in a flush, so the copy's value in that cycle is
+  never used.
+- The tracker's split late time. Both upper results and the lower half come
+  from the same cycle's deadline and smallest estimate, so the borrow picks
+  exactly the deadline less the estimate, modulo 2\ :sup:`32`.
+- A header or release matched only in the cycle of the timer's request. The
+  header comes at least six cycles after the wait reached ``TIMEOUT``, where
+  the specification allows either outcome.
+
 The last column names the tests that exist for a case, at the unit or the
 top level. Where a test shows only part of a case, the row says which part
 has no test yet. A test that fails is listed under Known issues in the
@@ -944,3 +1020,176 @@ Yvetot-TDF test plan.
        and ``empty_push_at_head`` in the port queue's checker.
      - ``test_writer.py::test_flush_sweep_queued_bursts`` (the sweep does
        not show which of the three meetings it reached)
+   * - V1
+     - Stream 2 holds frames 5 and 6 (window start 5, next frame 7), and
+       ``RING_READ`` has passed frame 5's record. A tile of frame 7 is
+       checked in cycle 10 and its open is written at the end of cycle 11.
+       The sweep releases frame 5's context at the end of cycle 10 or 11,
+       which moves the window start to 6. The open also writes the window
+       start, and the documents do not say how the two writes combine. If
+       the open writes the start it read in cycle 10, the start is 5 again
+       from cycle 12 while frame 5's context is free. A tile of frame 9 in
+       cycle 20 is then dropped as ``DROP_FRAME_AHEAD`` (9 - 5 = 4) inside
+       a window of 6 to 9, and ``STREAM_STATUS`` shows frame 5 as held.
+     - wrong result (not decided by the documents)
+     - No fault in the fabric. The open writes the window start only when the
+       stream held nothing at the request, where no release can meet it, and on
+       the held path only a release moves the start. The architecture, section
+       Window check, now says so, and the sequencer's checker asserts that a
+       restart and a release of one stream never fall in one cycle.
+     - ``test_seq.py::test_release_meets_open`` (release one cycle before, in,
+       one and two cycles after the request; window start 6, frame 9 admitted,
+       frame 10 ahead), checker assertion on restart and release
+   * - V2
+     - Stream 0 holds frame 5 only. A class 2 tile of frame 7 asks for
+       admission in cycle 10 while class 2 is at its limit. The window check
+       decides in cycle 10 to open frames 6 and 7, and the open is written
+       at the end of cycle 11 from registers, with no input from the grant.
+       The cell rule refuses the tile in cycle 11 (``DROP_CLASS_LIMIT``),
+       yet frames 6 and 7 open with the deadline 10 + ``BUDGET``. The
+       interface specification, section Frames, opens frames together with
+       an admitted tile, so the model opens frame 6 with its next tile, say
+       in cycle 500. A result of frame 6 taken between the two deadline
+       closes is ``LATE_RESULT`` in the fabric and accepted by the model.
+     - wrong result
+     - No fault in the fabric. The tracker asks the window only for a tile that
+       holds its cells and its tag, so a tile refused by the cell or tag rule
+       opens nothing, and the model already worked so. The interface
+       specification, section Frames, now says that only an admitted tile opens
+       frames and counts as the first tile after an enable.
+     - ``test_corners.py::test_refused_tile_opens_no_frame`` (class limit and
+       tag limit refusals ahead of the next frame and as the first tiles after
+       an enable, ``STREAM_STATUS`` and records checked)
+   * - V3
+     - The sweep reads context 9 in cycle 100, finds it open with its
+       deadline plus ``GRACE`` passed, and acts in cycle 103. The last
+       tile's full test is in cycle 100, so the context is closing from 101
+       (complete, close time 100), its count lands at the end of 101, it is
+       quiet in 102, picked in 103 and read by the stream step in 104. The
+       act only checks that the context was not opened again, and the field
+       table does not list the sweep as a reader of the state. If the act
+       closes the context again in 103, the record gives the reason deadline
+       and close time 103 for a frame whose every tile was written, and the
+       fields changed after the context was found quiet. With the full test
+       in cycle 103 itself, both closes write the same fields at one edge,
+       and no priority is given.
+     - wrong result (not decided by the documents)
+     - No fault in the fabric. The act closes a context only if its state flop
+       is open in the act cycle, and a tile close in that cycle wins. The
+       architecture, section Frame checks, tile outcomes and bitmaps, gives
+       this rule, and the interface specification, section Frames, says that a
+       frame closes once and that either reason can be recorded when the last
+       tile is written in the deadline close's 160 cycles. The sequencer's
+       checker asserts that a closed context keeps its reason and close time.
+     - ``test_seq.py::test_last_tile_at_sweep`` (tile close from the sweep's
+       read to one cycle after its act, reason and close time checked), checker
+       assertion that a closed context keeps its reason and close time
+   * - V4
+     - Context 6 was released long ago and holds its old frame's deadline.
+       An open of context 6 is decided in cycle 40 and written at the end
+       of cycle 41, and the sweep reads context 6 in cycle 41. The sweep
+       treats a context as opened in its write cycle, but the deadline it
+       reads is the register, which holds the old deadline until the end of
+       41. If the sweep takes the context as open with that deadline, its
+       act in cycle 44 finds no open after its read and closes the new
+       frame before its deadline plus ``GRACE``. Its later tiles are dropped
+       as ``DROP_FRAME_CLOSED`` and its record reports every tile missing.
+     - wrong result (not decided by the documents)
+     - No fault in the fabric. An open written in the sweep's read cycle counts
+       as an open since the read (``s0_open``), as do opens in the two cycles
+       after, so the act is dropped. An open written in the act cycle meets a
+       free context, which is never closed. The architecture, sections Window
+       check and Frame checks, tile outcomes and bitmaps, now gives these
+       cycles.
+     - ``test_seq.py::test_open_in_sweep_read_cycle`` (open written from one
+       cycle before to three after the sweep's read), and
+       ``test_seq.py::test_reopen_during_sweep``
+   * - V5
+     - Stream 4 holds tiles A, B and C, with A and B in the head file. A is
+       dispatched in cycle 50, the refill request in cycle 51 reads B's link,
+       and C lands at the end of cycle 53. In cycle 52 the stream still has
+       room in its head file and an entry beyond it, which is the stated
+       rule for a refill request, and B is still the last cached entry. A
+       second request in 52 reads B's link again, C lands twice and is
+       dispatched twice. The architecture implies one refill in flight per
+       stream (the next refill reads the old tail's link after the landing)
+       but never states it.
+     - data corruption (not decided by the documents)
+     - No fault in the fabric. The stream's ``busy`` flag keeps it from asking
+       for a refill from its request until the end of the landing cycle. The
+       architecture, section Queue manager, now states one refill in flight per
+       stream, and the queue manager's checker asserts it from the refill
+       pipeline's own stages.
+     - ``test_cbqm.py::test_refill_in_flight`` (one dequeue, and a second one
+       to four cycles after it), checker assertion of one refill in flight per
+       stream
+   * - V6
+     - A refill of stream 7 requested in cycle 60 reads the landing entry's
+       descriptor in cycle 61, and an enqueue of stream 12 taken in cycle 61
+       reads its own descriptor in its cycle 0, also 61. Both read the queue
+       manager's descriptor copy, and the RAM wrappers have one read port.
+       The documents do not say whether the copy has a second port or a
+       second copy, or which read waits. If the enqueue's address wins, the
+       refill lands stream 12's tile in stream 7's head file.
+     - data corruption (not decided by the documents)
+     - No fault in the fabric. The refills read a head cell RAM and a
+       descriptor copy of their own, separate from the enqueue's descriptor
+       copy, so neither read waits. The architecture, section Queue manager,
+       now says so.
+     - ``test_cbqm.py::test_enqueue_meets_refill_read`` (200 or more enqueues
+       taken in a refill's read cycle of another stream, heads checked against
+       the model every cycle)
+   * - V7
+     - Stream 3 is enabled with levels 0 and 1 of 16 x 9 and 8 x 5 tiles
+       (184). A write of 32 x 18 to level 0's ``LEVEL_GRID`` gets
+       ``PSLVERR`` and must be ignored. The grid reaches the tile counts
+       from the access cycle, not from the checked write of the apply
+       stage, and the documents do not say that the lock check gates it. If
+       it does not, the expected count becomes 616 and level 1's
+       ``LEVEL_BASE`` becomes 576, so every later frame waits for tiles that
+       cannot come and level 1 tiles set the wrong bitmap bits.
+     - data corruption (not decided by the documents)
+     - No fault in the fabric. The grid reaches the tile counts only from a
+       write that passed the mapping and lock checks (``write_enable``), with
+       its bytes merged by ``pstrb``. The architecture, section Registers, now
+       says so.
+     - ``test_corners.py::test_locked_grid_write`` (whole and byte writes, then
+       ``LEVEL_GRID``, ``LEVEL_BASE``, ``STREAM_STATUS`` and the next record)
+   * - V8
+     - A write that sets ``CTRL.DRAIN`` has ``pready`` in cycle 3 and is
+       applied at the end of cycle 3, so ``DRAIN`` takes effect in cycle 4
+       with no cycle to spare. In cycle 3 the issue stage, with ``DRAIN``
+       still clear, grants a burst whose AW is presented from cycle 4. A
+       ``STATUS`` read with its setup in cycle 4 registers its read word at
+       that edge. If the write master idle reaches the registers through a
+       register formed in cycle 3, the read shows ``AXI_IDLE`` with an AW
+       presented, and a fabric reset then cuts the burst. The documents do
+       not give the cycle of the idle on the status interface.
+     - data corruption (not decided by the documents)
+     - No fault in the fabric. ``AXI_IDLE`` is formed from the AW register, the
+       write job queue, the W buffer and the outstanding count, and registered
+       at the setup edge of the read, so an AW granted in the ``pready`` cycle
+       of the ``DRAIN`` write clears it from the next cycle, the earliest setup
+       of a read. The architecture, section Registers, now gives these cycles.
+       The interface specification, section Concurrent requests, already held
+       the rule at the ports.
+     - ``test_corners.py::test_drain_then_status`` (``AXI_IDLE`` checked
+       against AW, outstanding bursts and owed W beats in the read's setup
+       cycle, and no AW started under ``DRAIN``)
+   * - V9
+     - Tile T of frame 9 of stream 0 times out and ends missing, and its
+       result header is taken in cycle 200 while frame 9 is still open. The
+       writer checks the tag with the tracker and the frame with the
+       sequencer in one step, and the sequencer counts a write in flight
+       for frame 9. The tracker refuses the tag, and the result is
+       discarded as ``STALE_RESULT`` with no burst. The documents name no
+       outcome that releases that write in flight, so frame 9 is never
+       quiet after its deadline close and the stream's records stop.
+     - hang (not decided by the documents)
+     - No fault in the fabric. A stale result whose frame check was accepted
+       sends a tile outcome that releases its write in flight and sets no bit
+       (``send_done`` with ``written`` clear). The architecture, section Result
+       writer, now says so, and that the frame check does not wait for the tag
+       check.
+     - ``test_corners.py::test_stale_result_open_frame`` (timed-out tile's
+       result taken while its frame is open, then its deadline record)
