@@ -76,9 +76,13 @@ which a RAM read returns, and a flush in each of these cycles. The same pass
 took the earlier changes that had no review from the documents alone: the
 sequencer's open written one cycle after the window check, the register
 block's write stage, the scheduler's time copy and the tracker's split late
-time. The documents decide none of V1 to V9. Each row gives the case that
-fails under one reading and what the documents must say. No RTL was read for
-them, and the tests in their last column are proposed and do not exist yet.
+time. The documents decided none of V1 to V9, and no RTL was read to find
+them. Each case was then worked through the RTL, which had none of the
+faults. The rule that decides each one is now in the architecture or the
+interface specification, and each test in the last column was also run
+against a copy of the RTL with the fault planted (a deliberate test bug),
+where it failed. For V1, V3 and V8 an existing checker assertion stopped
+that run before the test's own check.
 
 These cases were worked in the same pass and held, by the mechanism named:
 

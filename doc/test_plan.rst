@@ -634,6 +634,53 @@ counter shows its event.
        record's B. The first read with the new count started 4 to 17
        cycles after the event (W2)
 
+Review cases V1 to V9
+---------------------
+
+Each test below was run on the RTL, where it passes, and once against a copy
+of the RTL with its fault planted (a deliberate test bug), where it fails.
+For V1, V3 and V8 an existing checker assertion stopped the planted run
+before the test's own check.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Test
+     - Shows
+   * - V1
+     - ``test_seq.py::test_release_meets_open``
+     - a release and an open of one stream meet, and only a release moves
+       the window start of a stream that holds frames
+   * - V2
+     - ``test_corners.py::test_refused_tile_opens_no_frame``
+     - a tile refused by the cell or tag rule opens no frame
+   * - V3
+     - ``test_seq.py::test_last_tile_at_sweep``
+     - the last tile lands in the cycles around the sweep's deadline close,
+       and the frame closes once
+   * - V4
+     - ``test_seq.py::test_open_in_sweep_read_cycle``
+     - an open in the sweep's read cycle drops the sweep's act on that
+       context
+   * - V5
+     - ``test_cbqm.py::test_refill_in_flight``
+     - one refill in flight per stream, with dequeues during it
+   * - V6
+     - ``test_cbqm.py::test_enqueue_meets_refill_read``
+     - at least 200 enqueues in a refill's read cycle
+   * - V7
+     - ``test_corners.py::test_locked_grid_write``
+     - a refused grid write changes neither a tile count nor ``LEVEL_BASE``
+   * - V8
+     - ``test_corners.py::test_drain_then_status``
+     - ``STATUS.AXI_IDLE`` read right after a ``DRAIN`` write with an AW
+       starting in the read's setup cycle
+   * - V9
+     - ``test_corners.py::test_stale_result_open_frame``
+     - a stale result of an open frame releases its write in flight, so the
+       frame still closes and records
+
 Cover points
 ------------
 
