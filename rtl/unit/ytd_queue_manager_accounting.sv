@@ -101,20 +101,58 @@ module ytd_queue_manager_accounting
     end
   end
 
+  // WHOLE RELEASES
+  // A release is registered before it reaches the used count, because it arrives late from the
+  // tracker's admission stage. Until then the rooms and the shared part add it back, so every
+  // answer is the one that a count holding the release would give.
+  logic release_held;
+  class_t release_class_held;
+  tile_cells_t release_cells_held;
+  sum_t [NUM_CLASSES-1:0] released;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      release_held <= 1'b0;
+      release_class_held <= '0;
+      release_cells_held <= '0;
+    end else begin
+      release_held <= release_valid;
+      release_class_held <= release_class;
+      release_cells_held <= release_cells;
+    end
+  end
+
+  always_comb begin
+    for (int class_index = 0; class_index < NUM_CLASSES; class_index++) begin
+      released[class_index] = '0;
+      if (release_held && (release_class_held == class_t'(class_index))) begin
+        released[class_index] = sum_t'(release_cells_held);
+      end
+    end
+  end
+
   // DECREMENT PER CLASS
+  // The frees, the abort releases and the held whole release, all taken off the used count in
+  // the next cycle
   sum_t [NUM_CLASSES-1:0] decrement;
   sum_t [NUM_CLASSES-1:0] decrement_next;
 
   always_comb begin
     for (int class_index = 0; class_index < NUM_CLASSES; class_index++) begin
-      decrement_next[class_index] = '0;
+      sum_t freed;
+
+      freed = '0;
       if (abort_held && (abort_class_held == class_t'(class_index))) begin
-        decrement_next[class_index] += sum_t'(abort_cells_held);
+        freed += sum_t'(abort_cells_held);
       end
       for (int quarter = 0; quarter < NUM_QUARTERS; quarter++) begin
         if (free_held[quarter] && (free_class_held[quarter] == class_t'(class_index))) begin
-          decrement_next[class_index] += sum_t'(1);
+          freed += sum_t'(1);
         end
+      end
+      decrement_next[class_index] = freed;
+      if (release_valid && (release_class == class_t'(class_index))) begin
+        decrement_next[class_index] = freed + sum_t'(release_cells);
       end
     end
   end
@@ -142,7 +180,11 @@ module ytd_queue_manager_accounting
     shared_total_next = sum_t'(NUM_CELLS);
     for (int class_index = 0; class_index < NUM_CLASSES; class_index++) begin
       shared_total_next -= sum_t'(cfg_held[class_index].reserve);
-      over_late_next[class_index] = sum_t'(used[class_index]) - sum_t'(cfg_held[class_index].reserve);
+      over_late_next[class_index] = fast_add(
+          save_sum(sum_t'(used[class_index]), ~released[class_index],
+                   ~sum_t'(cfg_held[class_index].reserve)),
+          save_carry(sum_t'(used[class_index]), ~released[class_index],
+                     ~sum_t'(cfg_held[class_index].reserve)) | sum_t'(1), 1'b1);
       if (over_late_next[class_index] < 0) begin
         over_late_next[class_index] = '0;
       end
@@ -177,10 +219,9 @@ module ytd_queue_manager_accounting
 
   // ROOM PER CLASS
   // The request arrives late in its cycle, so the rule is checked as compares of it against
-  // rooms, the largest request that passes each part. The reserve and limit rooms are taken from
-  // the used counts, which already hold the previous cycle's admission and release. The shared
-  // room is registered one admission behind, and the previous cycle's admission is taken off at
-  // the check.
+  // rooms, the largest request that passes each part. The reserve and limit rooms are registers
+  // that already hold the previous cycle's admission and release. The shared room is registered
+  // one admission behind, and the previous cycle's admission is taken off at the check.
   sum_t [NUM_CLASSES-1:0] shared_behind;  // reserve - used - others_late and the takes before it
   sum_t [NUM_CLASSES-1:0] last_shared;
   sum_t [NUM_CLASSES-1:0] reserve_room;
@@ -197,10 +238,6 @@ module ytd_queue_manager_accounting
           last_shared[class_index] = take_cells[0];
         end
       end
-      reserve_room[class_index] =
-          fast_add(sum_t'(cfg_held[class_index].reserve), ~sum_t'(used[class_index]), 1'b1);
-      limit_room[class_index] =
-          fast_add(sum_t'(cfg_held[class_index].limit), ~sum_t'(used[class_index]), 1'b1);
       shared_room[class_index] = shared_behind[class_index] - last_shared[class_index];
     end
   end
@@ -278,31 +315,123 @@ module ytd_queue_manager_accounting
     end
   end
 
-  // USED CELLS
-  // Both outcomes of the admission are summed in parallel and picked by it. The grown count
-  // adds the release and the request in one carry-save step, so that only one carry chain
-  // follows the late release.
-  sum_t [NUM_CLASSES-1:0] used_freed;
-  sum_t [NUM_CLASSES-1:0] released;
-  sum_t [NUM_CLASSES-1:0] used_kept;
-  sum_t [NUM_CLASSES-1:0] used_grown;
-  sum_t [NUM_CLASSES-1:0] grown_sum;
-  sum_t [NUM_CLASSES-1:0] grown_carry;
+  // RESERVE AND LIMIT ROOMS
+  // Registered, so that no carry chain lies between the held release and the request compare.
+  // Each room is the class size less the count after this cycle's frees, releases and
+  // admission, summed in carry-save steps. The last add is split in halves: the lower half is
+  // registered with its carry, the upper half for both carries, and the carry picks one at the
+  // compare, because a carry chain of the full width does not fit behind the late release and
+  // request. The size is read from the port, so a write reaches the rooms one cycle later, as it
+  // would through the register copy.
+  localparam int unsigned LOW_W = SUM_W / 2;
+  localparam int unsigned HIGH_W = SUM_W - LOW_W;
+
+  typedef struct packed {
+    logic [HIGH_W-1:0] high_plus;  // upper half with the carry of the lower one
+    logic [HIGH_W-1:0] high;
+    logic              carry;
+    logic [LOW_W-1:0]  low;
+  } split_t;
+
+  function automatic split_t split_add(sum_t a, sum_t b);
+    split_t result;
+    logic [LOW_W:0] low_sum;
+
+    low_sum = {1'b0, a[LOW_W-1:0]} + {1'b0, b[LOW_W-1:0]};
+    result.low = low_sum[LOW_W-1:0];
+    result.carry = low_sum[LOW_W];
+    result.high = a[SUM_W-1:LOW_W] + b[SUM_W-1:LOW_W];
+    result.high_plus = a[SUM_W-1:LOW_W] + b[SUM_W-1:LOW_W] + 1'b1;
+    return result;
+  endfunction
+
+  function automatic sum_t split_join(split_t value);
+    return {value.carry ? value.high_plus : value.high, value.low};
+  endfunction
+
+  logic [NUM_CLASSES-1:0][1:0][CELL_COUNT_W-1:0] class_size;  // reserve and limit
 
   always_comb begin
     for (int class_index = 0; class_index < NUM_CLASSES; class_index++) begin
-      released[class_index] = '0;
+      class_size[class_index][0] = class_cfg[class_index].reserve;
+      class_size[class_index][1] = class_cfg[class_index].limit;
+    end
+  end
+
+  split_t [NUM_CLASSES-1:0][1:0] room_kept;
+  split_t [NUM_CLASSES-1:0][1:0] room_grown;
+  split_t [NUM_CLASSES-1:0][1:0] kept_held;
+  split_t [NUM_CLASSES-1:0][1:0] grown_held;
+  logic [NUM_CLASSES-1:0] grown_pick;
+
+  always_comb begin
+    for (int class_index = 0; class_index < NUM_CLASSES; class_index++) begin
+      sum_t releasing;
+
+      releasing = '0;
       if (release_valid && (release_class == class_t'(class_index))) begin
-        released[class_index] = sum_t'(release_cells);
+        releasing = sum_t'(release_cells);
       end
-      used_freed[class_index] = fast_add(sum_t'(used[class_index]), ~decrement[class_index], 1'b1);
-      used_kept[class_index] = fast_add(used_freed[class_index], ~released[class_index], 1'b1);
-      grown_sum[class_index] = used_freed[class_index] ^ ~released[class_index] ^ sum_t'(req_cells);
-      grown_carry[class_index] = (used_freed[class_index] & ~released[class_index])
-          | (used_freed[class_index] & sum_t'(req_cells))
-          | (~released[class_index] & sum_t'(req_cells));
-      used_grown[class_index] =
-          fast_add(grown_sum[class_index], {grown_carry[class_index][SUM_W-2:0], 1'b0}, 1'b1);
+      for (int part = 0; part < 2; part++) begin
+        sum_t first_sum;
+        sum_t first_carry;
+        sum_t kept_sum;
+        sum_t kept_carry;
+        sum_t grown_sum;
+        sum_t grown_carry;
+
+        // size - used + decrement + release, and less the request when admitted
+        first_sum = save_sum(sum_t'(class_size[class_index][part]), ~sum_t'(used[class_index]),
+                             decrement[class_index]);
+        first_carry = save_carry(sum_t'(class_size[class_index][part]),
+                                 ~sum_t'(used[class_index]), decrement[class_index]) | sum_t'(1);
+        kept_sum = save_sum(first_sum, first_carry, releasing);
+        kept_carry = save_carry(first_sum, first_carry, releasing);
+        room_kept[class_index][part] = split_add(kept_sum, kept_carry);
+        grown_sum = save_sum(kept_sum, kept_carry, ~request);
+        grown_carry = save_carry(kept_sum, kept_carry, ~request) | sum_t'(1);
+        room_grown[class_index][part] = split_add(grown_sum, grown_carry);
+      end
+    end
+  end
+
+  // Both outcomes are registered, and the admission is registered to pick one, so that it
+  // drives no wide pick in its own cycle.
+  always_ff @(posedge clk) begin
+    for (int class_index = 0; class_index < NUM_CLASSES; class_index++) begin
+      for (int part = 0; part < 2; part++) begin
+        if (!rst_n) begin
+          kept_held[class_index][part] <= split_add(sum_t'(class_size[class_index][part]), '0);
+        end else begin
+          kept_held[class_index][part] <= room_kept[class_index][part];
+        end
+        grown_held[class_index][part] <= room_grown[class_index][part];
+      end
+    end
+    if (!rst_n) begin
+      grown_pick <= '0;
+    end else begin
+      grown_pick <= admit_class;
+    end
+  end
+
+  for (genvar class_index = 0; class_index < NUM_CLASSES; class_index++) begin : g_room
+    assign reserve_room[class_index] = split_join(grown_pick[class_index]
+        ? grown_held[class_index][0] : kept_held[class_index][0]);
+    assign limit_room[class_index] = split_join(grown_pick[class_index]
+        ? grown_held[class_index][1] : kept_held[class_index][1]);
+  end
+
+  // USED CELLS
+  // Both outcomes of the admission are summed in parallel and picked by it. The decrement is
+  // taken off ahead of the request, so only one carry chain follows it.
+  sum_t [NUM_CLASSES-1:0] used_kept;
+  sum_t [NUM_CLASSES-1:0] used_grown;
+
+  always_comb begin
+    for (int class_index = 0; class_index < NUM_CLASSES; class_index++) begin
+      used_kept[class_index] = fast_add(sum_t'(used[class_index]), ~decrement[class_index], 1'b1);
+      used_grown[class_index] = fast_add(used_kept[class_index], sum_t'(req_cells), 1'b0);
     end
   end
 
@@ -323,8 +452,7 @@ module ytd_queue_manager_accounting
   // SHARED ROOM ONE ADMISSION BEHIND
   // others_late lags the used counts by two cycles. The two registered takes and this cycle's
   // admission, taken off at the next check, cover what it misses. A whole release reaches this
-  // room a cycle after the used count, because the release comes late from the admission
-  // pipeline and the sum would not fit behind it.
+  // room one cycle after it reaches the rooms of its class.
   // The room is reserve - used + decrement - others_late - both takes, six terms and the four
   // ones of the negations, summed in carry-save steps ahead of one carry chain.
   sum_t [NUM_CLASSES-1:0][TAKE_AGES-1:0] take_other;
