@@ -12,11 +12,13 @@ bind ytd_queue_manager ytd_queue_manager_checker #(
     .abort_grant    (abort_grant),
     .abort_written  (abort_written),
     .abort_unwritten(abort_unwritten),
+    .abort_head_cell(abort_head_cell),
     .link_pending   (buffer_queue.link_pending),
     .commit_valid   (commit.valid),
     .commit_drop    (commit.drop),
     .commit_stream  (commit.stream),
     .commit_tag     (commit.tag),
+    .commit_head_cell(commit.head_cell),
     .head           (head.head),
     .queued         (head.queued),
     .drop_room      (head.drop_room),
@@ -38,5 +40,6 @@ bind ytd_queue_manager ytd_queue_manager_checker #(
     .used           (used),
     .job_count      (job_count),
     .walk_valid     (buffer_queue.walk_valid),
-    .walk_ready     (buffer_queue.walk_ready)
+    .walk_ready     (buffer_queue.walk_ready),
+    .walk_head_cell (buffer_queue.walk_head_cell)
 );

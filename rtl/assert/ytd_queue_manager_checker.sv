@@ -16,12 +16,14 @@ module ytd_queue_manager_checker
     input logic [NUM_PORTS-1:0] abort_grant,
     input tile_cells_t [NUM_PORTS-1:0] abort_written,
     input tile_cells_t [NUM_PORTS-1:0] abort_unwritten,
+    input cell_t [NUM_PORTS-1:0] abort_head_cell,
     input logic [NUM_PORTS-1:0] link_pending,
 
     input logic commit_valid,
     input logic commit_drop,
     input stream_t commit_stream,
     input tag_t commit_tag,
+    input cell_t commit_head_cell,
     input head_t [NUM_STREAMS-1:0] head,
     input logic [NUM_STREAMS-1:0] queued,
     input logic drop_room,
@@ -45,7 +47,8 @@ module ytd_queue_manager_checker
 
     input logic [JOB_FILL_W-1:0] job_count,
     input logic walk_valid,
-    input logic walk_ready
+    input logic walk_ready,
+    input cell_t walk_head_cell
 );
 
   // PORT HANDSHAKES
@@ -216,5 +219,62 @@ module ytd_queue_manager_checker
 
   assert property (@(posedge clk) disable iff (!rst_n) rst_n && walk_valid && !walk_ready |=> walk_valid)
   else $error("reclaim job withdrawn");
+
+  // Job order from the port events. An abort job is written one cycle after its abort, so the
+  // walk may wait one cycle for it and must then hand out the jobs in push order.
+  localparam int unsigned SHADOW_DEPTH = 8;
+
+  cell_t shadow_cell[SHADOW_DEPTH];
+  logic [2:0] shadow_read;
+  logic [2:0] shadow_write;
+  logic [3:0] shadow_count;
+  logic abort_taken;
+  logic abort_taken_last;
+  cell_t abort_taken_cell;
+  logic drop_taken;
+
+  always_comb begin
+    abort_taken = 1'b0;
+    abort_taken_cell = '0;
+    for (int port = 0; port < NUM_PORTS; port++) begin
+      if (abort_grant[port] && abort_written[port] != '0) begin
+        abort_taken = 1'b1;
+        abort_taken_cell = abort_head_cell[port];
+      end
+    end
+  end
+
+  assign drop_taken = commit_valid && commit_drop;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      shadow_read <= '0;
+      shadow_write <= '0;
+      shadow_count <= '0;
+      abort_taken_last <= 1'b0;
+    end else begin
+      abort_taken_last <= abort_taken;
+      if (drop_taken) begin
+        shadow_cell[shadow_write] <= commit_head_cell;
+      end
+      if (abort_taken) begin
+        shadow_cell[shadow_write+3'(drop_taken)] <= abort_taken_cell;
+      end
+      shadow_write <= shadow_write + 3'(drop_taken) + 3'(abort_taken);
+      shadow_read <= shadow_read + 3'(walk_valid && walk_ready);
+      shadow_count <= shadow_count + 4'(drop_taken) + 4'(abort_taken) - 4'(walk_valid && walk_ready);
+    end
+  end
+
+  assert property (@(posedge clk) disable iff (!rst_n) 4'(job_count) == shadow_count)
+  else $error("reclaim job count differs from the jobs pushed and walked");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      walk_valid |-> walk_head_cell == shadow_cell[shadow_read])
+  else $error("reclaim job walked out of push order");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (job_count != '0) && !walk_valid |-> abort_taken_last)
+  else $error("reclaim job held back but no abort was taken in the last cycle");
 
 endmodule

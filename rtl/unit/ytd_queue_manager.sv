@@ -74,29 +74,41 @@ module ytd_queue_manager
       };
   assign job_pop = buffer_queue.walk_valid && buffer_queue.walk_ready;
 
+  // An abort job takes its place and its count in the cycle of the abort, and is written in the
+  // next one, because the abort arbiter is too late for the write of every entry. The walk
+  // waits while the entry at its read pointer is that place.
+  logic abort_held;
+  logic [JOB_PTR_W-1:0] abort_place;
+  job_t abort_job_held;
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       job_read  <= '0;
       job_write <= '0;
       job_count <= '0;
+      abort_held <= 1'b0;
+      abort_place <= '0;
     end else begin
       job_read <= job_read + JOB_PTR_W'(job_pop);
       job_write <= job_write + JOB_PTR_W'(drop_push) + JOB_PTR_W'(abort_push);
       job_count <= job_count + JOB_FILL_W'(drop_push) + JOB_FILL_W'(abort_push)
           - JOB_FILL_W'(job_pop);
+      abort_held <= abort_push;
+      abort_place <= job_write + JOB_PTR_W'(drop_push);
     end
   end
 
   always_ff @(posedge clk) begin
+    abort_job_held <= abort_job;
     if (drop_push) begin
       jobs[job_write] <= drop_job;
     end
-    if (abort_push) begin
-      jobs[job_write+JOB_PTR_W'(drop_push)] <= abort_job;
+    if (abort_held) begin
+      jobs[abort_place] <= abort_job_held;
     end
   end
 
-  assign buffer_queue.walk_valid = job_count != '0;
+  assign buffer_queue.walk_valid = (job_count != '0) && !(abort_held && (abort_place == job_read));
   assign buffer_queue.walk_head_cell = jobs[job_read].head_cell;
   assign buffer_queue.walk_cells = jobs[job_read].cells;
   assign buffer_queue.walk_class = jobs[job_read].tile_class;

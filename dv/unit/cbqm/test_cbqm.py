@@ -1174,3 +1174,46 @@ async def test_append_stage_hazards(dut):
             if not seen[(case, kind)]:
                 bench.error(f"no {kind} met the case: {case}")
     bench.finish()
+
+
+@cocotb.test()
+async def test_abort_job_stage(dut):
+    """Abort jobs written a cycle late, met by a drop in that cycle and by the walk at their place."""
+    bench = await make_bench(dut)
+    bench.drop_rate = 0.4
+    for reader in bench.readers:
+        reader.drain_stall = 0.2
+    manager = dut.u_queue_manager
+    seen = Counter()
+    sent = 0
+    for batch in range(8):
+        for _ in range(150):
+            cells = bench.rng.randint(2, 6)
+            written = bench.rng.randint(1, cells - 1) if bench.rng.random() < 0.5 else None
+            bench.new_tile(bench.rng.randrange(4), bench.rng.randrange(NUM_CLASSES), cells,
+                           written=written)
+        sent += 150
+        start = bench.cycle
+        while bench.busy() or bench.ready.total():
+            if bench.cycle - start > 60000:
+                raise CheckError(f"watchdog: traffic not drained, first error: {bench.errors[:1]}")
+            await bench.step()
+            if int(manager.abort_held.value):
+                seen["abort job written"] += 1
+                if int(manager.drop_push.value):
+                    seen["drop pushed in the write cycle"] += 1
+                if int(manager.abort_place.value) == int(manager.job_read.value):
+                    seen["walk waits for the abort job"] += 1
+        if all(seen[case] for case in ("drop pushed in the write cycle",
+                                       "walk waits for the abort job")):
+            break
+    await bench.quiesce()
+    dut._log.info(f"abort job cases met: {sorted(seen.items())}")
+    for case in ("abort job written", "drop pushed in the write cycle",
+                 "walk waits for the abort job"):
+        if not seen[case]:
+            bench.error(f"the traffic did not meet the case: {case}")
+    if len(bench.done_tiles) + len(bench.reclaimed) != sent:
+        bench.error(f"{len(bench.done_tiles)} tiles read back and {len(bench.reclaimed)} "
+                    f"reclaimed of {sent}")
+    bench.finish()
