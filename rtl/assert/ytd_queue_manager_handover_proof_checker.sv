@@ -169,7 +169,8 @@ module ytd_queue_manager_handover_proof_checker
   stream_t                 stream;
   logic        [FILL_W-1:0] jobs;
   logic        [FILL_W-1:0] ahead;
-  logic                    settled;  // placed in an earlier cycle
+  logic                    settled;
+  logic        [1:0]       unsettled;  // cycles until the place shows at the ports
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -178,10 +179,12 @@ module ytd_queue_manager_handover_proof_checker
       stream <= '0;
       jobs <= '0;
       ahead <= '0;
-      settled <= 1'b0;
+      unsettled <= '0;
     end else begin
       jobs <= jobs + FILL_W'(drop_push) + FILL_W'(abort_push) - FILL_W'(walk_fire);
-      settled <= 1'b1;
+      if (unsettled != '0) begin
+        unsettled <= unsettled - 1'b1;
+      end
       if (place == TILE_WALK && walk_fire && ahead != '0) begin
         ahead <= ahead - 1'b1;
       end
@@ -189,23 +192,26 @@ module ytd_queue_manager_handover_proof_checker
         place <= TILE_LISTED;
         cells <= in_cells;
         stream <= in_stream;
-        settled <= 1'b0;
+        unsettled <= 2'd2;
       end else if (place == TILE_OUT && abort_in) begin
         place <= TILE_WALK;
         cells <= in_cells;
         ahead <= jobs + FILL_W'(drop_push) - FILL_W'(walk_fire);
-        settled <= 1'b0;
+        unsettled <= 2'd1;
       end else if (place == TILE_LISTED && dispatch_out) begin
         place <= TILE_OUT;
       end else if (place == TILE_LISTED && drop_move) begin
         place <= TILE_WALK;
         ahead <= jobs - FILL_W'(walk_fire);
-        settled <= 1'b0;
+        unsettled <= 2'd1;
       end else if (place == TILE_WALK && walk_out && ahead == '0) begin
         place <= TILE_OUT;
       end
     end
   end
+
+  // An enqueue shows in queued three cycles after it is taken, a job in the walk two cycles
+  assign settled = unsettled == '0;
 
   // HEADS SHOWING THE WATCHED TILE
   logic [NUM_STREAMS-1:0] shown;
