@@ -49,6 +49,8 @@ bind ytd_tile_tracker ytd_tile_tracker_checker u_checker (
     .slot_tag          (slot_tag),
     .timeout           (cfg.global_cfg.timeout),
     .port_time         (u_timer.port_time),
+    .port_flip         (u_timer.port_flip),
+    .port_ready        (result.port_ready),
     .wait_start        (u_timer.wait_start),
     .wait_gen          (u_timer.wait_gen),
     .slot_answered     (u_timer.answered),

@@ -65,6 +65,8 @@ module ytd_tile_tracker_checker
     // TIMER
     input time_t                                          timeout,
     input time_t [NUM_ACCS-1:0]                           port_time,
+    input time_t [NUM_ACCS-1:0]                           port_flip,
+    input logic  [NUM_ACCS-1:0]                           port_ready,
     input time_t [NUM_ACCS-1:0][ NUM_SLOTS-1:0]           wait_start,
     input gen_t  [NUM_ACCS-1:0][ NUM_SLOTS-1:0]           wait_gen,
     input logic  [NUM_ACCS-1:0][ NUM_SLOTS-1:0]           slot_answered,
@@ -602,5 +604,18 @@ module ytd_tile_tracker_checker
 
   a_abandon_one_port :
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(abandon));
+
+  // PORT TIME
+  // The flip bits kept beside each port time must be those of an increment of it, and a ready
+  // advances the time by exactly one.
+  for (genvar acc = 0; acc < NUM_ACCS; acc++) begin : g_port_time
+    a_port_flip :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        port_flip[acc] == (port_time[acc] ^ time_t'(port_time[acc] + 1'b1)));
+
+    a_port_time_step :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        rst_n |=> port_time[acc] == time_t'($past(port_time[acc]) + time_t'($past(port_ready[acc]))));
+  end
 
 endmodule

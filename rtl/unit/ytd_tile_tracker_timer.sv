@@ -37,16 +37,21 @@ module ytd_tile_tracker_timer
   // Each accelerator has a time base that advances only in the cycles in which its result port
   // was ready, so that no wait counts the fabric's own backpressure. port_ready arrives one cycle
   // late, so port_time lags the port by two cycles.
-  // The ready only picks the bits to flip, because synthesis turns the count plus the ready into
-  // an add behind the ready, which arrives late from the port.
+  // The bits that a ready flips are kept in a register beside the count, and the ready only
+  // picks between the two next states. Formed from the count behind the ready, they became the
+  // carry chain of an add whose carry-in was the ready, which arrives late from the port.
   time_t [NUM_ACCS-1:0] port_time;
-  time_t [NUM_ACCS-1:0] port_flip;  // bits that a ready flips
+  time_t [NUM_ACCS-1:0] port_flip;  // trailing ones of the count and the bit above them
+  time_t [NUM_ACCS-1:0] port_advanced;
+  time_t [NUM_ACCS-1:0] advanced_flip;
 
   always_comb begin
     for (int acc = 0; acc < NUM_ACCS; acc++) begin
-      port_flip[acc][0] = 1'b1;
+      port_advanced[acc] = port_time[acc] ^ port_flip[acc];
+      advanced_flip[acc][0] = 1'b1;
       for (int bit_index = 1; bit_index < TIME_W; bit_index++) begin
-        port_flip[acc][bit_index] = port_flip[acc][bit_index-1] && port_time[acc][bit_index-1];
+        advanced_flip[acc][bit_index] = advanced_flip[acc][bit_index-1]
+            && port_advanced[acc][bit_index-1];
       end
     end
   end
@@ -54,10 +59,12 @@ module ytd_tile_tracker_timer
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       port_time <= '0;
+      port_flip <= '{default: time_t'(1)};
     end else begin
       for (int acc = 0; acc < NUM_ACCS; acc++) begin
         if (port_ready[acc]) begin
-          port_time[acc] <= port_time[acc] ^ port_flip[acc];
+          port_time[acc] <= port_advanced[acc];
+          port_flip[acc] <= advanced_flip[acc];
         end
       end
     end
