@@ -100,8 +100,8 @@ module ytd_tile_tracker_admit
   time_t o_deadline;
   logic o_late_borrow;  // from the low half of the late time
   logic [LATE_SPLIT-1:0] o_late_low;
-  logic [TIME_W-LATE_SPLIT-1:0] o_late_high;
-  logic [TIME_W-LATE_SPLIT-1:0] o_late_high_borrow;
+  logic [TIME_W-LATE_SPLIT-1:0] o_estimate_high;
+  logic [TIME_W-LATE_SPLIT-1:0] o_estimate_high_next;  // plus one, for a borrow from the low half
 
   // CONFIGURATION
   // The tag rule reads a register copy of the class sizes, so a write reaches it a cycle later.
@@ -310,11 +310,14 @@ module ytd_tile_tracker_admit
   end
 
   // LATE TIME
-  // The deadline less the estimate is split at bit 16, and both high results are registered
-  // beside the low half and its borrow. The borrow picks the high half after the register,
-  // because synthesis joins the halves into one 32-bit carry chain from the sequencer's answer
-  // when the pick comes first.
+  // The deadline less the estimate is split at bit 16. Only the low half is taken from the
+  // sequencer's answer in its cycle and registered with its borrow. The high half, with and
+  // without the borrow, is taken from the registered deadline in the grant cycle, and the borrow
+  // picks one. Synthesis joins the halves into one 32-bit carry chain when both are formed in one
+  // cycle and the pick comes first.
   logic [LATE_SPLIT:0] late_low;  // with the borrow on top
+  logic [TIME_W-LATE_SPLIT-1:0] late_high;
+  logic [TIME_W-LATE_SPLIT-1:0] late_high_borrow;
 
   assign late_low = {1'b0, window_resp_deadline[LATE_SPLIT-1:0]}
       - {1'b0, h_min_estimate[LATE_SPLIT-1:0]};
@@ -332,9 +335,8 @@ module ytd_tile_tracker_admit
       o_deadline <= window_resp_deadline;
       o_late_borrow <= late_low[LATE_SPLIT];
       o_late_low <= late_low[LATE_SPLIT-1:0];
-      o_late_high <= window_resp_deadline[TIME_W-1:LATE_SPLIT]
-          - (TIME_W - LATE_SPLIT)'(h_min_estimate[ESTIMATE_W-1:LATE_SPLIT]);
-      o_late_high_borrow <= window_resp_deadline[TIME_W-1:LATE_SPLIT] - h_estimate_high_next;
+      o_estimate_high <= (TIME_W - LATE_SPLIT)'(h_min_estimate[ESTIMATE_W-1:LATE_SPLIT]);
+      o_estimate_high_next <= h_estimate_high_next;
     end
   end
 
@@ -358,7 +360,9 @@ module ytd_tile_tracker_admit
   assign grant_desc = o_desc;
   assign grant_frame_context = o_context;
   assign grant_deadline = o_deadline;
-  assign grant_late_time = {o_late_borrow ? o_late_high_borrow : o_late_high, o_late_low};
+  assign late_high = o_deadline[TIME_W-1:LATE_SPLIT] - o_estimate_high;
+  assign late_high_borrow = o_deadline[TIME_W-1:LATE_SPLIT] - o_estimate_high_next;
+  assign grant_late_time = {o_late_borrow ? late_high_borrow : late_high, o_late_low};
   assign grant_admit_time = now;
 
   // CLASS TAG COUNTS
