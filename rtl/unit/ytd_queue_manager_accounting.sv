@@ -215,7 +215,6 @@ module ytd_queue_manager_accounting
   logic take_valid[TAKE_AGES];
   class_t take_class[TAKE_AGES];
   sum_t take_cells[TAKE_AGES];
-  sum_t last_cells;  // cells of the admission one cycle ago
 
   // ROOM PER CLASS
   // The request arrives late in its cycle, so the rule is checked as compares of it against
@@ -223,21 +222,13 @@ module ytd_queue_manager_accounting
   // that already hold the previous cycle's admission and release. The shared room is registered
   // one admission behind, and the previous cycle's admission is taken off at the check.
   sum_t [NUM_CLASSES-1:0] shared_behind;  // reserve - used - others_late and the takes before it
-  sum_t [NUM_CLASSES-1:0] last_shared;
+  sum_t [NUM_CLASSES-1:0] last_shared;  // the last admission's share, per class
   sum_t [NUM_CLASSES-1:0] reserve_room;
   sum_t [NUM_CLASSES-1:0] limit_room;
   sum_t [NUM_CLASSES-1:0] shared_room;
 
   always_comb begin
     for (int class_index = 0; class_index < NUM_CLASSES; class_index++) begin
-      last_shared[class_index] = '0;
-      if (take_valid[0]) begin
-        if (take_class[0] == class_t'(class_index)) begin
-          last_shared[class_index] = last_cells;
-        end else begin
-          last_shared[class_index] = take_cells[0];
-        end
-      end
       shared_room[class_index] = shared_behind[class_index] - last_shared[class_index];
     end
   end
@@ -299,14 +290,17 @@ module ytd_queue_manager_accounting
       take_valid  <= '{default: 1'b0};
       take_class  <= '{default: '0};
       take_cells  <= '{default: '0};
-      last_cells  <= '0;
+      last_shared <= '0;
     end else begin
       resp_valid <= req_valid;
       resp_status <= status;
       take_valid[0] <= admit;
       take_class[0] <= req_class;
       take_cells[0] <= take;
-      last_cells <= request;
+      for (int class_index = 0; class_index < NUM_CLASSES; class_index++) begin
+        last_shared[class_index] <= !admit ? '0
+            : (req_class == class_t'(class_index)) ? request : take;
+      end
       for (int age = 1; age < TAKE_AGES; age++) begin
         take_valid[age] <= take_valid[age-1];
         take_class[age] <= take_class[age-1];
