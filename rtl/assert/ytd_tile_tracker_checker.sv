@@ -67,6 +67,9 @@ module ytd_tile_tracker_checker
     input time_t [NUM_ACCS-1:0]                           port_time,
     input time_t [NUM_ACCS-1:0]                           port_flip,
     input logic  [NUM_ACCS-1:0]                           port_ready,
+    input logic                                           state_read,
+    input tag_t                                           state_read_tag,
+    input logic                                           state_read_written,
     input time_t [NUM_ACCS-1:0][ NUM_SLOTS-1:0]           wait_start,
     input gen_t  [NUM_ACCS-1:0][ NUM_SLOTS-1:0]           wait_gen,
     input logic  [NUM_ACCS-1:0][ NUM_SLOTS-1:0]           slot_answered,
@@ -604,6 +607,27 @@ module ytd_tile_tracker_checker
 
   a_abandon_one_port :
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(abandon));
+
+  // TAG STATE WRITTEN FLAGS
+  // The flags are set a cycle after the record write. A read must still see every write before
+  // its cycle, as a flag set at the write would show it.
+  logic [NUM_TAGS-1:0] shadow_written;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      shadow_written <= '0;
+    end else if (state_write) begin
+      shadow_written[state_write_tag] <= 1'b1;
+    end
+  end
+
+  logic shadow_read_flag;
+
+  assign shadow_read_flag = shadow_written[state_read_tag];
+
+  a_read_sees_written :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      state_read |=> state_read_written == $past(shadow_read_flag));
 
   // PORT TIME
   // The flip bits kept beside each port time must be those of an increment of it, and a ready

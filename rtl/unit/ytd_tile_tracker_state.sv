@@ -205,11 +205,23 @@ module ytd_tile_tracker_state
       .read_data (read_record)
   );
 
+  // The written flags are set one cycle after the record write, from registers, because the
+  // write enable comes from the compare of the record read and would drive the enable of every
+  // flag. A read in that cycle takes the flag from the held write.
+  logic written_set;
+  tag_t written_tag;
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       written <= '0;
-    end else if (write) begin
-      written[write_tag] <= 1'b1;
+      written_set <= 1'b0;
+      written_tag <= '0;
+    end else begin
+      written_set <= write;
+      written_tag <= write_tag;
+      if (written_set) begin
+        written[written_tag] <= 1'b1;
+      end
     end
   end
 
@@ -245,7 +257,7 @@ module ytd_tile_tracker_state
       b_slot <= a_slot;
       b_class <= a_class;
       b_reason <= a_reason;
-      b_written <= written[a_tag];
+      b_written <= written[a_tag] || (written_set && (written_tag == a_tag));
       b_follows <= a_tag == b_tag;
     end
   end
