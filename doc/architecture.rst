@@ -324,21 +324,47 @@ tracker applies that rule. One class whose tiles cannot be served therefore
 cannot take every tag and stop the ports of the others.
 
 The request is compared against a room per part. The reserve and limit rooms
-are taken from the used count, which holds every admission and release up to
-the previous cycle. The shared room is registered one admission behind, with
-the other classes' counts two cycles old and the last two admissions added
-back, and sees a whole release one cycle after the used count. Cell frees
-reach the counts a few cycles late. Both delays can only refuse more.
+hold every admission and release up to the previous cycle. The shared room is
+registered one admission behind, with the other classes' counts two cycles
+old and the last two admissions added back, and sees a whole release one
+cycle after the class rooms. Cell frees reach the counts a few cycles late.
+Both delays can only refuse more.
 
 The request is compared with the rooms of all four classes at once, and its
 class then picks the outcome and the count to update, because the class
-arrives from the tracker as late as the cell count. The grown count adds the
-whole release and the request in one carry-save step ahead of a single
-carry chain, and the shared room behind sums its six terms in carry-save
-steps the same way. The class sizes of ``CLASS_CELLS`` are read from a register
-copy, so a write reaches the rooms one cycle later. A ready list count
-changes by flipping the bits of its increment or decrement, picked by the
-append and the dequeue.
+arrives from the tracker as late as the cell count. The rooms are built so
+that no carry chain lies between a late input and the compare:
+
+- A whole release is registered into the decrement, beside the frees and
+  the abort releases, and leaves the used count one cycle later than it
+  arrives. The grown count is the kept count plus the request, so one carry
+  chain follows the request.
+- The reserve and limit rooms are registers. Their next value is the class
+  size less the count after this cycle's decrement, release and admission,
+  summed in carry-save steps, and its last add is split in halves. The lower
+  half is registered with its carry and the upper half for both carries.
+  Both outcomes of the admission are registered, and the registered
+  admission and carry pick the room in the next cycle.
+- The shared room behind sums its six terms in carry-save steps ahead of a
+  single carry chain. The share of the last admission that each class takes
+  off it is a register per class, so no class compare stands in front of
+  that subtract.
+
+The answers are those of a used count that takes the release in its own
+cycle, because the class rooms add the release from the port. The class
+rooms take the class sizes of ``CLASS_CELLS`` from the configuration into
+their registers, so a write reaches them one cycle later. The shared room
+reads a register copy of the sizes. A ready list count changes by flipping the bits of its increment or
+decrement, picked by the append and the dequeue.
+
+Reclaim jobs wait in a FIFO of four. A drop is pushed in the cycle of its
+commit. An abort with written cells takes its place and its count in the
+cycle in which it is taken, so the rooms for drops and aborts are unchanged,
+and the job is written into that place in the next cycle, because the abort
+arbiter is too late for the write of every entry. The walk is held while its
+read pointer names the place of an abort job not yet written. A drop in the
+cycle of that write goes behind the abort job, as it would have if the abort
+had been written in its own cycle.
 
 Scheduler
 ---------
@@ -518,9 +544,11 @@ into each reader's own RAM copy.
 
 The cell request goes to the queue manager from its own copy of the class
 and cell count, apart from the descriptor that the tag rule reads. The late
-time, the deadline less the smallest estimate of the model, is formed from
-the sequencer's answer in 16-bit halves. Both upper results are registered,
-and the borrow of the lower half picks one on the way to the grant. In the
+time, the deadline less the smallest estimate of the model, is formed in
+16-bit halves. Only the lower half is taken from the sequencer's answer in
+its cycle, and it is registered with its borrow. The upper half, with and
+without the borrow, is taken from the registered deadline in the grant
+cycle, and the borrow picks one. In the
 tag rule, the shared tags in use are compared with the shared total in one
 three-input sum, and a take only picks which bits of the class count flip.
 The tag rule reads a register copy of the class sizes of ``CLASS_TAGS``, so
@@ -531,7 +559,10 @@ the tile's result has been received or the tile ends missing.
 
 The timer keeps a wait flag, start time and generation per job slot. Each
 accelerator's port time counts the cycles in which its result port was
-ready, and a ready only picks which bits of the count flip. The
+ready. The bits that a ready flips (the trailing ones of the count and the
+bit above them) are kept in a register of their own, and a ready picks
+between the two next values of the count and of those bits. The late ready
+therefore drives no carry chain. The
 dispatcher's report of a tile's last beat starts a wait, and the writer's
 report of a result header stops it. Both are matched to a slot by tag, and
 the matches are registered before the generations are compared and the
@@ -580,7 +611,11 @@ next. A RAM read in the cycle of a write to the same tag returns the old
 record, so the compare stage takes the record of the previous cycle's write
 when the tags match. The two tags are compared as the request moves from the
 read stage to the compare stage, so no tag compare sits in front of the
-record pick. Requests for one tag in back-to-back cycles therefore
+record pick. A flag per tag tells whether its record was ever written, and a
+tag never written reads as free. The flag is set one cycle after the record
+write, from registers, because the write enable comes from the compare of
+the record and would otherwise drive the enable of all 1,024 flags. A read in
+that cycle takes the flag from the held write. Requests for one tag in back-to-back cycles therefore
 see each other's writes, and no request waits for a pending write.
 
 A flush report is not chosen while the check queue holds a check of the same

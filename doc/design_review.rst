@@ -41,6 +41,11 @@ in the queue manager and the tile tracker, each unit synthesized alone under
 the layout constraints. QM5 to QM7 and T12 are the cases that the added
 register stages open, worked through the RTL one by one.
 
+QM8 to QM10 and T13 to T15 come from a second round of structural changes
+in the same two units. QM8, QM9 and T15 are the cases that the held release,
+the abort job stage and the held written flag open, worked through the RTL.
+QM10 is a fault of a proof checker that the first round left behind.
+
 SC1 and RG1 are hazards found by reasoning while the scheduler's time copy
 and the register block's write stage were added. These changes keep the
 cycles in which a scheduler decision reads its inputs, and the register
@@ -900,3 +905,81 @@ Yvetot-TDF test plan.
      - checker assertions that the registered touch equals the touch of
        its cycle and that no request is raised for a touched slot,
        ``test_timeouts.py``, ``test_faults.py::test_random_timeouts``
+   * - QM8
+     - A whole release reached the used count through a decode and two
+       carry chains in its own cycle (``used``, -88.2 ps in
+       ``make pnr-synth-qm``). Held one cycle, it must still reach an
+       admission in the next cycle, and a room built from the used count
+       alone would refuse that admission.
+     - timing, then wrong answer
+     - The release is registered into the decrement. The reserve and limit
+       rooms are registers whose next value adds the release from the port,
+       so an admission in the next cycle sees it. A first version
+       subtracted the release there and was caught by the bench.
+     - ``make pnr-synth-qm`` (worst path of the unit from -88.2 ps to
+       +41.6 ps with the other changes of this round), ``make synth`` (queue
+       manager from -93.8 ps to -9.6 ps, now the tracker's release into the
+       registered class rooms), ``test_cbqm.py::test_release_then_request`` (strict for one to
+       seven cycles after the release; failed on the first version at one
+       cycle), ``test_cbqm.py::test_reservation_edges``,
+       ``test_cbqm.py::test_back_to_back_reservations``
+   * - QM9
+     - The abort arbiter steered the write of every reclaim job entry
+       (``jobs``, -31.7 ps). With the abort job written one cycle late, the
+       walk could read the entry before it is written, and a drop in that
+       cycle could pass the abort job.
+     - data corruption
+     - The abort job takes its place and its count in its own cycle and is
+       written there in the next one. The walk is held while its read
+       pointer names that place. The drop of the write cycle goes into the
+       next place.
+     - checker assertions that the job count equals the pushes less the
+       walks, that jobs leave in push order, and that the walk is held only
+       in the cycle after an abort,
+       ``test_cbqm.py::test_abort_job_stage`` (a drop in the write cycle and
+       the walk at the abort job's place)
+   * - QM10
+     - The hand-over proof checker required ``queued`` one cycle after the
+       enqueue, but the fetch and append stages show it three cycles after.
+       ``test_cbqm.py::test_line_rate_integrity`` failed on it at 70 ns on
+       the RTL of the first round.
+     - checker fault
+     - The checker waits three cycles after an enqueue before it requires
+       ``queued``. It keeps its wait of two cycles after a drop or an abort
+       before it requires the walk, which also covers the abort job stage of
+       QM9.
+     - ``test_cbqm.py::test_line_rate_integrity``
+   * - T13
+     - The port ready was the carry-in of an add that synthesis built from
+       the flip bits of the port time (``port_time``, -55.0 ps in
+       ``make pnr-synth-tracker``, 33 levels).
+     - timing
+     - The flip bits are a register beside the port time, and the ready
+       picks between the two next values of both.
+     - ``make pnr-synth-tracker`` (worst path of the unit from -55.0 ps to
+       +3.9 ps with the other changes of this round), checker assertions that the flip bits are those of an
+       increment and that a ready advances the port time by one,
+       ``test_timeouts.py``
+   * - T14
+     - In ``make synth`` the upper half of the late time was subtracted from
+       the sequencer's deadline answer in its cycle (``o_late_high``,
+       -68.5 ps).
+     - timing
+     - Only the lower half and its borrow are formed from the answer. The
+       upper half, with and without the borrow, is formed from the
+       registered deadline in the grant cycle.
+     - ``make synth`` (tracker from -68.5 ps to -46.5 ps, now the tag state
+       read into the record written), ``test_top.py::test_deadlines``
+   * - T15
+     - In ``make synth`` the tag state read ran through the compare to the
+       write enable of all 1,024 written flags (``written``, -72.3 ps). Set
+       one cycle later, a flag would be missed by a read of the same tag in
+       the cycle after the write, and a tag just written would read as free
+       with generation zero.
+     - wrong result
+     - The flag is set from the held write, and the read stage ORs in the
+       held write when its tag matches. A read in the write's own cycle
+       already takes the written record through the back-to-back pick.
+     - checker assertion that every read sees the flags of all earlier
+       writes, ``test_top.py::test_random_traffic``,
+       ``test_top.py::test_r2_enqueue_meets_dequeue``
