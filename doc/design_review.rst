@@ -937,7 +937,8 @@ Yvetot-TDF test plan.
        walks, that jobs leave in push order, and that the walk is held only
        in the cycle after an abort,
        ``test_cbqm.py::test_abort_job_stage`` (a drop in the write cycle and
-       the walk at the abort job's place)
+       the walk at the abort job's place; run once against a copy of the RTL
+       without the hold of the walk, where the order assertion stopped it)
    * - QM10
      - The hand-over proof checker required ``queued`` one cycle after the
        enqueue, but the fetch and append stages show it three cycles after.
@@ -981,5 +982,7 @@ Yvetot-TDF test plan.
        held write when its tag matches. A read in the write's own cycle
        already takes the written record through the back-to-back pick.
      - checker assertion that every read sees the flags of all earlier
-       writes, ``test_top.py::test_random_traffic``,
-       ``test_top.py::test_r2_enqueue_meets_dequeue``
+       writes. No test reaches the case, because the first write of a tag
+       is its grant and no request for the tag follows in the next cycle in
+       any bench traffic. A copy of the RTL without the forward passed
+       ``test_top.py::test_random_traffic``.
