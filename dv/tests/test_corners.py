@@ -925,7 +925,16 @@ class ResultEdgeMeetings(DirectedFaultTest):
             agent.error_input.value = 1
             cause["cycle"] = cycle
         if edge == "header":
-            item.on_present = raise_error
+            # The header can wait a cycle or more for its pick, so the error rises in the cycle in which
+            # res_tready is high, read at the falling edge once the pick has settled
+            async def at_header_take():
+                ready = getattr(env.dut, f"res{index}_tready")
+                while True:
+                    await FallingEdge(env.dut.clk)
+                    if ready.value == 1:
+                        raise_error(env.cycle() + 1)
+                        return
+            item.on_present = lambda first: cocotb.start_soon(at_header_take())
         else:
             async def at_tlast(first):
                 while env.cycle() < first + stall - 1:
