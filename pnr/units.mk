@@ -101,7 +101,7 @@ PNR_DIE_regs = 0 0 370 370
 PNR_CORE_regs = 2 2 368 368
 PNR_VERTICAL_PIN_LAYERS_regs = M5 M7
 PNR_PIN_ARGS_regs = -min_distance 1 -min_distance_in_tracks
-PNR_DENSITY_regs = 0.60
+PNR_DENSITY_regs = 0.50
 
 # Reset input of each unit, none for the bank
 PNR_RESET_bank =
