@@ -125,11 +125,17 @@ Units
      - ``make pnr-regs``
 
 Results of ``make pnr`` in ps at 1,667 ps. The bank, the egress engine and
-the scheduler have no change of RTL since their layouts. The other units
-ran on the RTL of commit df91801 ("Cell buffer: bank depth parameter for a
-layout of the buffer alone"), whose RTL differs from this release's only by
-that parameter. A unit whose flow stopped before the sign-off timing has no
-slacks, and ``pnr/report.py`` fails on it.
+the ingress port have no change of RTL since their layouts. The scheduler
+and the register block were split into modules and retimed in this
+release, and their rows are from layouts of this release's RTL. The cell
+buffer, the dispatcher, the queue manager, the tile tracker, the result
+writer and the frame sequencer ran on the RTL of commit df91801 ("Cell
+buffer: bank depth parameter for a layout of the buffer alone"). The queue
+manager, the tile tracker, the result writer and the frame sequencer were
+restructured after that, and their layouts were not run again on this
+release's RTL, because the router fault below does not depend on it. A
+unit whose flow stopped before the sign-off timing has no slacks, and
+``pnr/report.py`` fails on it.
 
 .. list-table::
    :header-rows: 1
@@ -165,15 +171,15 @@ slacks, and ``pnr/report.py`` fails on it.
      - 0
      - 62 s
    * - scheduler
-     - 113,293
+     - 112,268
      - 0
-     - 373.5
-     - 29.6
-     - 858.4
-     - 14.9
-     - 124,313 of 124,313
+     - 218.1
+     - 32.9
+     - 750.6
+     - 15.6
+     - 123,102 of 123,102
      - 0
-     - 509 s
+     - 186 s
    * - ingress
      - 26,707
      - 0
@@ -185,26 +191,30 @@ slacks, and ``pnr/report.py`` fails on it.
      - 0
      - 147 s
    * - regs
-     - 226,250
+     - 228,712
      - 0
-     - 122.0
-     - 38.8
-     - 705.9
-     - 19.3
-     - 241,391 of 241,391
+     - 236.2
+     - 28.9
+     - 738.1
+     - 10.7
+     - 243,756 of 243,756
      - 0
-     - 830 s
+     - 299 s
 
 Cells count logic, buffers and clock tree cells, without taps, fillers and
 decaps. Layout time is the sum of the flow's steps on a shared machine,
-with three cores for the bank and the egress engine, two for the scheduler
-and the ingress port, and one for the others.
+with three cores for the bank, the egress engine and the register block,
+two for the scheduler and the ingress port, and one for the others.
+
+The register block at a placement density of 0.60 ended detailed routing
+with one violation left, and the flow stopped at extraction on two shorts
+(``status.ring_write`` and ``status.window_start``). At 0.50, which its
+pin-bound die leaves room for, it routes clean.
 
 The bank, the egress engine and the scheduler pass. The least setup slack
-of the scheduler is on a path from ``cfg.class_cfg`` into ``pair_less`` at
-both corners. The least hold
-slack is on a path from ``head.head`` straight into ``snap_model`` at WC,
-and from ``leaf_cells`` into ``tree_cells`` at BC.
+of the scheduler is on a path from ``head.head`` into ``u_slack.drop_flag``
+at both corners. The least hold slack is on a path from ``head.head``
+straight into ``u_slack.snap_cells`` at WC.
 
 The scheduler's ports carry the whole configuration and head interfaces,
 36,712 bits of which most are never read (8,103 have a load). Their pins,
@@ -217,9 +227,9 @@ the left and right edges. The clock tree reaches the registers 341 ps to
 The ingress port and the register block pass. The least setup slack of
 the ingress port is on a path from ``cell_wr.cell_take`` into
 ``cells_left`` at both corners, and that of the register block on a path
-from ``events`` into the counters' ``low_sum`` at WC. The least hold slack
-of the register block is on a path from ``pwdata`` into ``wdata_q`` at WC,
-and from ``min_all`` out to ``cfg.min_estimate`` at BC.
+from the registered read address into ``prdata`` at WC. The least hold
+slack of the register block is on a path from ``pwdata`` into ``wdata_q``
+at WC.
 
 The units with the platform's register-file macros, which hold every
 1R1W array of the design over 4,096 bits, do not route clean: the cell buffer, the
