@@ -391,18 +391,18 @@ What the layout leaves out
 - Three of the four ingress ports are not laid out, because every port runs
   the same logic.
 - The cell buffer's banks are laid out at 256 rows, as described above.
-- The frame sequencer, the queue manager, the tile tracker, the result
-  writer, the scheduler and the register block are being restructured, and
-  their layouts here are of the RTL before that. They must be run again on
-  the merged RTL, one make target each.
-- In ``make synth`` of the full design on this release's RTL the frame
-  sequencer misses the clock by 116.8 ps (its record builder's context
-  pick), the queue manager by 40.0 ps, the tile tracker by 33.0 ps and the
-  result writer by 15.6 ps. These paths must be fixed in the RTL. Runs of
-  ``make synth`` that differ only in other units' RTL have moved a unit's
-  worst slack by more than 100 ps (the tile tracker read -52.3, -59.0 and
-  -156.1 ps in three such runs), so a figure per unit from one run is a
-  sample.
+- The queue manager, the tile tracker, the result writer and the frame
+  sequencer were restructured after their layout runs, which stopped at the
+  register-file macros, and they were not laid out again on this release's
+  RTL.
+- In ``make synth`` of the full design on this release's RTL the result
+  writer misses the clock by 72.9 ps (a row engine's emitted-beat address),
+  the queue manager by 11.1 ps (the tracker's admission descriptor into the
+  class rooms) and the tile tracker by 9.8 ps (the tag state port's turn).
+  Runs of ``make synth`` that differ only in other units' RTL have moved a
+  unit's worst slack by about 100 ps (the result writer read -48.5, -88.2,
+  -149.3 and -72.9 ps in four runs of this release with its RTL unchanged),
+  so a figure per unit from one run is a sample.
 - The wiring between units and across the top level is not laid out, so no
   path between units is timed after layout.
 - A unit laid out alone stands in for its neighbours with one of its own
@@ -439,25 +439,22 @@ Netlist checks
        admitted, dispatched, written, and their completion record is read
        and freed by the ring software model
      - ``make netlist-test``
-     - passed (12,485 ns simulated in 855 s, 914 s for the target)
+     - passed (12,485 ns simulated in 283 s, about 6 minutes for the
+       target)
    * - The full synthesized netlist, started from unknown state with unknown
        data inputs, leaves a 16-cycle reset with every control output known
        for 64 cycles
      - ``make netlist-reset-x``
-     - passed (23 s for the target)
+     - passed
 
-Both netlist simulations ran on the netlist of ``make synth`` of the RTL of
-commit df91801, whose RTL differs from this release's only by the cell
-buffer's bank depth parameter at its default. That synthesis misses the
-clock by 116.8 ps (771,769 cells) and took 11 minutes with
-``SYNTH_THREADS=2`` on a loaded machine. It exits with an error because of
-the miss, but writes the netlist first, so the simulations can run on it.
-The one-frame test also passed on the RTL in the simulator (``make sim-top
-SIM_TESTS=test_one_frame_end_to_end``, 12,485 ns). It replaces
-``test_registers_after_reset``, which moves no tile, as the test of
-``make netlist-test``. The earlier runs of that register test on the
-netlists of three earlier versions of this release's RTL took 10 to 24
-minutes. ``make netlist-reset-x`` took 9 s to 25 s on them.
+Both netlist simulations ran on the netlist of ``make synth`` of this
+release's RTL, which misses the clock by 72.9 ps (770,739 cells). The
+synthesis exits with an error because of the miss, but writes the netlist
+first, so the simulations can run on it. The one-frame test also passes on
+the RTL in ``make test``. It replaces ``test_registers_after_reset``, which
+moves no tile, as the test of ``make netlist-test``. On the netlist of
+commit df91801 the same test took 855 s on a loaded machine, and the
+register test took 10 to 24 minutes on three earlier netlists.
 
 Both netlist simulations need the netlist of ``make synth`` and refuse one
 that is older than any RTL file. They run without
