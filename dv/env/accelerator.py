@@ -434,6 +434,19 @@ class AcceleratorAgent(uvm_component):
             await RisingEdge(self.dut.clk)
         await ClockCycles(self.dut.clk, 2)
 
+    async def error_cut(self, item, hold=10):
+        """Raises the error input under a result in progress, lets the rest of the packet go once the flush
+        has started, and lowers the error a number of cycles after the reset was seen."""
+        env = self.env
+        self.error_input.value = 1
+        await env.wait_for(lambda: self.flushing and self.flush_cause is not None, step=1)
+        await ClockCycles(self.dut.clk, FLUSH_START_CYCLES + 4)
+        self.driver.stall_left = 0
+        await item.done.wait()
+        await env.wait_for(lambda: self.reset_seen, step=1)
+        await ClockCycles(self.dut.clk, hold)
+        self.error_input.value = 0
+
     async def fail(self, kind, hold=(8, 40)):
         """An error or a reset of the accelerator's own, with the port quiet around the cause."""
         clock = self.dut.clk

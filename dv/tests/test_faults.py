@@ -693,14 +693,7 @@ class ReviewR6FlushMidResult(DirectedFaultTest):
             cause_cycle = env.cycle()
             env.log.info("acc %d: %s at cycle %d", index, cause, cause_cycle)
             if cause == "error":
-                agent.error_input.value = 1
-                await env.wait_for(lambda: agent.flushing and agent.flush_cause is not None, step=1)
-                await ClockCycles(env.dut.clk, FLUSH_START_CYCLES + 4)
-                agent.driver.stall_left = 0
-                await item.done.wait()
-                await env.wait_for(lambda: agent.reset_seen, step=1)
-                await ClockCycles(env.dut.clk, 10)
-                agent.error_input.value = 0
+                await agent.error_cut(item)
             else:
                 await agent.pulse_reset(12)
                 if not item.done.is_set():

@@ -7,7 +7,7 @@ import cocotb
 from cocotb.triggers import ClockCycles, RisingEdge
 from pyuvm import uvm_root
 
-from env.accelerator import FLUSH_START_CYCLES, TIMEOUT_ACT_CYCLES, TIMEOUT_ACT_REAL_CYCLES, Packet, packet_beats
+from env.accelerator import TIMEOUT_ACT_CYCLES, TIMEOUT_ACT_REAL_CYCLES, Packet, packet_beats
 from env.environment import Settings
 from model.spec import ACC_STATUS, NUM_ACCS, REG_TIMEOUT, payload_beats, reg_acc, unpack_acc_header
 from model.ytd_model import result_packet
@@ -415,14 +415,7 @@ class CheckAheadOfFlushReport(TimeoutsUnderLoad):
         agent.driver.send(item)
         await env.wait_for(lambda: item.position >= 1, step=1)
         header_taken = env.cycle()
-        agent.error_input.value = 1
-        await env.wait_for(lambda: agent.flushing and agent.flush_cause is not None, step=1)
-        await ClockCycles(env.dut.clk, FLUSH_START_CYCLES + 4)
-        agent.driver.stall_left = 0
-        await item.done.wait()
-        await env.wait_for(lambda: agent.reset_seen, step=1)
-        await ClockCycles(env.dut.clk, 10)
-        agent.error_input.value = 0
+        await agent.error_cut(item)
         agent.sending = None
         await env.wait_for(lambda: not agent.flushing, step=4)
         await ClockCycles(env.dut.clk, 2 * TIMEOUT_ACT_CYCLES)
