@@ -668,7 +668,8 @@ of the two to be served wins.
 The tag state port serves one request per cycle. Its requester queues and
 round robin form a module of their own, beside the read and compare stages. Commits always go first.
 Every other request is chosen one cycle ahead into a registered turn, so
-that no ready to another unit depends on the round robin. Timeouts come
+that no ready to another unit depends on the round robin. A turn goes only to
+a requester whose request is raised in the cycle of the choice. Timeouts come
 first, round robin over the accelerators, then flush reports, then the
 grants and the other requests, which take turns. A requester is not chosen
 for the cycle after it was served. The round robin is two priority picks,

@@ -1,7 +1,10 @@
 // Assertions on the tile tracker's handshakes, tag ownership and queues.
 module ytd_tile_tracker_checker
   import ytd_pkg::*;
-(
+#(
+    // Requester slots of the tag state port, sized as in its round robin
+    parameter int unsigned STATE_TURN_W = $clog2(3 + NUM_PORTS + 3 * NUM_ACCS)
+) (
     input logic clk,
     input logic rst_n,
 
@@ -95,6 +98,9 @@ module ytd_tile_tracker_checker
     input tag_state_e state_write_state,
     input gen_t       state_write_gen,
     input logic       count_cas_lost,
+    input logic                         state_turn_valid,
+    input logic [   STATE_TURN_W-1:0]   state_turn,
+    input logic [2**STATE_TURN_W-1:0]   state_request,
 
     // INTERNAL QUEUES
     input logic       return_push,
@@ -324,6 +330,19 @@ module ytd_tile_tracker_checker
   assert property (@(posedge clk) disable iff (!rst_n)
       urgent_wait[NUM_ACCS] <= WAIT_W'(REPORT_WAIT_MAX))
   else $error("flush report waited %0d cycles", urgent_wait[NUM_ACCS]);
+
+  // TURNS OF THE TAG STATE PORT
+  // A turn is chosen in the cycle before it, so its requester must have been requesting then.
+  logic [2**STATE_TURN_W-1:0] state_request_before;
+
+  always_ff @(posedge clk) begin
+    state_request_before <= state_request;
+  end
+
+  a_turn_to_requester :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      state_turn_valid |-> state_request_before[state_turn])
+  else $error("tag state turn given to requester %0d, which was not requesting", state_turn);
 
   // TIME TO ACT ON A TIMEOUT
   // Counted from the first cycle in which port_time shows the wait at TIMEOUT, which is two
