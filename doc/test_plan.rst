@@ -1484,6 +1484,12 @@ Survivors of a row's own test were given directed tests in their own benches:
      - every tag held at once, twice, with the results kept back, then new
        tiles once they end
 
+Row 41 is answered by an assertion of the tracker's checker instead of a new
+test. A turn of the tag state port must go to a requester that was requesting
+in the cycle the turn was chosen (``a_turn_to_requester``). The mutant gives
+turns to the flush requester with no flush report raised, and its own test
+``test_random_traffic`` fails on the assertion.
+
 Continuous integration
 ----------------------
 
