@@ -545,9 +545,9 @@ commit bus shows only its outcome.
 
 A drop takes no turn and reads the heads in two fixed cycles. A drop on the
 commit bus in cycle ``c`` is chosen from the heads of cycle ``c - 3`` and
-checked against those of cycle ``c - 2``, and the same head must be to be
-dropped in both. A head that is to be dropped in one cycle only, such as a
-late head while ``LATE_DROP`` is set for a single cycle, is not dropped.
+checked against those of cycle ``c - 2``, and the head must qualify for the
+drop in both. A head that qualifies in one cycle only, such as a late head
+while ``LATE_DROP`` is set for a single cycle, is not dropped.
 
 Late tiles
 ~~~~~~~~~~
