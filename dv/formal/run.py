@@ -70,7 +70,7 @@ CONTROLS = {
         "p_cell_take_free p_cell_head_free",
     ),
     "progress": (
-        "rtl/unit/ytd_scheduler.sv",
+        "rtl/unit/ytd_scheduler_slack.sv",
         [("              && (CELL_COUNT_W'(snap_cells[stream]) <= mark_cells)",
           "              && (CELL_COUNT_W'(snap_cells[stream]) < mark_cells)")],
         "p_dispatch_within_bound",
