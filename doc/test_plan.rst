@@ -1540,38 +1540,37 @@ equivalence checker has 1,500 s per proof in this target, because the
 proof of row 20 ran out of its default 900 s at eight jobs on a shared
 machine.
 
-Measured on a shared 8-core machine at the default job counts, with a load
-average between 18 and 42, our runs included. ``make formal`` and the three
-proofs named below ran beside ``make test``.
+Measured on this machine (8 cores, no other work running) at the default
+job counts, on a clean checkout with an empty HOME. ``.ci/run`` ran lint,
+elab, test and coverage, and stopped at ``make formal`` on a control line
+that had moved into the scheduler's slack module. After that fix the same
+checkout ran ``make formal`` and ``make mutants``.
 
 .. list-table::
    :header-rows: 1
 
    * - Target
      - Wall time
-     - CPU time (user and system)
-     - Peak memory of the run
-   * - ``make mutants`` (8 jobs, failed on row 20, Known issues)
-     - 18 min 5 s
-     - 45 min 50 s
-     - 8.6 GB
-   * - ``make test`` (134 tests passed)
-     - 41 min 31 s
-     - 46 min 3 s
-     - 3.7 GB
-   * - ``make formal`` (8 jobs)
-     - 1 min 19 s, 37 properties held
-     - 2 min 21 s
-     - not sampled, largest process 0.6 GB
+   * - ``make venv`` and the package installs of ``.ci/run``
+     - about 14 s
+   * - ``make lint``
+     - 21 s
+   * - ``make elab``
+     - under 1 s
+   * - ``make test`` (156 tests passed)
+     - 342 s
+   * - ``make coverage``
+     - 3 s
+   * - ``make formal`` (48 properties held, 11 of 11 controls killed)
+     - 66 s
+   * - ``make mutants`` (30 rows and 2 controls, passed)
+     - 355 s
+   * - all of the above, without the stopped ``make formal``
+     - 801 s (13 min 21 s)
 
-Both long runs got little more than one to two and a half cores on
-average, so their wall times say little about a machine of our own. There
-the CPU time divided by the cores bounds the wall time from below: about
-12 minutes for the three targets on 8 cores and 47 minutes on 2 cores. The
-longest proofs took 305 s (row 20), 204 s (control 12) and 127 s (row 23) of
-CPU time each when run alone, and they start first. The whole of
-``.ci/run`` was not run at these job counts. The peak memory is the sum of
-the resident sizes of every process of the run, sampled every 3 s.
+On a 2-core machine the job counts fall to two, and the CPU time of the
+earlier runs here (about 47 minutes for test, formal and mutants) bounds the
+wall time from below. That was not measured on such a machine.
 
 Known issues
 ------------
@@ -1588,13 +1587,6 @@ Known issues
   commit finds its tag changed, so no stimulus for it was found.
 - The simulator runs only the reset tests of four benches in ``make test``
   (Simulators above), so the other tests have no second simulator in CI.
-- The CI time on an 8-core machine of its own is estimated from CPU time
-  (Continuous integration above). The runs here were on a machine shared
-  with other work, where the wall time says little.
-- In the ``make mutants`` run at eight jobs the proof of row 20 ran out of
-  the equivalence checker's 900 s budget, and the target failed on it. That
-  proof passed alone in 6 min 54 s (305 s of CPU time), and the target now
-  gives the checker 1,500 s. The whole target was not run again with it.
 - Mutant rows 31 and 36 are waived, not proved. The induction of row 36 was
   started and stopped unfinished, because ``write_q`` gates every register
   write and the whole register file lies in its fan-out.
