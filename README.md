@@ -138,7 +138,7 @@ are in `dv/requirements.txt` and are installed into `build/venv` by
 | Completion records with a tile outcome in every cycle | records are not held back | 11 to 23 cycles from due to the writer | `make test` (`test_records_under_outcome_stream`) |
 | Synthesis, ASAP7 slow corner, 1,667 ps | no negative slack | -72.9 ps worst slack, total negative slack -463.0 ps, 770,739 cells, 170,896 registers and 482 macros (known issue, per unit below) | `make synth` |
 | Layout of each unit, WC and BC | every net routed, no router DRC violation, no negative setup or hold slack | 5 of 11 units pass: bank, egress engine, ingress port, scheduler and register block. The cell buffer, dispatcher, queue manager, tile tracker, result writer and frame sequencer stop in the router at the register-file macros (known issue, per unit below) | `make pnr` |
-| Routed netlists against their RTL | equivalent | equivalent for every unit with a routed netlist (9 of 11, four of them with router violations left). The queue manager and frame sequencer have none | `make pnr-equiv` |
+| Routed netlists against their RTL | equivalent | equivalent for every unit with a routed netlist (9 of 11). Four of them, the cell buffer, dispatcher, tile tracker and result writer, are layouts with router violations left, of an earlier RTL. The queue manager and frame sequencer have none | `make pnr-equiv` |
 | Synthesized netlist, top-level test | a tile moved end to end passes | `test_one_frame_end_to_end` passes (12,485 ns in 283 s) | `make netlist-test` |
 | Synthesized netlist started from X | every control output known after reset | known in all 64 cycles after a 16-cycle reset | `make netlist-reset-x` |
 | Formal proofs, reduced sizes | every property proved or held to its stated depth, every planted control caught | 48 properties in 66 s, 11 of 11 planted controls caught. Free lists, tag state and credit counters proved. Held for their depth: tag pool 14 cycles, ready lists 15, hand-over 9, the writer's outcome order 12, one cell through free list, tile chain and walk 28, scheduler progress 18, records after their outcomes 18 and record order 24 (known issues on their reach) | `make formal` |
@@ -225,8 +225,8 @@ and lay out every unit.
   (-8.0 ps).
 - Unit runs under the layout constraints miss the 167 ps aim in most units
   (table above). The dispatcher with its engines (-94.7 ps) and the frame
-  sequencer (-40.4 ps) fail there outright, on paths from input ports that
-  the full run does not see.
+  sequencer (-40.4 ps) fail there outright, though both pass in the full
+  run, where their ports are not given the layout's port delays.
 - Six units do not route clean in `make pnr`: the cell buffer, the
   dispatcher, the queue manager, the tile tracker, the result writer and the
   frame sequencer. Each holds the platform's register-file macros (every
