@@ -226,7 +226,7 @@ and lay out every unit.
 - Unit runs under the layout constraints miss the 167 ps aim in most units
   (table above). The dispatcher with its engines (-94.7 ps) and the frame
   sequencer (-40.4 ps) fail there outright, though both pass in the full
-  run. Their failing paths in the unit runs were not looked at.
+  run. The sequencer's unit-run path runs from the window check's frame input under the layout's input delay. The dispatcher's was not looked at.
 - Six units do not route clean in `make pnr`: the cell buffer, the
   dispatcher, the queue manager, the tile tracker, the result writer and the
   frame sequencer. Each holds the platform's register-file macros (every
