@@ -34,6 +34,13 @@ set_design_rules -same_polarity
 set_layout_estimate -figures {hand_over 0 pin_trees 4}
 read_sdc [setting UNIT_SDC]
 
+# The layout SDC leaves rst_n untimed until placement has buffered it.
+# Synthesis builds its own buffer trees, so it times rst_n from the start.
+set reset_ports [get_ports -quiet rst_n]
+if {[llength $reset_ports] > 0} {
+  unset_path_exceptions -from $reset_ports
+}
+
 # The stages are the equivalence checker's hints for the routed netlist.
 synthesize -stages $out/stages
 
@@ -41,3 +48,7 @@ synthesize -stages $out/stages
 write_netlist $out/$top.v
 report_results > $out/results.rpt
 report_design_area > $out/area.rpt
+report_checks -path_count 1 > $out/worst_path.rpt
+if {[llength $reset_ports] > 0} {
+  report_checks -path_count 1 -from $reset_ports > $out/reset_path.rpt
+}
