@@ -17,6 +17,9 @@ Clock and reset
 Every port is synchronous to ``clk``. ``rst_n`` is a synchronous active-low
 reset. While ``rst_n`` is low every valid and ready output of the block is
 low, ``acc_reset_req`` is high, ``irq`` is low and ``pready`` is low.
+``rst_n`` may be low for a single cycle. An APB access in progress when
+``rst_n`` rises is carried out as one whose setup phase is the first cycle
+after reset.
 
 A time base ``now`` counts clock cycles from zero after reset and wraps at
 2\ :sup:`32`. Every comparison of two times is made on their signed 32-bit
@@ -270,7 +273,7 @@ handshake, except while ``acc_reset`` is high.
      - Meaning
    * - 87:0
      - 
-     - as the ingress header
+     - as the ingress header, with bit 39 zero
    * - 97:88
      - tag
      - tag of the tile
@@ -298,7 +301,10 @@ decision. A tile is only dispatched to an accelerator that holds both. A
 credit return adds ``credit_jobs`` and ``credit_cells``. A counter never
 exceeds the accelerator's advertised value (``ACC_JOBS``, ``ACC_CELLS``): a
 return that would take it above is clamped there and counted once in
-``CREDIT_ERROR``.
+``CREDIT_ERROR``. The counters and their clamp keep the ``ACC_JOBS`` and
+``ACC_CELLS`` loaded at the end of the last flush until the next flush.
+Eligibility uses ``ACC_CELLS`` as written, so after a live raise a head above
+the loaded value waits for the next flush.
 
 A tile is only considered for an accelerator whose ``ACC_AFFINITY`` has the
 tile's model bit set and whose advertised cell credits cover the tile.
@@ -341,6 +347,8 @@ discarded to ``tlast`` and counted:
      - the tile ends missing, its bytes are written
      - ``RESULT_ERROR``
 
+A result that fits more than one case is counted in the first one listed.
+
 Flush and accelerator reset
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -360,7 +368,9 @@ zero credits.
 
 While ``acc_reset`` is high the fabric drops ``acc_tvalid`` and discards the
 rest of the tile in progress. That tile, the tiles queued for the accelerator
-and every tile the accelerator holds are missing, and their tags end.
+and every tile the accelerator holds are missing, and their tags end, except
+a tile whose result's ``tlast`` was taken before the flush start, which ends
+by its own B responses.
 
 A result packet in progress when ``acc_reset`` rises ends there without
 ``tlast``, and the port takes its next beat after the reset as a header. The
@@ -656,7 +666,8 @@ instead.
 
 A result in progress that times out is handled like a flush of that tile
 alone. The rest of its beats are discarded up to ``tlast`` and counted in
-no discard counter, no further burst of it is issued, and its tag ends
+no discard counter, unless a flush starts before its ``tlast``, which counts
+it once in ``FLUSH_RESULT``. No further burst of it is issued, and its tag ends
 missing once the B of its last issued burst has returned. Bytes already
 written stay.
 
@@ -1139,9 +1150,10 @@ Level ``l`` of stream ``s`` at 0x2000 + 256 * s + 64 * l:
 The stream's registers other than ``STREAM_CTRL``, ``RING_READ`` and the
 read-only ones, and its level registers, take writes only while the stream
 is disabled. A write while it is enabled is ignored and gets ``PSLVERR``.
-While the stream is enabled, writes to ``LAST_LEVEL`` and
-``BYTES_PER_PIXEL`` are ignored. Setting ``ENABLE`` is refused with
-``PSLVERR`` when the levels up to ``LAST_LEVEL`` hold more than 1,024 tiles.
+While the stream is enabled, also in a write that clears ``ENABLE``, writes to
+``LAST_LEVEL`` and ``BYTES_PER_PIXEL`` are ignored. Setting ``ENABLE`` is
+refused with ``PSLVERR``, and the whole write is ignored, when the levels up
+to ``LAST_LEVEL`` hold more than 1,024 tiles.
 Software programs ``TILES_X`` as ``ceil(FRAME_WIDTH / TILE_WIDTH)`` and
 ``TILES_Y`` likewise. Software enables a stream again only once
 ``STREAM_STATUS`` shows no context held.
@@ -1212,9 +1224,9 @@ Registers
      - From two cycles after the access the new value applies to every
        running wait, counted from the start of that wait.
    * - a write that sets ``CTRL.DRAIN`` and a burst that is ready to issue
-     - ``DRAIN`` takes effect in the cycle after the access completes. An AW
-       that is already presented stays presented until it is accepted, and
-       its W beats follow. A ``STATUS`` read that starts after the write
+     - From the second cycle after the access completes no new AW is
+       presented. An AW that is already presented stays presented until it
+       is accepted, and its W beats follow. A ``STATUS`` read that starts after the write
        shows ``AXI_IDLE`` only when no AW is presented, no burst is
        outstanding and no W beat is owed.
 
@@ -1245,7 +1257,8 @@ Admission and ready lists
        check refuses its tile reach the shared part one cycle after the
        class count, so an admission in the next cycle can still be refused
        for shared room. The testbench accepts either outcome while the margin
-       lies within the cells of tiles being sent and the tags of tiles that
+       lies within the cells of tiles being sent, the cells of malformed
+       tiles and dropped heads not yet freed, and the tags of tiles that
        ended in the last 16 cycles.
    * - tiles of one stream ending on two ports
      - Tiles that come in on one port reach the ready list in the order in
