@@ -813,7 +813,8 @@ The ring has ``2^RING_SIZE`` slots at ``RING_BASE``. ``RING_WRITE`` and
 ``i mod 2^RING_SIZE``. The ring is full when ``RING_WRITE - RING_READ``
 equals the size. When a record's B returns, ``RING_WRITE`` advances and the
 stream's ``IRQ_STATUS`` bit is set. The frame's context and surface buffer
-return to the fabric when ``RING_READ`` passes the record's index. Software
+return to the fabric when ``RING_READ`` passes the record's index and every
+tile admitted to the frame has been dispatched or dropped. Software
 keeps ``RING_WRITE - RING_READ`` between 0 and the size.
 
 Registers
@@ -1365,8 +1366,9 @@ Results and frames
    * - a write of ``RING_READ`` past a record and a tile that needs the
        record's context
      - Contexts return in frame order. Each returns within 160 cycles after
-       ``RING_READ`` has passed its record and the older contexts of the
-       stream have returned. A tile checked before its context returns is
+       ``RING_READ`` has passed its record, every tile admitted to its frame
+       has been dispatched or dropped, and the older contexts of the stream
+       have returned. A tile checked before its context returns is
        dropped as ``DROP_FRAME_AHEAD``.
    * - tiles of one frame ending in the same cycle
      - Each of them sets its bit in the frame's bitmap and is counted in
