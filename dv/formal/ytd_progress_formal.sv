@@ -27,6 +27,7 @@ module ytd_progress_formal
     input logic [NUM_ACCS-1:0][      CELLS_W:0] cell_credits,
     input logic [NUM_ACCS-1:0]                  queue_room,
     input logic [NUM_ACCS-1:0]                  flushing,
+    input logic [NUM_ACCS-1:0]                  flush_next,
     input logic [NUM_ACCS-1:0]                  slot_free
 );
 
@@ -138,6 +139,7 @@ module ytd_progress_formal
   end
   assign acc_status.queue_room = queue_room;
   assign acc_status.flushing   = flushing;
+  assign acc_status.flush_next = flush_next;
   assign acc_status.slot_free  = slot_free;
   assign status.frame_closed   = '0;
 

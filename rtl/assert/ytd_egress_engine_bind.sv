@@ -24,6 +24,7 @@ bind ytd_egress_engine ytd_egress_engine_checker #(
     .tkeep          (tkeep),
     .tlast          (tlast),
     .acc_reset      (acc_reset),
+    .flushing       (flushing),
     .sent_valid     (sent_valid),
     .sent_ready     (sent_ready),
     .sent_tag       (sent_tag),

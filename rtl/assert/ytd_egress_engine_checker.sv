@@ -31,6 +31,7 @@ module ytd_egress_engine_checker
     input logic [STREAM_KEEP_W-1:0] tkeep,
     input logic                     tlast,
     input logic                     acc_reset,
+    input logic                     flushing,
 
     input logic sent_valid,
     input logic sent_ready,
@@ -54,6 +55,30 @@ module ytd_egress_engine_checker
 
   a_quiet_in_reset :
   assert property (@(posedge clk) disable iff (!rst_n) acc_reset |-> !tvalid);
+
+  // HEADER BEATS IN A FLUSH
+  // A header beat that was presented before the flush started stays presented until it is taken,
+  // and no other header beat may appear during the flush.
+  logic packet_start;  // the next beat presented is a header beat
+  logic header_waiting;  // a header beat was presented and not taken
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      packet_start   <= 1'b1;
+      header_waiting <= 1'b0;
+    end else begin
+      if (acc_reset) begin
+        packet_start <= 1'b1;
+      end else if (tvalid && tready) begin
+        packet_start <= tlast;
+      end
+      header_waiting <= tvalid && !tready && packet_start;
+    end
+  end
+
+  a_no_header_in_flush :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      tvalid && packet_start && flushing |-> header_waiting);
 
   a_keep_contiguous :
   assert property (@(posedge clk) disable iff (!rst_n)

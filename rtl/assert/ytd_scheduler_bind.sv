@@ -10,6 +10,7 @@ bind ytd_scheduler ytd_scheduler_checker #(
     .cell_credits    (acc_status.cell_credits),
     .queue_room      (acc_status.queue_room),
     .flushing        (acc_status.flushing),
+    .flush_next      (acc_status.flush_next),
     .slot_free       (acc_status.slot_free),
     .acc_enable      (acc_enable),
     .frame_closed    (status.frame_closed),

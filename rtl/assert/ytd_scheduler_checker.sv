@@ -14,6 +14,7 @@ module ytd_scheduler_checker
     input logic  [    NUM_ACCS-1:0][CELL_COUNT_W-1:0] cell_credits,
     input logic  [    NUM_ACCS-1:0]                   queue_room,
     input logic  [    NUM_ACCS-1:0]                   flushing,
+    input logic  [    NUM_ACCS-1:0]                   flush_next,
     input logic  [    NUM_ACCS-1:0]                   slot_free,
     input logic  [    NUM_ACCS-1:0]                   acc_enable,
     input logic  [NUM_CONTEXTS-1:0]                   frame_closed,
@@ -71,7 +72,7 @@ module ytd_scheduler_checker
     head_before <= head;
     job_credits_before <= job_credits;
     cell_credits_before <= cell_credits;
-    usable_before <= acc_enable & ~flushing & slot_free & queue_room;
+    usable_before <= acc_enable & ~flushing & ~flush_next & slot_free & queue_room;
     commit_before <= rst_n && commit_valid;
     stream_before <= commit_stream;
   end

@@ -12,6 +12,7 @@ bind ytd_scheduler ytd_scheduler_progress_proof_checker u_progress_proof_checker
     .cell_credits (acc_status.cell_credits),
     .queue_room   (acc_status.queue_room),
     .flushing     (acc_status.flushing),
+    .flush_next   (acc_status.flush_next),
     .slot_free    (acc_status.slot_free),
     .commit_valid (commit.valid),
     .commit_drop  (commit.drop),

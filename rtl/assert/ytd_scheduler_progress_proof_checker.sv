@@ -20,6 +20,7 @@ module ytd_scheduler_progress_proof_checker
     input logic [NUM_ACCS-1:0][CELL_COUNT_W-1:0] cell_credits,
     input logic [NUM_ACCS-1:0]                   queue_room,
     input logic [NUM_ACCS-1:0]                   flushing,
+    input logic [NUM_ACCS-1:0]                   flush_next,
     input logic [NUM_ACCS-1:0]                   slot_free,
 
     input logic        commit_valid,
@@ -144,8 +145,8 @@ module ytd_scheduler_progress_proof_checker
     logic [NUM_STREAMS-1:0] eligible;
     logic [NUM_STREAMS-1:0] fits;
 
-    assign ready = acc_cfg[acc].enable && !flushing[acc] && job_credits[acc] != '0
-        && slot_free[acc] && queue_room[acc];
+    assign ready = acc_cfg[acc].enable && !flushing[acc] && !flush_next[acc]
+        && job_credits[acc] != '0 && slot_free[acc] && queue_room[acc];
 
     for (genvar stream = 0; stream < NUM_STREAMS; stream++) begin : g_stream
       assign eligible[stream] = open[stream] && acc_cfg[acc].affinity[head[stream].model]

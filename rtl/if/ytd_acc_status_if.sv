@@ -10,6 +10,7 @@ interface ytd_acc_status_if;
 
   // FROM THE TRACKER
   logic [NUM_ACCS-1:0] flushing;
+  logic [NUM_ACCS-1:0] flush_next;  // a flush starts in the next cycle
   logic [NUM_ACCS-1:0] slot_free;
 
   modport dispatcher(
@@ -17,11 +18,13 @@ interface ytd_acc_status_if;
       output cell_credits,
       output cell_credits_shown,
       output queue_room,
-      input flushing
+      input flushing,
+      input flush_next
   );
 
   modport tracker(
       output flushing,
+      output flush_next,
       output slot_free,
       input job_credits,
       input cell_credits
@@ -32,6 +35,7 @@ interface ytd_acc_status_if;
       input cell_credits,
       input queue_room,
       input flushing,
+      input flush_next,
       input slot_free
   );
 
@@ -41,6 +45,7 @@ interface ytd_acc_status_if;
       input cell_credits_shown,
       input queue_room,
       input flushing,
+      input flush_next,
       input slot_free
   );
 endinterface

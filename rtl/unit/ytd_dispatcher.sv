@@ -154,6 +154,8 @@ module ytd_dispatcher
         .tkeep          (acc_tkeep[acc]),
         .tlast          (acc_tlast[acc]),
         .acc_reset      (acc_reset[acc]),
+        .flushing       (acc_status.flushing[acc]),
+        .flush_next     (acc_status.flush_next[acc]),
         .sent_valid     (sent.sent_valid[acc]),
         .sent_ready     (sent.sent_ready[acc]),
         .sent_tag       (sent.sent_tag[acc]),

@@ -36,6 +36,8 @@ module ytd_egress_engine
     output logic [STREAM_KEEP_W-1:0] tkeep,
     output logic                     tlast,
     input  logic                     acc_reset,
+    input  logic                     flushing,
+    input  logic                     flush_next,
 
     // SENT AND DISCARDED TILES
     output logic sent_valid,
@@ -56,6 +58,7 @@ module ytd_egress_engine
   cell_t job_head_cell[JOBS];
   tile_cells_t job_cells[JOBS];
   class_t job_class[JOBS];
+  logic [JOBS-1:0] job_opened;  // header beat in the output register
   logic [JOBS-1:0] job_started;  // start taken by the cell buffer
   logic [JOBS-1:0] job_read;  // last word arrived
   logic [JOBS-1:0] job_loaded;  // last beat in the output register
@@ -65,6 +68,8 @@ module ytd_egress_engine
   logic push_slot;
   logic job_free;
   logic reset_last;
+  logic flush_view;
+  logic [JOBS-1:0] discard_now;
 
   // ROLE SELECTS
   logic start_found;
@@ -152,10 +157,20 @@ module ytd_egress_engine
     end
   end
 
+  // DISCARDS
+  // A reset of the accelerator discards every tile not yet taken whole. From the cycle before a
+  // flush starts no header beat is loaded, so a job whose header beat is not in the output register
+  // by then is never presented and is discarded, while the tile in progress goes on.
+  assign flush_view = flushing || flush_next;
+  assign discard_now = ({JOBS{acc_reset}} & job_valid & ~job_finished)
+      | ({JOBS{flush_view}} & job_valid & ~job_opened);
+
   // JOB STATE
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       job_valid <= '0;
+      job_opened <= '0;
       job_started <= '0;
       job_read <= '0;
       job_loaded <= '0;
@@ -171,6 +186,9 @@ module ytd_egress_engine
         oldest <= !oldest;
       end
 
+      if (load_beat && load_header) begin
+        job_opened[load_slot] <= 1'b1;
+      end
       if (start_valid && start_ready) begin
         job_started[start_slot] <= 1'b1;
       end
@@ -187,20 +205,18 @@ module ytd_egress_engine
         job_finished[discard_slot] <= 1'b1;
       end
 
-      // A reset of the accelerator discards every tile not yet accepted whole
-      if (acc_reset) begin
-        job_discard <= job_discard | (job_valid & ~job_finished);
-      end
+      job_discard <= job_discard | discard_now;
 
       if (push_valid) begin
         job_valid[push_slot] <= 1'b1;
+        job_opened[push_slot] <= 1'b0;
         job_started[push_slot] <= 1'b0;
         job_read[push_slot] <= 1'b0;
         job_loaded[push_slot] <= 1'b0;
         job_finished[push_slot] <= 1'b0;
         // A push lands one cycle after its commit, so a reset in the commit
         // cycle also discards it.
-        job_discard[push_slot] <= acc_reset || reset_last;
+        job_discard[push_slot] <= acc_reset || reset_last || flush_view;
       end
     end
   end
@@ -268,7 +284,8 @@ module ytd_egress_engine
   assign handshake = tvalid && tready;
   assign load_open = (!out_valid || handshake) && !acc_reset && load_found;
   assign load_last = !load_header && (load_left <= LEN_W'(BEAT_BYTES));
-  assign load_beat = load_open && (load_header || (fifo_count != '0 && !(load_last && sent_valid)));
+  assign load_beat = load_open && (load_header ? !flush_view
+      : (fifo_count != '0 && !(load_last && sent_valid)));
   assign fifo_pop = load_beat && !load_header;
 
   always_comb begin

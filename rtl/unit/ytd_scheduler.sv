@@ -80,11 +80,13 @@ module ytd_scheduler
 
   logic [NUM_ACCS-1:0] turn_open;  // turn conditions other than a decision in the pipeline
 
+  // The check stage reads these one cycle before its commit is on the bus, so a flush that
+  // starts in the next cycle closes the turn as well.
   for (genvar acc = 0; acc < NUM_ACCS; acc++) begin : g_ready
     assign acc_enable[acc] = cfg.acc_cfg[acc].enable;
     assign turn_open[acc] = acc_enable[acc] && !acc_status.flushing[acc]
-        && (acc_status.job_credits[acc] != '0) && acc_status.slot_free[acc]
-        && acc_status.queue_room[acc];
+        && !acc_status.flush_next[acc] && (acc_status.job_credits[acc] != '0)
+        && acc_status.slot_free[acc] && acc_status.queue_room[acc];
     assign ready[acc] = turn_open[acc] && !busy[acc];
   end
 

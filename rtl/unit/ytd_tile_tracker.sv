@@ -128,7 +128,6 @@ module ytd_tile_tracker
   acc_t report_acc;
   logic [JOB_SLOT_W-1:0] report_slot;
   tag_t report_tag;
-  logic [NUM_ACCS-1:0] flush_started;
   logic [NUM_ACCS-1:0][NUM_SLOTS-1:0] slot_occupied;
   tag_t [NUM_ACCS-1:0][NUM_SLOTS-1:0] slot_tag;
 
@@ -141,8 +140,8 @@ module ytd_tile_tracker
       .acc_reset    (acc_reset),
       .acc_reset_req(acc_reset_req),
       .flushing     (acc_status.flushing),
+      .flush_next   (acc_status.flush_next),
       .slot_free    (acc_status.slot_free),
-      .flush_started(flush_started),
       .commit_valid (commit.valid),
       .commit_drop  (commit.drop),
       .commit_acc   (commit.acc),
@@ -262,7 +261,7 @@ module ytd_tile_tracker
         events[CNT_ADMIT_TILES+32'(grant.desc.tile_class)] <= COUNT_STEP_W'(1);
         events[CNT_ADMIT_CELLS+32'(grant.desc.tile_class)] <= COUNT_STEP_W'(grant.desc.cells);
       end
-      events[CNT_FLUSH] <= COUNT_STEP_W'($countones(flush_started));
+      events[CNT_FLUSH] <= COUNT_STEP_W'($countones(acc_status.flush_next));
       events[CNT_MISSING] <= COUNT_STEP_W'(count_missing);
       events[CNT_WRITTEN] <= COUNT_STEP_W'(count_written);
       events[CNT_CAS_LOST] <= COUNT_STEP_W'(count_cas_lost);

@@ -12,8 +12,8 @@ module ytd_tile_tracker_slots
     input  logic [NUM_ACCS-1:0] acc_reset,
     output logic [NUM_ACCS-1:0] acc_reset_req,
     output logic [NUM_ACCS-1:0] flushing,
+    output logic [NUM_ACCS-1:0] flush_next,
     output logic [NUM_ACCS-1:0] slot_free,
-    output logic [NUM_ACCS-1:0] flush_started,
 
     // ALLOCATION AT COMMIT
     input  logic                  commit_valid,
@@ -207,32 +207,38 @@ module ytd_tile_tracker_slots
   end
 
   // FLUSH CONTROL
+  // A cause is registered into flush_next, and the flush starts one cycle later. The scheduler
+  // checks its turn conditions one cycle before the commit is on the bus, and the egress engine
+  // loads a header beat one cycle before it is presented, so both need that cycle of notice.
+  // A reset of the accelerator seen in the cycle of the cause or the next counts for the handshake.
   logic [NUM_ACCS-1:0] error_before;
   logic [NUM_ACCS-1:0] reset_before;
   logic [NUM_ACCS-1:0] reset_seen;
   logic [NUM_ACCS-1:0] reset_req;
   logic [NUM_ACCS-1:0] start;
 
-  assign start = ~flushing & ((acc_error & ~error_before) | (acc_reset & ~reset_before)
-      | flush_request);
+  assign start = ~flushing & ~flush_next & ((acc_error & ~error_before)
+      | (acc_reset & ~reset_before) | flush_request);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       flushing <= '1;
+      flush_next <= '0;
       reset_req <= '1;
       reset_seen <= '0;
       error_before <= '0;
       reset_before <= '0;
-      flush_started <= '0;
     end else begin
-      error_before  <= acc_error;
-      reset_before  <= acc_reset;
-      flush_started <= start;
+      error_before <= acc_error;
+      reset_before <= acc_reset;
+      flush_next   <= start;
       for (int acc = 0; acc < NUM_ACCS; acc++) begin
         if (start[acc]) begin
-          flushing[acc]   <= 1'b1;
-          reset_req[acc]  <= !acc_reset[acc];
           reset_seen[acc] <= acc_reset[acc];
+        end else if (flush_next[acc]) begin
+          flushing[acc]   <= 1'b1;
+          reset_req[acc]  <= !(acc_reset[acc] || reset_seen[acc]);
+          reset_seen[acc] <= acc_reset[acc] || reset_seen[acc];
         end else if (flushing[acc]) begin
           if (acc_reset[acc]) begin
             reset_req[acc]  <= 1'b0;

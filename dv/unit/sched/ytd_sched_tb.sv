@@ -25,6 +25,7 @@ module ytd_sched_tb
     input logic [NUM_ACCS-1:0][CELL_COUNT_W-1:0] cell_credits,
     input logic [NUM_ACCS-1:0]                   queue_room,
     input logic [NUM_ACCS-1:0]                   flushing,
+    input logic [NUM_ACCS-1:0]                   flush_next,
     input logic [NUM_ACCS-1:0]                   slot_free,
 
     // FRAME STATUS
@@ -114,6 +115,7 @@ module ytd_sched_tb
   assign acc_status.cell_credits = cell_credits;
   assign acc_status.queue_room = queue_room;
   assign acc_status.flushing = flushing;
+  assign acc_status.flush_next = flush_next;
   assign acc_status.slot_free = slot_free;
 
   assign status.ring_write = '0;
