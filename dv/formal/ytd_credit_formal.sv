@@ -1,5 +1,5 @@
 // Dispatcher under a scheduler that commits only to an accelerator holding the credits, with
-// constant advertised values and any credit returns, flushes and accelerator traffic.
+// advertised values written at any time and any credit returns, flushes and accelerator traffic.
 module ytd_credit_formal
   import ytd_pkg::*;
 (
@@ -12,6 +12,8 @@ module ytd_credit_formal
     input tag_t        commit_tag,
     input tile_cells_t commit_cells,
     input logic [NUM_ACCS-1:0] flushing,
+    input logic [NUM_ACCS-1:0] flush_next,
+    input acc_cfg_t [NUM_ACCS-1:0] acc_cfg,
 
     input logic [NUM_ACCS-1:0]                   acc_tready,
     input logic [NUM_ACCS-1:0]                   credit_valid,
@@ -55,26 +57,25 @@ module ytd_credit_formal
   );
 
   // RESET
+  // Every accelerator is in a flush in the first cycle after reset, as the tracker holds it.
   logic first = 1'b1;
+  logic after_reset = 1'b0;
 
   always_ff @(posedge clk) begin
     first <= 1'b0;
+    after_reset <= first;
   end
 
   always_comb begin
     assume (first == !rst_n);
+    assume (!after_reset || flushing == '1);
   end
 
-  // ADVERTISED VALUES
-  // Registers with no reset or initial value, so the solver picks them, and held.
-  acc_cfg_t [NUM_ACCS-1:0] acc_cfg;
-
-  always_ff @(posedge clk) begin
-    acc_cfg <= acc_cfg;
-  end
-
+  // ADVERTISED VALUES AND FLUSHES
+  // The advertised values are free inputs, so any write at any time is covered.
   assign cfg.acc_cfg = acc_cfg;
   assign acc_status.flushing = flushing;
+  assign acc_status.flush_next = flush_next;
 
   // COMMITS
   assign commit.valid = commit_valid;
@@ -99,11 +100,9 @@ module ytd_credit_formal
 
     p_limits_loaded :
     assert property (@(posedge clk) disable iff (!rst_n)
-        u_dispatcher.job_limit[acc] == acc_cfg[acc].jobs
-        && u_dispatcher.cell_limit[acc] == acc_cfg[acc].cells
-        && !u_dispatcher.u_credit_proof_checker.changed[acc]
-        && u_dispatcher.u_credit_proof_checker.jobs_last[acc] == acc_cfg[acc].jobs
-        && u_dispatcher.u_credit_proof_checker.cells_last[acc] == acc_cfg[acc].cells);
+        after_reset
+        || (u_dispatcher.job_limit[acc] == u_dispatcher.u_credit_proof_checker.loaded_jobs[acc]
+        && u_dispatcher.cell_limit[acc] == u_dispatcher.u_credit_proof_checker.loaded_cells[acc]));
 
     p_room :
     assert property (@(posedge clk) disable iff (!rst_n)

@@ -49,7 +49,12 @@ module ytd_dispatcher_checker
   ));
 
   // CREDIT BOUNDS
+  // The limits are the advertised values loaded at the end of the last flush.
   for (genvar acc = 0; acc < NUM_ACCS; acc++) begin : g_acc
+    a_limits_held :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        !flushing[acc] |=> $stable(job_limit[acc]) && $stable(cell_limit[acc]));
+
     a_job_bound :
     assert property (@(posedge clk) disable iff (!rst_n)
         !flushing_last[acc] |-> job_credits[acc] <= job_limit[acc]);

@@ -20,41 +20,29 @@ module ytd_dispatcher_credit_proof_checker
   end
 
   // ADVERTISED VALUES IN FORCE
-  // Credits are measured against an advertised value only from the flush that follows a change of
-  // it, because the counters take a new value at that flush.
-  logic [NUM_ACCS-1:0][ JOB_COUNT_W-1:0] jobs_last;
-  logic [NUM_ACCS-1:0][CELL_COUNT_W-1:0] cells_last;
-  logic [NUM_ACCS-1:0] changed;
+  // The counters keep the advertised values of the last cycle of the last flush until the next
+  // flush, whatever is written in between. They read zero during a flush.
+  logic [NUM_ACCS-1:0][ JOB_COUNT_W-1:0] loaded_jobs;
+  logic [NUM_ACCS-1:0][CELL_COUNT_W-1:0] loaded_cells;
 
   always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      changed <= '0;
-    end else begin
-      for (int acc = 0; acc < NUM_ACCS; acc++) begin
-        if (flushing[acc]) begin
-          changed[acc] <= 1'b0;
-        end else if (advertised_jobs[acc] != jobs_last[acc]
-            || advertised_cells[acc] != cells_last[acc]) begin
-          changed[acc] <= 1'b1;
-        end
+    for (int acc = 0; acc < NUM_ACCS; acc++) begin
+      if (flushing[acc]) begin
+        loaded_jobs[acc]  <= advertised_jobs[acc];
+        loaded_cells[acc] <= advertised_cells[acc];
       end
     end
-  end
-
-  always_ff @(posedge clk) begin
-    jobs_last  <= advertised_jobs;
-    cells_last <= advertised_cells;
   end
 
   // PROPERTIES
   for (genvar acc = 0; acc < NUM_ACCS; acc++) begin : g_acc
     p_job_credits_advertised :
     assert property (@(posedge clk) disable iff (!rst_n)
-        changed[acc] || job_credits[acc] <= advertised_jobs[acc]);
+        flushing[acc] || job_credits[acc] <= loaded_jobs[acc]);
 
     p_cell_credits_advertised :
     assert property (@(posedge clk) disable iff (!rst_n)
-        changed[acc] || cell_credits[acc] <= advertised_cells[acc]);
+        flushing[acc] || cell_credits[acc] <= loaded_cells[acc]);
   end
 
 endmodule

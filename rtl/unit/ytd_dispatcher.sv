@@ -187,13 +187,20 @@ module ytd_dispatcher
     end
   end
 
-  // The advertised values are registered, because they reach every counter.
   always_ff @(posedge clk) begin
     return_jobs  <= credit_jobs;
     return_cells <= credit_cells;
+  end
+
+  // ADVERTISED LIMITS
+  // The limits follow the registers only during a flush. The counters load them as the flush ends,
+  // and both clamps keep them until the next flush, so a live write never moves a bound.
+  always_ff @(posedge clk) begin
     for (int acc = 0; acc < NUM_ACCS; acc++) begin
-      job_limit[acc]  <= cfg.acc_cfg[acc].jobs;
-      cell_limit[acc] <= cfg.acc_cfg[acc].cells;
+      if (flushing[acc]) begin
+        job_limit[acc]  <= cfg.acc_cfg[acc].jobs;
+        cell_limit[acc] <= cfg.acc_cfg[acc].cells;
+      end
     end
   end
 
