@@ -599,10 +599,34 @@ has room for all four words. Once ``acc_tvalid`` is raised it stays raised
 until the handshake, except while that accelerator's ``acc_reset`` is high,
 when the rest of the tile is discarded.
 
+A header beat is loaded into the output register one cycle before it is
+presented, so each engine takes the tracker's flush notice (``flush_next``)
+as well as the flush itself. From the cycle of the notice on, the engine
+loads no header beat and marks every job whose header beat is not loaded as
+discarded. A push in those cycles is discarded too. A discarded job still
+has its cells read and freed, its words are dropped at the sink, and it is
+reported to the tracker. The tile whose header beat was already presented
+goes on to its last beat or to ``acc_reset``.
+
+Words of a discarded job can already sit in the FIFO behind the tile in
+progress. They are never loaded, because no job is pushed until the flush
+ends, and the flush does not end before ``acc_reset`` has been high, which
+empties the FIFO. Until then they count against the FIFO room, so the cell
+reads of the discarded jobs can wait for ``acc_reset``.
+
 The credit counters for jobs and cells are decremented at commit and
 incremented by the credit-return port. A return that would take a counter
 above the advertised value is clamped and counted. During a flush the
-counters read zero and returns are ignored.
+counters read zero, returns are ignored and the limits follow ``ACC_JOBS``
+and ``ACC_CELLS``. The counters load the limits in the cycle after the flush
+ends, and the job clamp, the cell room and the limits keep those values until
+the next flush, so a write while the accelerator runs moves no bound.
+
+The cell room update holds the worst paths of ``make pnr-synth-dispatcher``.
+Synthesis builds the sum of room, return and take as a 15-bit ripple carry
+and puts either the clamp compare or the decode of the commit's take in
+series with it. Synthesis judges the clock met by its own estimate of the
+layout and spends the spare time on area, so the ripple chains stay.
 
 Tile tracker
 ------------
@@ -713,6 +737,19 @@ occupied job slot ends missing. A result in progress is abandoned. The writer
 issues no more of its bursts, and its tag ends once the B of its last issued
 burst returns. After the fabric's reset every accelerator starts in a flush,
 so no accelerator gets a tile before it has been reset once.
+
+A cause is registered into ``flush_next``, and the flush starts in the next
+cycle, the second after the cause. A cause in the notice cycle joins the
+flush, and an ``acc_reset`` seen in the cause or notice cycle counts for the
+handshake, which raises ``acc_reset_req`` with the flush. The scheduler reads
+its turn conditions in ``t + 9``, one cycle before its commit is on the bus,
+and takes ``flush_next`` as a closed turn. No commit is therefore on the bus
+in any cycle of a flush. A commit in the notice cycle allocates its job slot
+before the flush starts, so the flush ends that tile too. The egress engine
+uses the same notice to stop header beats (Dispatcher). A queued job that the
+engine discards is thus ended missing by the flush report of its slot, and
+the engine's discard report for it then finds the tag ended and counts in
+``CAS_LOST``, or the other way round.
 
 Result writer
 -------------
