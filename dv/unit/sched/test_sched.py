@@ -178,6 +178,7 @@ class Bench:
         self.drive("cell_credits", pack_grid([s.cell_credits for s in statuses], 15))
         self.drive("queue_room", pack_grid([int(s.queue_room) for s in statuses], 1))
         self.drive("flushing", pack_grid([int(s.flushing) for s in statuses], 1))
+        self.drive("flush_next", 0)
         self.drive("slot_free", pack_grid([int(s.slot_free) for s in statuses], 1))
         self.drive("frame_closed", pack_grid([int(c in self.closed) for c in range(NUM_CONTEXTS)], 1))
 
