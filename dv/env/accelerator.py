@@ -233,9 +233,10 @@ class AcceleratorAgent(uvm_component):
             fields = unpack_acc_header(int.from_bytes(data[:16], "little"))
             header = Header(**{key: fields[key] for key in Header.__dataclass_fields__ if key in fields})
             cells = tile_cells(header.length)
-            if self.jobs_held + 1 > self.config.jobs or self.cells_held + cells > self.config.cells:
+            limit_jobs, limit_cells = model.credit_limits(self.index)
+            if self.jobs_held + 1 > limit_jobs or self.cells_held + cells > limit_cells:
                 model.error(f"acc {self.index}: tile beyond credits, holding {self.jobs_held} jobs and "
-                            f"{self.cells_held} cells of {self.config.jobs} and {self.config.cells}")
+                            f"{self.cells_held} cells of {limit_jobs} and {limit_cells}")
             self.jobs_held += 1
             self.cells_held += cells
             latency = self.rng.randint(*self.settings.result_latency)

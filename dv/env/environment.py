@@ -159,8 +159,7 @@ class YtdEnv(uvm_env):
             pending = []
             for index in indexes:
                 status = await self.regs.read(reg_acc(index, ACC_STATUS))
-                config = self.model.accs[index]
-                if status >> 8 & 1 or (status & 0x1F, status >> 16 & 0x7FFF) != (config.jobs, config.cells):
+                if status >> 8 & 1 or (status & 0x1F, status >> 16 & 0x7FFF) != self.model.credit_limits(index):
                     pending.append((index, status))
             if not pending:
                 return
@@ -200,7 +199,7 @@ class YtdEnv(uvm_env):
             if not config.enable:
                 continue
             status = await self.regs.read(reg_acc(index, ACC_STATUS))
-            if (status & 0x1F, status >> 16 & 0x7FFF, status >> 8 & 1) != (config.jobs, config.cells, 0):
+            if (status & 0x1F, status >> 16 & 0x7FFF, status >> 8 & 1) != (*model.credit_limits(index), 0):
                 model.error(f"acc {index}: ACC_STATUS {status:#x} at the end, expected every credit back")
         for index, config in enumerate(model.streams):
             if config.enable:

@@ -208,17 +208,17 @@ class InvariantChecker(uvm_component):
         return None
 
     def check_status(self, acc, value, floor):
-        config = self.env.model.accs[acc]
+        limit_jobs, limit_cells = self.env.model.credit_limits(acc)
         jobs, flushing, cells = value & 0x1F, value >> 8 & 1, value >> 16 & 0x7FFF
         self.checks["status"] += 1
         if flushing and (jobs or cells):
             self.error(f"acc {acc}: ACC_STATUS {value:#x} shows credits during a flush")
-        if jobs > config.jobs or cells > config.cells:
-            self.error(f"acc {acc}: ACC_STATUS {value:#x} above the advertised {config.jobs} jobs and "
-                       f"{config.cells} cells")
-        elif not flushing and (jobs + floor[0] > config.jobs or cells + floor[1] > config.cells):
+        if jobs > limit_jobs or cells > limit_cells:
+            self.error(f"acc {acc}: ACC_STATUS {value:#x} above the advertised {limit_jobs} jobs and "
+                       f"{limit_cells} cells")
+        elif not flushing and (jobs + floor[0] > limit_jobs or cells + floor[1] > limit_cells):
             self.error(f"acc {acc}: ACC_STATUS {value:#x} with at least {floor[0]} jobs and {floor[1]} cells "
-                       f"in flight, above the advertised {config.jobs} and {config.cells}")
+                       f"in flight, above the advertised {limit_jobs} and {limit_cells}")
 
     def open_deficit(self, acc, value, samples):
         """What the counters lack against the credits in flight are the tiles decided and not yet presented.
@@ -226,11 +226,11 @@ class InvariantChecker(uvm_component):
         The next headers presented on the port are those tiles, in decision order, so they must carry exactly
         the missing cells. The read can have sampled the counters in any cycle of its access."""
         entry = self.accs[acc]
-        config = self.env.model.accs[acc]
+        limit_jobs, limit_cells = self.env.model.credit_limits(acc)
         if value >> 8 & 1 or entry.flushing or not entry.exact:
             return
         jobs, cells = value & 0x1F, value >> 16 & 0x7FFF
-        choices = [(config.jobs - jobs - held_jobs, config.cells - cells - held_cells, sent)
+        choices = [(limit_jobs - jobs - held_jobs, limit_cells - cells - held_cells, sent)
                    for held_jobs, held_cells, sent in samples]
         legal = [choice for choice in choices if 0 <= choice[0] <= MAX_DECIDED_UNSENT and choice[1] >= 0]
         if not legal:
@@ -272,7 +272,7 @@ class InvariantChecker(uvm_component):
     def presented(self, acc, word, cycle):
         """First cycle of a header beat on an accelerator port: its credits were taken at the decision."""
         entry = self.accs[acc]
-        config = self.env.model.accs[acc]
+        limit_jobs, limit_cells = self.env.model.credit_limits(acc)
         if entry.flushing and entry.request_cycle is not None and cycle > entry.request_cycle:
             self.error(f"acc {acc}: header presented at {cycle}, during the flush that started by {entry.request_cycle}")
         entry.jobs += 1
@@ -281,9 +281,9 @@ class InvariantChecker(uvm_component):
         self.settle_deficits(acc)
         self.checks["credit"] += 1
         self.peak[acc] = [max(self.peak[acc][0], entry.jobs), max(self.peak[acc][1], entry.cells)]
-        if entry.jobs > config.jobs or entry.cells > config.cells:
+        if entry.jobs > limit_jobs or entry.cells > limit_cells:
             self.error(f"acc {acc}: {entry.jobs} jobs and {entry.cells} cells in flight at {cycle}, "
-                       f"advertised {config.jobs} and {config.cells}")
+                       f"advertised {limit_jobs} and {limit_cells}")
 
     # RECORDS
     def ring_stream(self, address):
@@ -440,6 +440,10 @@ class InvariantChecker(uvm_component):
                 elif entry.flushing and entry.reset_seen and not error & bit and not request & bit:
                     entry.flushing = False
                     entry.request_cycle = None
+
+                # The counters take ACC_JOBS and ACC_CELLS at the end of a flush, which needs ENABLE too
+                if entry.flushing or reset & bit or not self.env.model.accs[acc].enable:
+                    self.env.model.load_credits(acc)
 
                 if credit & bit:
                     self.credit_return(acc, int(jobs[acc].value), int(cells[acc].value))

@@ -72,6 +72,7 @@ class FabricModel:
         self.clock = clock or (lambda: 0)             # testbench cycle, for admissions that wait for a tag
         self.waiting = []                             # tiles whose port waits for a free tag, oldest first
         self.flush_requests = []                      # (accelerator, cycle) of every rise of acc_reset_req or acc_reset
+        self.loaded = [(acc.jobs, acc.cells) for acc in self.accs]   # ACC_JOBS and ACC_CELLS at the last flush end
 
     # REPORTING
     def error(self, text):
@@ -322,6 +323,15 @@ class FabricModel:
             self._end_tag(tile)
         elif tile is not None and tile.timed_out:
             self._end_tag(tile)
+
+    # CREDIT LIMITS
+    def credit_limits(self, acc):
+        """Job and cell limits of the credit counters and their clamp, as loaded at the end of the last flush."""
+        return self.loaded[acc]
+
+    def load_credits(self, acc):
+        """The accelerator is in a flush, so the counters will load ACC_JOBS and ACC_CELLS as they are now."""
+        self.loaded[acc] = (self.accs[acc].jobs, self.accs[acc].cells)
 
     # HEAD DROPS
     def flush_requested(self, acc, cycle):

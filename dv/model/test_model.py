@@ -6,7 +6,8 @@ import pytest
 from model.fabric import FabricModel
 from model.service import ADMISSION_ORDER, SLACK_ORDER, Arrival, Server, on_time, replay
 from model.spec import (
-    NUM_STREAMS, NUM_TAGS, AccConfig, ClassConfig, Header, LevelConfig, StreamConfig, payload_beats, tile_cells,
+    NUM_ACCS, NUM_STREAMS, NUM_TAGS, AccConfig, ClassConfig, Header, LevelConfig, StreamConfig, payload_beats,
+    tile_cells,
 )
 from model.surface import SurfaceChecker
 from model.ytd_model import (
@@ -371,6 +372,16 @@ def test_close_leaves_a_flushed_decision_to_the_flush():
     closed_by_deadline(model, [], 200)
     assert queued.final is None
     assert model.declare_lost() == [queued] and model.counters["DISPATCH_TILES0"] == 1
+
+
+def test_credit_limits_kept_until_flush():
+    model = FabricModel(accs=[AccConfig(jobs=8, cells=256) for _ in range(NUM_ACCS)])
+    model.accs[0].jobs = 3
+    model.accs[0].cells = 5000
+    assert model.credit_limits(0) == (8, 256)
+    model.load_credits(0)
+    assert model.credit_limits(0) == (3, 5000)
+    assert model.credit_limits(1) == (8, 256)
 
 
 def test_replay_orders():
