@@ -11,10 +11,12 @@ from pyuvm import uvm_root
 
 from env.accelerator import FLUSH_START_CYCLES, TIMEOUT_ACT_CYCLES, Packet, packet_beats
 from env.environment import Settings, TopTest, YtdEnv
+from env.ingress import pause_pattern
 from env.traffic import FrameTraffic, random_stream
 from model.spec import (
-    ACC_CTRL, ACC_STATUS, BLOCK_ID, COUNTER_INDEX, COUNTER_NAMES, NUM_ACCS, NUM_PORTS, NUM_STREAMS, REG_ID,
-    REG_TIMEOUT, AccConfig, ClassConfig, payload_beats, reg_acc, reg_counter,
+    ACC_CELLS, ACC_CTRL, ACC_JOBS, ACC_STATUS, BLOCK_ID, COUNTER_INDEX, COUNTER_NAMES, INGRESS_MASK, NUM_ACCS,
+    NUM_PORTS, NUM_STREAMS, REG_ID, REG_TIMEOUT, AccConfig, ClassConfig, payload_beats, reg_acc, reg_counter,
+    unpack_acc_header,
 )
 from model.ytd_model import ADMITTED, result_image, result_packet
 from test_top import plain_stream, streams_of, tile_header
@@ -24,6 +26,10 @@ LOST_PER_FLUSH = 3
 
 # A flush whose cause is this close to a tile's last B may count the tile in CAS_LOST
 CAS_LOST_CYCLES = 4
+
+# A decision whose turn follows a flush end commits 10 cycles after the turn, and the turn comes after the counters
+# load, so no header of such a decision is presented earlier than this after the end as the testbench sees it
+DECISION_CYCLES = 10
 
 
 class FaultEnv(YtdEnv):
@@ -151,6 +157,14 @@ class FaultTest(TopTest):
         lost = env.model.declare_lost()
         if lost:
             env.log.info("%d tiles never presented, lost at flushes", len(lost))
+
+    async def wait_until(self, condition, limit, what):
+        for _ in range(limit):
+            if condition():
+                return True
+            await RisingEdge(self.env.dut.clk)
+        self.env.model.error(f"{what} not reached within {limit} cycles")
+        return False
 
     async def compare_counters(self, names, when):
         """Counters checked before a fabric reset clears them."""
@@ -1512,6 +1526,490 @@ class FrameDoneMeetsLaterClose(DirectedFaultTest):
                         f"close, the case was not reached")
 
 
+# FLUSH START
+class FlushStartTest(FaultTest):
+    """Fault tests that also fail on a header beat first presented between a flush start and the first decision
+    that can follow the flush end."""
+
+    def watch_headers(self):
+        env = self.env
+        self.headers = [[] for _ in range(NUM_ACCS)]       # (cycle, header word) of every header presented
+        presented = env.invariants.presented
+
+        def checked(acc, word, cycle):
+            presented(acc, word, cycle)
+            self.headers[acc].append((cycle, word))
+            agent = env.accs[acc]
+            cause = agent.flush_cause
+            if cause is None or cycle <= cause + FLUSH_START_CYCLES + 2:
+                return
+            if agent.flushing or cycle < agent.flush_end + DECISION_CYCLES:
+                fields = unpack_acc_header(word)
+                env.model.error(f"acc {acc}: header of stream {fields['stream']} frame {fields['frame']:#x} tile "
+                                f"({fields['tile_x']},{fields['tile_y']}) tag {fields['tag']} presented at {cycle}, "
+                                f"after the flush caused at {cause} had started (by {cause + FLUSH_START_CYCLES + 2})"
+                                f" and before a decision after its end "
+                                f"({'not ended' if agent.flushing else agent.flush_end})")
+
+        env.invariants.presented = checked
+
+    async def poll_status(self, rng):
+        """ACC_STATUS of a random accelerator in traffic, each read checked by the invariant checker."""
+        while self.polling:
+            await ClockCycles(self.env.dut.clk, rng.randint(60, 240))
+            await self.env.regs.read(reg_acc(rng.randrange(NUM_ACCS), ACC_STATUS))
+
+
+class FlushQueuedTiles(FlushStartTest):
+    """Tile A goes out slowly to accelerator 0, and tiles B and C of the same stream wait in its dispatch
+    queue when ACC_CTRL.FLUSH is written."""
+
+    settings = Settings(seed="flush-queued", watchdog=40_000, memory_latency=(4, 30), result_latency=(4, 20))
+    stream = 21
+
+    def configuration(self):
+        classes, _, _ = super().configuration()
+
+        # Class 0 fits exactly A, B and C (38 cells, 3 tags), so D, E and F after the flush are admitted only
+        # when all three have given back their cells and tags. Its quantum covers A, so that B and C are decided
+        # at once and do not wait on the deficit.
+        classes[0] = ClassConfig(weight=256, limit=38, tag_limit=3)
+        accs = [AccConfig(enable=index == 0, jobs=4, cells=4096) for index in range(NUM_ACCS)]
+        return classes, accs, streams_of(s21=plain_stream(self.stream, budget=5000, grace=100, max_payload=4096))
+
+    async def send_tile(self, tile_x, tile_y, length):
+        env = self.env
+        count = len(env.model.tiles)
+        await env.send(tile_x, tile_header(self.stream, 0, tile_x, tile_y, length=length))
+        await env.wait_for(lambda: len(env.model.tiles) > count and env.model.tiles[count].end_cycle is not None,
+                           step=2)
+        return env.model.tiles[count]
+
+    async def scenario(self):
+        env = self.env
+        model = env.model
+        dut = env.dut
+        agent = env.accs[0]
+        self.watch_headers()
+        agent.hold = lambda job: True
+        agent.reset_delay = (200, 200)
+        agent.sink.set_pause_generator(pause_pattern(random.Random(f"{self.settings.seed}-ready"), 0.92))
+
+        # A at 8% ready, then B and C decided behind it
+        tile_a = await self.send_tile(0, 0, 1920)
+        await env.wait_for(lambda: dut.acc0_tvalid.value == 1, step=1)
+        tile_b = await self.send_tile(1, 0, 256)
+        tile_c = await self.send_tile(2, 0, 256)
+        names = {tile_a.uid: "A", tile_b.uid: "B", tile_c.uid: "C"}
+        status = None
+        for _ in range(20):
+            value = await env.regs.read(reg_acc(0, ACC_STATUS))
+            status = (value & 0x1F, value >> 16 & 0x7FFF)
+            if status == (1, 4096 - 38):
+                break
+            await ClockCycles(dut.clk, 8)
+
+        # The credits taken tell which tiles are decided, and a tile left in the ready list is sent after the flush
+        queued = {(2, 4096 - 34): [tile_b], (1, 4096 - 38): [tile_b, tile_c]}.get(status)
+        if queued is None:
+            model.error(f"acc 0: ACC_STATUS {status} with A sent, expected B or B and C decided")
+            queued = [tile_b, tile_c]
+        env.log.info("acc 0: ACC_STATUS %s at %d, decided behind A: %s", status, env.cycle(),
+                     [names[tile.uid] for tile in queued])
+
+        # No decision in flight at the flush
+        model.accs[0].enable = False
+        await env.regs.write(reg_acc(0, ACC_CTRL), 0)
+        await ClockCycles(dut.clk, 80)
+        model.accs[0].enable = True
+        await self.register_flush(0)
+        cause = agent.flush_cause
+        start = cause + 2 + FLUSH_START_CYCLES
+        env.log.info("acc 0: FLUSH written at %d, the flush starts by %d", cause, start)
+        request = env.invariants.accs[0].request_cycle
+        if request is None or request > start + 1:
+            model.error(f"acc 0: acc_reset_req rose at {request}, not by {start + 1}")
+        if tile_a.acc is not None:
+            model.error(f"acc 0: A's last beat went at {tile_a.dispatch_cycle}, before the flush start, so the "
+                        f"test lost its point")
+
+        # Ten cycles after the write, tready held high
+        await ClockCycles(dut.clk, 2)
+        agent.sink.clear_pause_generator()
+        agent.sink.pause = False
+        await env.wait_for(lambda: agent.reset.value == 1, step=1)
+        reset_cycle = env.cycle()
+        if tile_a.acc != 0:
+            model.error(f"acc 0: A was not sent to its last beat before acc_reset at {reset_cycle}")
+        await env.wait_for(lambda: not agent.flushing, step=1)
+        agent.hold = None
+        for tile in queued:
+            key = tile.header.pack() & INGRESS_MASK
+            for cycle, word in self.headers[0]:
+                if word & INGRESS_MASK == key:
+                    model.error(f"acc 0: header of {names[tile.uid]} presented at {cycle}, {cycle - cause} cycles "
+                                f"after the FLUSH write at {cause}, acc_reset at {reset_cycle}")
+
+        # A and the queued tiles end missing, and a tile left in the ready list goes out after the flush
+        if tile_c not in queued:
+            await self.wait_until(lambda: tile_c.acc is not None, 2000, "C sent after the flush")
+        expected = 1 + len(queued)
+        missing = 0
+        for _ in range(60):
+            missing = (await env.counter_values(["MISSING"]))["MISSING"]
+            if missing >= expected:
+                break
+            await ClockCycles(dut.clk, 8)
+        flushed = model.flushed_queue(0)
+        env.log.info("acc 0: flush ended at %d, MISSING %d, tiles never presented %s", agent.flush_end, missing,
+                     [names.get(tile.uid, tile.uid) for tile in flushed])
+        if missing != expected or any(tile.final != "missing" for tile in [tile_a] + queued):
+            model.error(f"MISSING {missing} after the flush, expected {expected} for A and the tiles decided "
+                        f"behind it, which ended {[(names[tile.uid], tile.final) for tile in [tile_a] + queued]}")
+
+        # Their cells and tags are back, so D, E and F fill class 0 again
+        await self.wait_until(lambda: all(tile.final is not None for tile in (tile_a, tile_b, tile_c)), 2000,
+                              "the end of A, B and C")
+        await ClockCycles(dut.clk, 40)
+        rest = [await self.send_tile(tile_x, 1, length) for tile_x, length in ((0, 36 * 64), (1, 64), (2, 64))]
+        await ClockCycles(dut.clk, 30)
+        values = await env.counter_values(["ADMIT_TILES0", "ADMIT_CELLS0", "DROP_CLASS_LIMIT"])
+        if (values["ADMIT_TILES0"], values["ADMIT_CELLS0"], values["DROP_CLASS_LIMIT"]) != (6, 76, 0):
+            model.error(f"class 0 after the flush: {values}, expected every cell and tag of A, B and C back "
+                        f"(6 tiles and 76 cells admitted, none dropped)")
+
+        # Frame 0 closes at its deadline with A and the queued tiles missing
+        await env.wait_for(lambda: any(stream == self.stream for stream, _ in model.records), step=32)
+        fields = next(fields for stream, fields in model.records if stream == self.stream)
+        bitmap = sum(1 << tile.index for tile in [tile_a] + queued)
+        if (fields["written"], fields["missing"], fields["bitmap"]) != (6 - expected, expected, bitmap):
+            model.error(f"record of frame 0: {fields['written']} written, {fields['missing']} missing, bitmap "
+                        f"{fields['bitmap']:#x}, expected bitmap {bitmap:#x}")
+        if any(tile.final != "written" for tile in rest):
+            model.error(f"tiles after the flush ended {[tile.final for tile in rest]}")
+
+
+class FlushStorm(FlushStartTest):
+    """Every 20 to 200 cycles a flush of a random accelerator while four streams of small tiles run."""
+
+    settings = Settings(seed="flush-storm", watchdog=80_000, memory_latency=(4, 40), result_latency=(1, 20))
+    kinds = ("register",)
+    stream_count = 4
+    frame_count = 12
+    gap = (20, 200)
+
+    def configuration(self):
+        rng = random.Random(f"{self.settings.seed}-config")
+        classes = [ClassConfig(weight=rng.randint(1, 8)) for _ in range(4)]
+        self.models = [2, 6, 9, 13]
+        accs = [AccConfig(jobs=16, cells=4096) for _ in range(NUM_ACCS)]
+        streams = [None] * NUM_STREAMS
+        self.streams = {}
+        for index in rng.sample(range(NUM_STREAMS), self.stream_count):
+            config = replace(random_stream(rng, index, max_grid=3), max_payload=64, budget=1500, grace=100)
+            streams[index] = self.streams[index] = config
+        self.first_frames = {index: rng.getrandbits(16) for index in self.streams}
+        return classes, accs, streams
+
+    async def cause(self, index, kind):
+        env = self.env
+        agent = env.accs[index]
+        if kind == "pulse":
+            env.log.info("acc %d: one-cycle acc_reset at cycle %d", index, env.cycle())
+            self.flushes_caused += 1
+            await agent.quiesce()
+            await agent.pulse_reset(1)
+            await ClockCycles(env.dut.clk, FLUSH_START_CYCLES + 8)
+            agent.thaw()
+        else:
+            await self.fault(index, kind)
+        await env.wait_for(lambda: not agent.flushing, step=4)
+        self.busy.discard(index)
+
+    async def storm(self, rng):
+        env = self.env
+        self.busy = set()
+        tasks = []
+        while self.running:
+            await ClockCycles(env.dut.clk, rng.randint(*self.gap))
+            now = env.cycle()
+
+            # A cause near the end of a flush could join it or start another, so it goes to a quiet accelerator
+            quiet = [agent.index for agent in env.accs if agent.index not in self.busy and not agent.flushing
+                     and (agent.flush_end is None or now - agent.flush_end > 16)]
+            if quiet:
+                index = rng.choice(quiet)
+                self.busy.add(index)
+                tasks.append(cocotb.start_soon(self.cause(index, rng.choice(self.kinds))))
+        for task in tasks:
+            await task
+
+    async def scenario(self):
+        env = self.env
+        model = env.model
+        self.watch_headers()
+        for agent in env.accs:
+            agent.reset_delay = (2, 30)
+        traffic = FrameTraffic(env, random.Random(self.settings.seed), self.streams, self.first_frames,
+                               self.frame_count, self.models, list(range(4)))
+        self.running = self.polling = True
+        storm = cocotb.start_soon(self.storm(random.Random(f"{self.settings.seed}-storm")))
+        poller = cocotb.start_soon(self.poll_status(random.Random(f"{self.settings.seed}-poll")))
+        await traffic.run()
+        await env.wait_ingress_idle()
+        self.running = self.polling = False
+        await storm
+        await poller
+        await self.settle_lost()
+        await env.wait_quiet()
+
+        values = await env.counter_values(["STALE_RESULT", "CREDIT_ERROR", "FLUSH"])
+        flushes = len(model.flush_events)
+        missing = sum(1 for tile in model.tiles if tile.final == "missing")
+        written = sum(1 for tile in model.tiles if tile.final == "written")
+        env.log.info("%d flushes, %d tiles written, %d missing, %d never presented, counters %s", flushes, written,
+                     missing, sum(1 for tile in model.tiles if tile.lost), values)
+        if values["STALE_RESULT"] or values["CREDIT_ERROR"]:
+            model.error(f"STALE_RESULT {values['STALE_RESULT']} and CREDIT_ERROR {values['CREDIT_ERROR']} after "
+                        f"{flushes} flushes, tiles reached an accelerator after its flush start")
+        if flushes != self.flushes_caused or values["FLUSH"] != flushes:
+            model.error(f"{flushes} flushes seen and FLUSH {values['FLUSH']} for {self.flushes_caused} causes")
+        if flushes < 20 or not written or not missing:
+            model.error(f"{flushes} flushes, {written} tiles written and {missing} missing, too few for the test")
+
+
+class FlushStormMixed(FlushStorm):
+    """The same storm with FLUSH writes, acc_error and one-cycle acc_reset pulses."""
+
+    settings = replace(FlushStorm.settings, seed="flush-storm-mixed")
+    kinds = ("register", "error", "pulse")
+
+
+# LIVE CREDIT WRITES
+class LiveCreditTest(FaultTest):
+    """Accelerator 0 alone runs model 0, and the tiles of stream 22 fill whole frames in order."""
+
+    settings = Settings(seed="live-credits", watchdog=80_000, memory_latency=(4, 20), result_latency=(4, 20),
+                        credit_delay=(1, 3))
+    stream = 22
+    jobs = 4
+    cells = 100
+
+    def configuration(self):
+        classes, _, _ = super().configuration()
+        accs = [AccConfig(affinity=1 << index, jobs=4, cells=128) for index in range(NUM_ACCS)]
+        accs[0] = AccConfig(affinity=1, jobs=self.jobs, cells=self.cells)
+        self.sent = 0
+        return classes, accs, streams_of(s22=plain_stream(self.stream, frame_width=128, frame_height=48,
+                                                          budget=400_000, max_payload=16384))
+
+    async def send_tiles(self, count, length):
+        env = self.env
+        first = len(env.model.tiles)
+        for _ in range(count):
+            frame, index = divmod(self.sent, 32)
+            self.sent += 1
+            await env.send(self.sent % 4, tile_header(self.stream, frame, index % 8, index // 8, length=length))
+        await env.wait_for(lambda: len(env.model.tiles) >= first + count
+                           and all(tile.end_cycle is not None for tile in env.model.tiles[first:]), step=4)
+        return env.model.tiles[first:]
+
+    async def finish_frame(self):
+        await self.send_tiles(-self.sent % 32, 64)
+
+    async def status(self):
+        value = await self.env.regs.read(reg_acc(0, ACC_STATUS))
+        return value & 0x1F, value >> 16 & 0x7FFF, value >> 8 & 1
+
+    async def expect_status(self, jobs, cells, when):
+        status = await self.status()
+        if status != (jobs, cells, 0):
+            self.env.model.error(f"acc 0: ACC_STATUS jobs {status[0]}, cells {status[1]}, flushing {status[2]} "
+                                 f"{when}, expected {jobs} and {cells}")
+
+    async def settle(self):
+        env = self.env
+        agent = env.accs[0]
+        await self.wait_until(lambda: not env.model.unresolved()[0] and agent.idle() and agent.credit_valid.value == 0,
+                              3000, "every tile ended and accelerator 0 idle")
+        await ClockCycles(env.dut.clk, 8)
+
+    async def held(self, count, when, limit=1500):
+        """Waits until the accelerator holds count jobs with every cell credit returned, and for 100 more cycles."""
+        env = self.env
+        agent = env.accs[0]
+        await self.wait_until(lambda: len(agent.jobs) >= count, limit, f"{count} tiles on accelerator 0 {when}")
+        await ClockCycles(env.dut.clk, 100)
+        if len(agent.jobs) != count:
+            env.model.error(f"acc 0: {len(agent.jobs)} tiles taken {when}, expected {count}")
+
+    async def write(self, offset, value):
+        config = self.env.model.accs[0]
+        await self.env.regs.write(reg_acc(0, offset), value)
+        self.env.log.info("acc 0: %s written %d, access completed at %d", "ACC_JOBS" if offset == ACC_JOBS
+                          else "ACC_CELLS", value, self.env.cycle())
+        if offset == ACC_JOBS:
+            config.jobs = value
+        else:
+            config.cells = value
+
+        # Decisions 16 or more cycles after the access use the written ACC_CELLS
+        await ClockCycles(self.env.dut.clk, 20)
+
+    async def flush(self):
+        env = self.env
+        agent = env.accs[0]
+        await self.register_flush(0)
+        await self.wait_until(lambda: not agent.flushing, 2000, "end of the flush of accelerator 0")
+        await ClockCycles(env.dut.clk, 4)
+
+    async def over_return(self, jobs, cells, when):
+        """A credit return onto full counters, so it passes the loaded value and is counted once."""
+        env = self.env
+        agent = env.accs[0]
+        before = (await env.counter_values(["CREDIT_ERROR"]))["CREDIT_ERROR"]
+        agent.give_credit(jobs, cells)
+        await self.wait_until(lambda: agent.credits_due == [0, 0] and agent.credit_valid.value == 0, 100,
+                              "the credit return")
+        await ClockCycles(env.dut.clk, 30)
+        env.model.counters["CREDIT_ERROR"] += 1
+        after = (await env.counter_values(["CREDIT_ERROR"]))["CREDIT_ERROR"]
+        if after - before != 1:
+            env.model.error(f"acc 0: CREDIT_ERROR moved by {after - before} for a return {when}, expected 1")
+
+
+class LiveCellsRaise(LiveCreditTest):
+    """ACC_CELLS raised from 100 to 5000 while accelerator 0 runs."""
+
+    async def scenario(self):
+        env = self.env
+        model = env.model
+        agent = env.accs[0]
+        await self.send_tiles(4, 640)
+        await self.settle()
+        await self.expect_status(4, 100, "after the flush that loaded them")
+
+        # Counters and clamp stay at the loaded 100
+        await self.write(ACC_CELLS, 5000)
+        await self.expect_status(4, 100, "after ACC_CELLS was raised to 5000")
+        await self.over_return(0, 1, "of one cell onto 100 loaded cells with 5000 written")
+        await self.expect_status(4, 100, "after a return clamped at the loaded value")
+
+        # A head of 120 cells is eligible but waits for the next flush, and the tile behind it waits too
+        big, small = await self.send_tiles(1, 120 * 64) + await self.send_tiles(1, 64)
+        await ClockCycles(env.dut.clk, 400)
+        early = [tile.uid for tile in (big, small) if tile.acc is not None]
+        if early or agent.sink.active:
+            model.error(f"acc 0: tiles {early} of a 120-cell head and the tile behind it taken with 100 cells "
+                        f"loaded")
+        await self.expect_status(4, 100, "with a head of 120 cells waiting")
+
+        # The flush loads 5000
+        await self.flush()
+        end = agent.flush_end
+        await self.wait_until(lambda: small.acc is not None, 2000, "the 120-cell head after the flush")
+        if big.dispatch_cycle is None or big.dispatch_cycle < end:
+            model.error(f"acc 0: the 120-cell head went at {big.dispatch_cycle}, the flush ended at {end}")
+        await self.settle()
+        await self.expect_status(4, 5000, "after the flush that loaded 5000")
+        await self.over_return(0, 1, "of one cell onto 5000 loaded cells")
+        await self.finish_frame()
+
+
+class LiveJobsLower(LiveCreditTest):
+    """ACC_JOBS written from 8 down to each of 1 to 7 while accelerator 0 runs."""
+
+    settings = replace(LiveCreditTest.settings, seed="live-jobs")
+    jobs = 8
+    cells = 1024
+    values = range(1, 8)
+
+    async def scenario(self):
+        env = self.env
+        model = env.model
+        agent = env.accs[0]
+        await self.send_tiles(4, 64)
+        await self.settle()
+        for written in self.values:
+            await self.write(ACC_JOBS, written)
+            await self.expect_status(8, 1024, f"after ACC_JOBS was written {written}")
+
+            # Eight jobs still go out, and their return past the written value is no error
+            agent.hold = lambda job: True
+            await self.send_tiles(8, 64)
+            await self.held(8, f"with 8 jobs loaded and {written} written")
+            await self.expect_status(0, 1024, f"with 8 jobs held and ACC_JOBS {written}")
+            agent.hold = None
+            await self.settle()
+            await self.compare_counters(["CREDIT_ERROR"], f"after 8 jobs came back with ACC_JOBS {written}")
+            await self.expect_status(8, 1024, f"after 8 jobs came back with ACC_JOBS {written}")
+            await self.over_return(1, 0, f"of one job onto 8 loaded jobs with {written} written")
+
+            # The flush loads the written value
+            await self.flush()
+            await self.expect_status(written, 1024, f"after the flush that loaded ACC_JOBS {written}")
+            agent.hold = lambda job: True
+            await self.send_tiles(written + 1, 64)
+            await self.held(written, f"with {written} jobs loaded")
+            await self.expect_status(0, 1024, f"with {written} jobs loaded and held")
+            agent.hold = None
+            await self.settle()
+            await self.over_return(1, 0, f"of one job onto {written} loaded jobs")
+
+            await self.write(ACC_JOBS, 8)
+            await self.flush()
+            await self.expect_status(8, 1024, "after the flush that loaded ACC_JOBS 8 again")
+        await self.finish_frame()
+
+
+class LiveCellsLower(LiveCreditTest):
+    """ACC_CELLS written from 256 down to values from 64 to 255 while accelerator 0 runs."""
+
+    settings = replace(LiveCreditTest.settings, seed="live-cells")
+    jobs = 8
+    cells = 256
+    values = (64, 95, 128, 200, 255)
+    tile_cells = 32
+
+    async def scenario(self):
+        env = self.env
+        agent = env.accs[0]
+        size = self.tile_cells
+        await self.send_tiles(4, 64)
+        await self.settle()
+        for written in self.values:
+            await self.write(ACC_CELLS, written)
+            await self.expect_status(8, 256, f"after ACC_CELLS was written {written}")
+
+            # 256 cells still go out, and their return past the written value is no error
+            agent.frozen = True
+            await self.send_tiles(8, size * 64)
+            await self.held(8, f"with 256 cells loaded and {written} written")
+            await self.expect_status(0, 0, f"with 256 cells held and ACC_CELLS {written}")
+            agent.thaw()
+            await self.settle()
+            await self.compare_counters(["CREDIT_ERROR"], f"after 256 cells came back with ACC_CELLS {written}")
+            await self.expect_status(8, 256, f"after 256 cells came back with ACC_CELLS {written}")
+            await self.over_return(0, 1, f"of one cell onto 256 loaded cells with {written} written")
+
+            # The flush loads the written value, and the tile past it waits
+            await self.flush()
+            await self.expect_status(8, written, f"after the flush that loaded ACC_CELLS {written}")
+            fit = written // size
+            agent.frozen = True
+            await self.send_tiles(fit + 1, size * 64)
+            await self.held(fit, f"with {written} cells loaded")
+            await self.expect_status(8 - fit, written - fit * size, f"with {fit} tiles held of {written} cells")
+            agent.thaw()
+            await self.settle()
+            await self.over_return(0, 1, f"of one cell onto {written} loaded cells")
+
+            await self.write(ACC_CELLS, 256)
+            await self.flush()
+            await self.expect_status(8, 256, "after the flush that loaded ACC_CELLS 256 again")
+        await self.finish_frame()
+
+
 # TESTS
 @cocotb.test()
 async def test_random_faults(dut):
@@ -1635,3 +2133,39 @@ async def test_records_at_full_ring(dut):
 async def test_frame_done_meets_later_close(dut):
     """The older frame's last tile ends next to the newer frame's completion, and records stay in frame order."""
     await uvm_root().run_test(FrameDoneMeetsLaterClose)
+
+
+@cocotb.test()
+async def test_flush_queued_tiles(dut):
+    """Tiles decided behind a slow tile and not presented at a FLUSH write are never sent and end missing."""
+    await uvm_root().run_test(FlushQueuedTiles)
+
+
+@cocotb.test()
+async def test_flush_storm(dut):
+    """FLUSH writes every 20 to 200 cycles: no header after a flush start, no stale result or clamped return."""
+    await uvm_root().run_test(FlushStorm)
+
+
+@cocotb.test()
+async def test_flush_storm_mixed(dut):
+    """The flush storm with FLUSH writes, acc_error and one-cycle acc_reset pulses."""
+    await uvm_root().run_test(FlushStormMixed)
+
+
+@cocotb.test()
+async def test_live_cells_raise(dut):
+    """ACC_CELLS raised in traffic: counters and clamp keep the loaded value, a larger head waits for the flush."""
+    await uvm_root().run_test(LiveCellsRaise)
+
+
+@cocotb.test()
+async def test_live_jobs_lower(dut):
+    """ACC_JOBS lowered in traffic: counters and clamp keep the loaded value until the next flush."""
+    await uvm_root().run_test(LiveJobsLower)
+
+
+@cocotb.test()
+async def test_live_cells_lower(dut):
+    """ACC_CELLS lowered in traffic: counters and clamp keep the loaded value until the next flush."""
+    await uvm_root().run_test(LiveCellsLower)
