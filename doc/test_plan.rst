@@ -562,6 +562,48 @@ compare every counter with the model.
        first row, when ``acc_error`` or a register flush starts the flush
        of its accelerator. The result counts once, in ``STALE_RESULT`` or
        in ``FLUSH_RESULT``, and writes nothing
+   * - ``test_flush_queued_tiles``
+     - tile A of 1,920 bytes goes to accelerator 0 at 8 % ready, and the
+       tiles decided behind it (B, and C when ``ACC_STATUS`` shows it
+       decided) wait in its dispatch queue. ``ENABLE`` is cleared for 80
+       cycles, then ``ENABLE`` and ``FLUSH`` are written and ``tready`` is
+       held high ten cycles later, so A ends before ``acc_reset``, which
+       comes 200 cycles after ``acc_reset_req``. ``acc_reset_req`` is high
+       and no header of a queued tile is presented after the flush start,
+       taken as six cycles after the write completes. A and the queued
+       tiles end missing and are missing in the record. Class 0 fits
+       exactly A, B and C (38 cells, 3 tags), and three tiles of 38 cells
+       are admitted to it after the flush
+   * - ``test_flush_storm``
+     - four streams of 1 to 64-byte tiles on eight accelerators with 16
+       jobs and 4,096 cells, results after 1 to 20 cycles, and a write of
+       ``ENABLE`` and ``FLUSH`` to a random quiet accelerator every 20 to
+       200 cycles, at least 20 flushes in all. No header is first presented
+       after a flush start (``acc_reset_req`` high, or six cycles after the
+       cause) and less than ten cycles after the flush end. ``ACC_STATUS``
+       read every 60 to 240 cycles stays within the loaded credits less
+       those in flight, ``STALE_RESULT`` and ``CREDIT_ERROR`` stay zero, and
+       every tile is written once or reported missing
+   * - ``test_flush_storm_mixed``
+     - the same storm with the causes mixed: ``FLUSH`` writes,
+       ``acc_error`` and one-cycle ``acc_reset`` pulses
+   * - ``test_live_cells_raise``
+     - ``ACC_CELLS`` of accelerator 0 raised from 100 to 5,000 after its
+       flush. ``ACC_STATUS`` keeps 100 cells, a return of one cell onto
+       full counters counts in ``CREDIT_ERROR``, and a head of 120 cells,
+       with a tile behind it, waits until the next flush loads 5,000
+   * - ``test_live_jobs_lower``
+     - ``ACC_JOBS`` written from 8 down to each of 1 to 7 in turn. Until
+       the next flush ``ACC_STATUS`` shows 8 jobs, eight held tiles are
+       taken, their returns past the written value count nothing, and one
+       more job counts in ``CREDIT_ERROR``. After the flush exactly the
+       written number of tiles is taken and the clamp is at that number.
+       A flush then loads 8 again
+   * - ``test_live_cells_lower``
+     - the same for ``ACC_CELLS`` written from 256 down to 64, 95, 128,
+       200 and 255 (five of the 192 values), with tiles of 32 cells and
+       the accelerator's credit returns held back while the tiles are
+       counted
 
 Timeouts (``test_timeouts.py``) read the tag state port's commits and
 timeout writes inside the fabric to measure the time to act.
@@ -1593,3 +1635,23 @@ Known issues
 - The lines of mutant rows 7 and 34 occur twice in their files. They are
   placed by their line number, and a row of them leaves the table once an
   edit above it moves that line.
+- Six tests of ``test_faults.py`` fail on the current RTL and are listed
+  in ``dv/known_failures.txt``. In ``test_flush_queued_tiles`` the header
+  of B is presented about a hundred cycles after the ``FLUSH`` write, while
+  ``acc_reset_req`` is high. In both flush storms a header is presented
+  after ``acc_reset_req`` has risen, and the mixed storm also stops on
+  ``a_commit_not_flushing``. The three tests of live credit writes stop on
+  ``a_room``, ``p_job_credits_advertised`` or ``p_cell_credits_advertised``
+  two or three cycles after the write. A run that let the simulation go
+  on past the assertions showed the job counter taking a lowered
+  ``ACC_JOBS`` at once instead of at the next flush, while both tests of
+  ``ACC_CELLS`` passed at the ports.
+- In ``test_flush_queued_tiles`` the fabric decides no tile for
+  accelerator 0 while A is being sent and B waits in the dispatch queue,
+  although the queue then holds one tile (Accelerator turns). C is decided
+  only once the header of B is presented. The test reads which tiles were
+  decided from ``ACC_STATUS`` and expects C to be sent after the flush when
+  it was not. No test checks this turn rule on its own.
+- The flush storms choose only accelerators that are not flushing and
+  whose last flush ended more than 16 cycles before, so a cause that joins
+  a running flush or falls next to its end is not reached there.
