@@ -419,3 +419,13 @@ def test_late_result_cut_counts_once():
     model.result_cut(sent, 2, SurfaceChecker(model, model.log))
     assert model.counters["LATE_RESULT"] == 1 and model.counters["MISSING"] == 1
     assert model.counters["FLUSH_RESULT"] == 0 and sent.result == "late"
+
+
+def test_context_kept_while_a_tile_arrives():
+    frames = StreamFrames(0)
+    frames.open([3, 4], 2, 0)
+    frames.frames[3].status = CLOSED
+    frames.frames[3].record_index = 0
+    assert frames.release(1, busy={3}) == []
+    assert frames.held == [3, 4]
+    assert frames.release(1) == [3]
