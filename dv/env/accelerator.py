@@ -38,6 +38,7 @@ class Job:
     tile: object = None
     last_beat: int = 0
     plan: object = None            # None, "silent", ("late", cycles), ("stall" or "gap", rows, cycles)
+    credited: bool = False         # job credit already returned
 
 
 @dataclass
@@ -198,6 +199,7 @@ class AcceleratorAgent(uvm_component):
         self.timeout = 0                       # TIMEOUT as programmed, for the timeout plans
         self.frozen = False                    # no new result and no credit return
         self.finish_before_reset = False       # a result on the port goes out to tlast before the reset
+        self.early_job_credit = False          # job credit back when the result is due, even if it is held
         self.cut_rate = settings.reset_cut     # chance that the accelerator resets itself inside a result
         self.cut_rng = random.Random(f"{settings.seed}:cut{index}")
         self.cuts = []                         # (tile, result rows taken) of every result cut by a reset
@@ -320,9 +322,19 @@ class AcceleratorAgent(uvm_component):
         return [job for job in self.jobs
                 if job.ready_cycle is not None and job.ready_cycle <= now and not (self.hold and self.hold(job))]
 
+    def credit_due_jobs(self):
+        now = self.env.cycle()
+        for job in self.jobs:
+            if not job.credited and job.ready_cycle is not None and job.ready_cycle <= now:
+                job.credited = True
+                self.jobs_held -= 1
+                self.give_credit(1, 0)
+
     async def answer(self):
         while True:
             model = self.env.model
+            if self.early_job_credit and not self.in_reset:
+                self.credit_due_jobs()
             ready = [] if self.frozen or self.in_reset else self.ready_jobs()
             if not ready:
                 if not self.jobs:
@@ -372,7 +384,7 @@ class AcceleratorAgent(uvm_component):
             await item.done.wait()
             if self.sending is job:
                 self.sending = None
-            if epoch == self.epoch:
+            if epoch == self.epoch and not job.credited:
                 self.jobs_held -= 1
                 self.give_credit(1, 0)
 
