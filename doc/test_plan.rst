@@ -76,7 +76,13 @@ ports:
   heads, counted in ``MISSING`` and give back their cells and tags. A tile
   that a flush could have taken as a decision is left to the flush
   accounting, and a dropped head that is presented after all is taken back
-  as a dispatch, whose result then comes late.
+  as a dispatch, whose result then comes late. The model takes it back
+  however late it comes, so the closed-head tests check that time
+  themselves.
+- A context returns 160 cycles after ``RING_READ`` passes its record, or
+  160 cycles after the last admitted tile of its frame has ended at
+  ingress, whichever is later. A tile still coming in when its frame
+  closes is only queued, and dropped, at its ``tlast``.
 
 ``dv/model/service.py`` replays an arrival trace on the accelerators with
 fixed service times, in admission order or in least-slack order. The
@@ -472,6 +478,35 @@ review cases that need the whole fabric.
        offsets answer ``PSLVERR`` to writes and reads, and no mapped register
        changes. The class and estimate blocks have no read-only register and
        no unused offset
+   * - ``test_closed_frame_heads``
+     - 30 tiles of 20 cells, of a model that no enabled accelerator runs,
+       wait as heads when their frame closes at its deadline, with class 0
+       limited to exactly their cells and tags. ``RING_READ`` passes the
+       record at once. The record shows every tile missing, ``MISSING``
+       moves by exactly 30, and ``STREAM_STATUS`` never shows the context
+       back before the last head is dropped, then shows it back within 160
+       cycles. Ten tiles of frame 1 behind them are written, and a repeat
+       of frame 0 is admitted whole while one more cell is refused at the
+       class limit, so every cell and tag came back (Known issues)
+   * - ``test_closed_frame_heads_one_cell``,
+       ``test_closed_frame_heads_large``
+     - the same with 33 heads of one cell, and with 30 heads of 31 to 60
+       cells (Known issues)
+   * - ``test_closed_frame_heads_one_job``
+     - two streams send a whole frame of 32 tiles of 16 to 32 cells to
+       accelerator 0, which takes one job at a time and answers 200 to 300
+       cycles after each tile. No header beat of a tile of a closed frame
+       is presented more than 38 cycles after the close in its record
+       (16 cycles of the specification, the ten-cycle decision, 8 cycles
+       for the packet to start and 4 of ``NOW`` tolerance). The tiles of
+       frame 1 sent after the records are all written. Results that would
+       fall in the 160 cycles where the close can go either way are held
+       to the record, while their job credit goes back on time (Known
+       issues)
+   * - ``test_closed_frame_heads_one_job_four``,
+       ``test_closed_frame_heads_one_job_six``
+     - the same with four and six streams of tiles of 16 to 256 bytes
+       (Known issues)
 
 Faults, resets and timeouts (``test_faults.py``) run with accelerator models
 that report errors, reset themselves, stay silent or stall in a result, and
@@ -1579,6 +1614,21 @@ Known issues
   seeds (99.22 % at the least). Every miss is allowed by the
   specification, most of them because only the head of a ready list is
   considered.
+- The six ``test_closed_frame_heads`` tests fail on the current RTL. The
+  context of a closed frame returns once ``RING_READ`` passes its record,
+  while heads of the frame still wait. Those heads are then neither dropped
+  nor, for a model that no accelerator runs, ever dispatched (12 of 30
+  heads of 20 cells dropped, 32 of 33 of one cell, 8 of 30 of 31 to 60
+  cells). Where an accelerator runs them they are dispatched 250 to 3,383
+  cycles after the close, their results are refused as ``LATE_RESULT``,
+  and frame 1 of every stream is recorded with no tile written.
+- No bound is given for a head drop after a close, so the closed-head tests
+  wait 2,000 cycles for the drops. The 38-cycle limit on a header after the
+  close takes 8 cycles from commit to header beat with nothing queued, a
+  figure the specification does not give.
+- ``test_closed_frame_heads`` sees the cells and tags of class 0 come back
+  through its limits. The free list and tag pool as a whole are not seen
+  at the registers.
 - ``test_counter_timing`` checks the counter bound of one event at a time
   with no request pending at the tag state, so the longer bound under load
   is not measured.

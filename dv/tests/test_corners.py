@@ -1,17 +1,20 @@
 """Directed corner cases and review cases of the fabric at the top level."""
 
+import random
+
 import cocotb
 from cocotb.triggers import ClockCycles, FallingEdge, ReadOnly, RisingEdge
 from pyuvm import uvm_root
 
 from env.accelerator import FLUSH_START_CYCLES, Packet, packet_beats
 from env.environment import Settings, TopTest
+from env.software import CONTEXT_RETURN_CYCLES
 from model.spec import (
     ACC_CTRL, ACC_STATUS, COUNTER_INDEX, LEVEL_BASE, LEVEL_GRID, NUM_ACCS, NUM_CELLS, NUM_STREAMS, NUM_TAGS,
-    REG_CTRL, REG_NOW, REG_STATUS, STREAM_STATUS, AccConfig, ClassConfig, LevelConfig, StreamConfig, reg_acc,
-    reg_counter, reg_level, reg_stream,
+    REG_CTRL, REG_NOW, REG_STATUS, RING_READ, STREAM_STATUS, AccConfig, ClassConfig, LevelConfig, StreamConfig,
+    reg_acc, reg_counter, reg_level, reg_stream, tile_cells,
 )
-from model.ytd_model import ADMITTED, WAITING
+from model.ytd_model import ADMITTED, OPEN, WAITING
 from test_faults import DirectedFaultTest
 from test_top import plain_stream, streams_of, tile_header, tiles_of
 
@@ -1244,6 +1247,364 @@ class ReadOnlyAndUnusedWrites(TopTest):
                      len(self.blocks()))
 
 
+# HEADS OF A CLOSED FRAME
+# Cycles after its event by which a counter read includes it
+COUNTER_CYCLES = 24
+
+# A write of RING_READ takes effect within two cycles after its access, and a read samples in its second cycle
+REGISTER_CYCLES = 4
+
+# Testbench bound on the head drops after a close, which the specification leaves open
+HEAD_DROP_CYCLES = 2000
+
+# A head may still be dispatched by a decision whose turn is up to 16 cycles after its frame's close. The ten
+# cycles of the decision, the start of the packet with nothing queued ahead of it and the record's NOW
+# tolerance come on top.
+CLOSE_DISPATCH_CYCLES = 16
+DECISION_CYCLES = 10
+COMMIT_TO_HEADER_CYCLES = 8
+NOW_TOLERANCE = 4
+HEADER_AFTER_CLOSE = CLOSE_DISPATCH_CYCLES + DECISION_CYCLES + COMMIT_TO_HEADER_CYCLES + NOW_TOLERANCE
+
+
+async def wait_until(env, condition, cycles, step=8):
+    """Waits for a condition at most the given number of cycles. Returns whether it held."""
+    end = env.cycle() + cycles
+    while not condition():
+        if env.cycle() >= end:
+            return False
+        await ClockCycles(env.dut.clk, step)
+    return True
+
+
+def record_of(env, stream, frame):
+    return next((fields for number, fields in env.model.records if number == stream and fields["frame"] == frame),
+                None)
+
+
+def record_of_index(env, stream, frame):
+    records = [fields["frame"] for number, fields in env.model.records if number == stream]
+    return records.index(frame)
+
+
+class ClosedFrameHeads(TopTest):
+    """Frame 0 of stream 3 holds tiles of model 5, which no enabled accelerator runs, as heads when it closes at
+    its deadline. Software moves RING_READ past its record at once. Frame 1's tiles of model 1 follow them on the
+    same ready list, and frame 2 repeats frame 0 once class 0 should hold nothing."""
+
+    settings = Settings(seed="closed-heads", watchdog=50_000, memory_latency=(4, 30))
+    stream = 3
+    blocked_model = 5
+    served_model = 1
+    served_tiles = 10
+    served_length = 256
+
+    def blocked_tiles(self, rng):
+        """(tile_x, tile_y, length) of the heads left when the frame closes."""
+        return [(tile_x, 0, 1280) for tile_x in range(30)]
+
+    def configuration(self):
+        self.blocked = self.blocked_tiles(random.Random(self.settings.seed))
+        self.blocked_cells = sum(tile_cells(length) for _, _, length in self.blocked)
+
+        # Class 0 can hold exactly the frame's heads, so a cell or tag not given back refuses a tile of frame 2
+        classes = [ClassConfig(limit=self.blocked_cells, tag_limit=len(self.blocked))]
+        classes += [ClassConfig() for _ in range(3)]
+        accs = [AccConfig(affinity=1 << self.served_model, jobs=16, cells=4096)]
+        accs += [AccConfig(enable=False) for _ in range(NUM_ACCS - 1)]
+        stream = plain_stream(self.stream, frame_width=64, frame_height=64, tile_width=2, tile_height=2,
+                              bytes_per_pixel=1, max_payload=4096, budget=4000, grace=100)
+        return classes, accs, streams_of(s3=stream)
+
+    async def send_blocked(self, frame):
+        for number, (tile_x, tile_y, length) in enumerate(self.blocked):
+            await self.env.send(number % 4, tile_header(self.stream, frame, tile_x, tile_y, length=length,
+                                                        model=self.blocked_model))
+        await self.env.wait_ingress_idle()
+
+    async def counters(self, names):
+        await ClockCycles(self.env.dut.clk, COUNTER_CYCLES)
+        return {name: await read_counter(self.env, name) for name in names}
+
+    async def close_and_free(self, frame, missing_before):
+        """Waits for the frame's record, moves RING_READ past it at once, and follows the heads and the context."""
+        env = self.env
+        model = env.model
+        heads = len(self.blocked)
+        await env.wait_for(lambda: record_of(env, self.stream, frame) is not None, step=4)
+        record = record_of(env, self.stream, frame)
+        expected = model.streams[self.stream].expected_tiles()
+        if (record["reason"], record["written"], record["missing"], record["expected"]) != (1, 0, expected, expected):
+            model.error(f"frame {frame}: record {record['reason']}, {record['written']} written, {record['missing']} "
+                        f"missing of {record['expected']}, expected a deadline close with every tile missing")
+        index = record_of_index(env, self.stream, frame)
+        await env.regs.write(reg_stream(self.stream, RING_READ), index + 1)
+        ring_read = env.cycle() + REGISTER_CYCLES
+
+        # The context is held while heads wait, and returns within 160 cycles after the last drop
+        context = 1 << (16 + frame % 4)
+        dropped_by = None
+        returned = False
+        while not returned:
+            start = env.cycle()
+            status = await env.regs.read(reg_stream(self.stream, STREAM_STATUS))
+            if not status & context:
+                returned = True
+                break
+            dropped = await read_counter(env, "MISSING") - missing_before
+            if dropped >= heads and dropped_by is None:
+                dropped_by = env.cycle()
+            if dropped_by is not None and start > max(dropped_by, ring_read) + CONTEXT_RETURN_CYCLES + REGISTER_CYCLES:
+                model.error(f"frame {frame}: context still held {start - max(dropped_by, ring_read)} cycles after "
+                            f"RING_READ passed its record and every head was dropped")
+                break
+            if start > ring_read + HEAD_DROP_CYCLES:
+                model.error(f"frame {frame}: {dropped} of {heads} heads dropped and the context held "
+                            f"{start - ring_read} cycles after RING_READ passed the record")
+                break
+            await ClockCycles(env.dut.clk, 8)
+        if returned:
+            returned_at = env.cycle()
+            dropped = (await self.counters(["MISSING"]))["MISSING"] - missing_before
+            if dropped != heads:
+                model.error(f"frame {frame}: context returned {returned_at - ring_read} cycles after RING_READ "
+                            f"passed the record with {dropped} of {heads} heads dropped (MISSING)")
+
+        # Every head ends missing once, whatever the context did
+        end = env.cycle() + HEAD_DROP_CYCLES
+        while dropped < heads and env.cycle() < end:
+            await ClockCycles(env.dut.clk, 64)
+            dropped = await read_counter(env, "MISSING") - missing_before
+        if dropped != heads:
+            model.error(f"frame {frame}: MISSING moved by {dropped} for {heads} heads, {HEAD_DROP_CYCLES} cycles "
+                        f"after the context check")
+        for released in model.release(self.stream, index + 1):
+            env.surface.release(self.stream, released % 4)
+        return dropped
+
+    async def scenario(self):
+        env = self.env
+        model = env.model
+        heads = len(self.blocked)
+        env.software.consume[self.stream] = False
+
+        # Frame 0 fills class 0 to its limits
+        await self.send_blocked(0)
+        values = await self.counters(["ADMIT_TILES0", "ADMIT_CELLS0", "DROP_CLASS_LIMIT", "DROP_NO_ROOM"])
+        if values != {"ADMIT_TILES0": heads, "ADMIT_CELLS0": self.blocked_cells, "DROP_CLASS_LIMIT": 0,
+                      "DROP_NO_ROOM": 0}:
+            model.error(f"frame 0 admission: {values}, expected {heads} tiles and {self.blocked_cells} cells")
+
+        # Deadline close with every head queued
+        dropped = await self.close_and_free(0, 0)
+        env.log.info("frame 0: %d of %d heads dropped", dropped, heads)
+        if dropped != heads:
+            raise AssertionError(f"frame 0: {dropped} of {heads} heads of the closed frame dropped, "
+                                 f"{len(model.errors)} checks failed, first: {model.errors[0]}")
+
+        # Frame 1 goes to accelerator 0 through the same ready list
+        sent = env.cycle()
+        for tile_x in range(self.served_tiles):
+            await env.send(tile_x % 4, tile_header(self.stream, 1, tile_x, 1, length=self.served_length,
+                                                   model=self.served_model))
+        served = tiles_of(env, stream=self.stream, frame=1)
+        done = await wait_until(env, lambda: len(served) == self.served_tiles and all(
+            env.invariants.tiles.get(tile.uid) is not None
+            and env.invariants.tiles[tile.uid].written_cycle is not None for tile in served), 3000)
+        if not done:
+            served = tiles_of(env, stream=self.stream, frame=1)
+            dispatched = sum(1 for tile in served if tile.dispatch_cycle is not None)
+            raise AssertionError(f"frame 1: {dispatched} of {self.served_tiles} tiles dispatched "
+                                 f"{env.cycle() - sent} cycles after they were sent behind the dropped heads")
+        env.log.info("frame 1: %d tiles written by %d cycles after they were sent", self.served_tiles,
+                     env.cycle() - sent)
+
+        # Class 0 takes a whole frame again and not one cell more
+        await ClockCycles(env.dut.clk, 32)
+        before = await self.counters(["ADMIT_TILES0", "DROP_CLASS_LIMIT"])
+        await self.send_blocked(2)
+        await env.send(0, tile_header(self.stream, 2, 0, 2, length=64, model=self.blocked_model))
+        await env.wait_ingress_idle()
+        after = await self.counters(["ADMIT_TILES0", "DROP_CLASS_LIMIT"])
+        delta = {name: after[name] - before[name] for name in after}
+        if delta != {"ADMIT_TILES0": heads, "DROP_CLASS_LIMIT": 1}:
+            model.error(f"frame 2 on an idle class 0: {delta}, expected {heads} admitted and the extra tile dropped "
+                        f"at the class limit")
+
+        # Frame 1 records its ten tiles, frame 2 closes like frame 0
+        await env.wait_for(lambda: record_of(env, self.stream, 1) is not None, step=16)
+        record = record_of(env, self.stream, 1)
+        if (record["written"], record["missing"]) != (self.served_tiles, record["expected"] - self.served_tiles):
+            model.error(f"frame 1: {record['written']} written and {record['missing']} missing, expected "
+                        f"{self.served_tiles} written")
+        await env.software.free(self.stream, 2)
+        dropped = await self.close_and_free(2, heads)
+        env.log.info("frame 2: %d of %d heads dropped", dropped, heads)
+        env.software.consume[self.stream] = True
+
+
+class ClosedFrameOneCellHeads(ClosedFrameHeads):
+    """33 heads of one cell each, on two rows of the grid."""
+
+    settings = Settings(seed="closed-heads-small", watchdog=50_000, memory_latency=(4, 30))
+
+    def blocked_tiles(self, rng):
+        return [(tile_x, 0, 64) for tile_x in range(32)] + [(0, 1, 64)]
+
+
+class ClosedFrameLargeHeads(ClosedFrameHeads):
+    """30 heads of 31 to 60 cells."""
+
+    settings = Settings(seed="closed-heads-large", watchdog=50_000, memory_latency=(4, 30))
+
+    def blocked_tiles(self, rng):
+        return [(tile_x, 0, rng.randint(30 * 64 + 1, 60 * 64)) for tile_x in range(30)]
+
+
+class ClosedFrameHeadsOneJob(TopTest):
+    """Two streams send a whole frame of 16 to 32 cell tiles at once to one accelerator that takes one job at a
+    time and answers 200 to 300 cycles after each tile, so most heads are still queued when their frames close.
+    Each stream then sends a few tiles of frame 1, which must be served."""
+
+    settings = Settings(seed="closed-heads-one-job", watchdog=150_000, memory_latency=(4, 30),
+                        result_latency=(200, 300))
+    stream_count = 2
+    budget = 3000
+    grace = 200
+    lengths = (1024, 2048)                           # two streams drop small heads before the context returns
+    later_tiles = 4                                  # frame 1 tiles over all streams, one job at a time
+
+    def configuration(self):
+        classes, _, _ = super().configuration()
+        accs = [AccConfig(jobs=1, cells=4096)] + [AccConfig(enable=False) for _ in range(NUM_ACCS - 1)]
+        rng = random.Random(self.settings.seed)
+        self.streams = sorted(rng.sample(range(NUM_STREAMS), self.stream_count))
+        streams = [None] * NUM_STREAMS
+        for stream in self.streams:
+            streams[stream] = plain_stream(stream, frame_width=128, frame_height=48, budget=self.budget,
+                                           grace=self.grace)
+        return classes, accs, streams
+
+    def hold(self, job):
+        """Results are held from just before their frame's close until its record, so that none is taken in the
+        cycles where the close can go either way. The job credit still goes back when the result is due, so
+        the accelerator keeps taking one tile at a time across the close."""
+        frames = self.env.model.frames[job.header.stream]
+        state = frames.frames.get(job.header.frame)
+        if state is None or state.status != OPEN:
+            return False
+        close = state.opened_after + self.budget + self.grace
+        return self.env.cycle() >= close - 16
+
+    def note_deadlines(self, frame):
+        """Every accelerator has a zero estimate, so a head's late time is its deadline."""
+        for stream in self.streams:
+            state = self.env.model.frames[stream].frames.get(frame)
+            if state is not None:
+                self.deadlines[(stream, frame)] = state.opened_after + self.budget
+
+    async def scenario(self):
+        env = self.env
+        model = env.model
+        rng = env.rng
+        env.accs[0].hold = self.hold
+        env.accs[0].early_job_credit = True
+
+        # Whole frame 0 of every stream at once
+        headers = []
+        for stream in self.streams:
+            for _, tile_x, tile_y in model.streams[stream].tiles():
+                headers.append(tile_header(stream, 0, tile_x, tile_y, length=rng.randint(*self.lengths)))
+        rng.shuffle(headers)
+        for header in headers:
+            await env.send(rng.randrange(4), header)
+        await env.wait_ingress_idle()
+        self.deadlines = {}
+        self.note_deadlines(0)
+
+        # Frame 1 of each stream after its frame 0 record
+        await env.wait_for(lambda: all(record_of(env, stream, 0) for stream in self.streams), step=16)
+        closes = {stream: record_of(env, stream, 0)["now"] for stream in self.streams}
+        per_stream = max(1, self.later_tiles // self.stream_count)
+        for number in range(per_stream):
+            for stream in self.streams:
+                await env.send(rng.randrange(4), tile_header(stream, 1, number, 0, length=rng.randint(*self.lengths)))
+        await env.wait_ingress_idle()
+        self.note_deadlines(1)
+        finished = await wait_until(env, lambda: all(record_of(env, stream, 1) for stream in self.streams),
+                                    self.budget + self.grace + 1000, step=16)
+
+        # No head of a closed frame leaves past the allowance
+        stale = []
+        for tile in model.tiles:
+            header = tile.header
+            if header.frame == 0 and header.stream in closes and tile.dispatch_cycle is not None:
+                after = tile.dispatch_cycle - closes[header.stream]
+                if after > HEADER_AFTER_CLOSE:
+                    stale.append((after, header.stream, header.tile_x, header.tile_y, tile.result))
+        stale.sort()
+        late = sum(1 for entry in stale if entry[4] == "late")
+        early = sum(1 for tile in model.tiles if tile.header.frame == 0 and tile.dispatch_cycle is not None) - len(stale)
+        env.log.info("frame 0: %d tiles presented by %d cycles after the close, %d later", early, HEADER_AFTER_CLOSE,
+                     len(stale))
+        if stale:
+            model.error(f"{len(stale)} tiles of closed frames presented {stale[0][0]} to {stale[-1][0]} cycles after "
+                        f"the close (at most {HEADER_AFTER_CLOSE}), {late} of their results refused as LATE_RESULT, "
+                        f"first (cycles, stream, x, y, result) {stale[:3]}")
+
+        # Frame 1 is served
+        served = []
+        for stream in self.streams:
+            record = record_of(env, stream, 1)
+            served.append((stream, None if record is None else record["written"]))
+        if not finished or any(written != per_stream for _, written in served):
+            model.error(f"frame 1 records {self.budget + self.grace + 1000} cycles after its {per_stream} tiles per "
+                        f"stream were sent: (stream, written) {served}")
+        if model.errors:
+            raise AssertionError(f"{len(model.errors)} checks failed, first: {model.errors[0]}")
+        await env.wait_quiet()
+        await self.settle_late_dispatch()
+
+    async def settle_late_dispatch(self):
+        """LATE_DISPATCH counts the heads found late in their decision. A header well past the late time was
+        surely late, and one before it surely not, so the count must lie between the two."""
+        env = self.env
+        model = env.model
+        surely = possibly = 0
+        for tile in model.tiles:
+            if tile.dispatch_cycle is None:
+                continue
+            late_time = self.deadlines[(tile.header.stream, tile.header.frame)]
+            surely += tile.dispatch_cycle > late_time + DECISION_CYCLES + COMMIT_TO_HEADER_CYCLES + NOW_TOLERANCE
+            possibly += tile.dispatch_cycle > late_time - NOW_TOLERANCE
+        await ClockCycles(env.dut.clk, COUNTER_CYCLES)
+        count = await read_counter(env, "LATE_DISPATCH")
+        env.log.info("LATE_DISPATCH %d, %d to %d tiles presented past their late time", count, surely, possibly)
+        if not surely <= count <= possibly:
+            model.error(f"LATE_DISPATCH {count}, expected {surely} to {possibly}")
+        model.counters["LATE_DISPATCH"] = count
+
+
+class ClosedFrameHeadsOneJobFour(ClosedFrameHeadsOneJob):
+    """Four streams of tiles of 16 to 256 bytes."""
+
+    settings = Settings(seed="closed-heads-one-job-4", watchdog=150_000, memory_latency=(4, 30),
+                        result_latency=(200, 300))
+    stream_count = 4
+    lengths = (16, 256)
+    later_tiles = 8
+
+
+class ClosedFrameHeadsOneJobSix(ClosedFrameHeadsOneJob):
+    """Six streams of tiles of 16 to 256 bytes."""
+
+    settings = Settings(seed="closed-heads-one-job-6", watchdog=150_000, memory_latency=(4, 30),
+                        result_latency=(200, 300))
+    stream_count = 6
+    lengths = (16, 256)
+    later_tiles = 8
+
+
 @cocotb.test()
 async def test_result_edge_meetings(dut):
     """A flush and a stale result each meet a result packet at its header beat and at its tlast."""
@@ -1289,3 +1650,40 @@ async def test_drain_then_status(dut):
 async def test_stale_result_open_frame(dut):
     """V9: a timed-out tile's stale result taken while its frame is open, then the frame's deadline record."""
     await uvm_root().run_test(ReviewV9StaleResultOpenFrame)
+
+
+@cocotb.test()
+async def test_closed_frame_heads(dut):
+    """Heads of a frame closed at its deadline are dropped although RING_READ passes the record at once."""
+    await uvm_root().run_test(ClosedFrameHeads)
+
+
+@cocotb.test()
+async def test_closed_frame_heads_one_cell(dut):
+    """The same with 33 heads of one cell."""
+    await uvm_root().run_test(ClosedFrameOneCellHeads)
+
+
+@cocotb.test()
+async def test_closed_frame_heads_large(dut):
+    """The same with 30 heads of 31 to 60 cells."""
+    await uvm_root().run_test(ClosedFrameLargeHeads)
+
+
+@cocotb.test()
+async def test_closed_frame_heads_one_job(dut):
+    """Two streams of large tiles on one accelerator of one job: heads of closed frames are dropped, not sent, and
+    frame 1 is served."""
+    await uvm_root().run_test(ClosedFrameHeadsOneJob)
+
+
+@cocotb.test()
+async def test_closed_frame_heads_one_job_four(dut):
+    """The same with four streams of small tiles."""
+    await uvm_root().run_test(ClosedFrameHeadsOneJobFour)
+
+
+@cocotb.test()
+async def test_closed_frame_heads_one_job_six(dut):
+    """The same with six streams of small tiles."""
+    await uvm_root().run_test(ClosedFrameHeadsOneJobSix)
