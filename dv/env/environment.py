@@ -91,10 +91,11 @@ class YtdEnv(uvm_env):
         self.invariants.start(dut, self)
         await self.reset_fabric(classes, accs, streams)
 
-    async def reset_fabric(self, classes, accs, streams, first_cycle=None):
-        """Resets the fabric, mid-traffic or not, then programs it and waits for the accelerators.
+    async def reset_fabric(self, classes, accs, streams, first_cycle=None, cycles=10, after_reset=None):
+        """Resets the fabric for some cycles, mid-traffic or not, then programs it and waits for the accelerators.
 
-        A first_cycle coroutine is started in the first cycle after the reset."""
+        A first_cycle coroutine is started in the first cycle after the reset, and an after_reset coroutine
+        runs once the first register access is done, before anything is programmed."""
         dut = self.dut
         async with self.regs.lock:
             dut.rst_n.value = 0
@@ -103,10 +104,13 @@ class YtdEnv(uvm_env):
             self.memory.forget()
             self.ingress_monitor.beats = [0] * NUM_PORTS
             self.software.forget()
-            await ClockCycles(dut.clk, 2)
-            self.check_reset_outputs()
-            await ClockCycles(dut.clk, 8)
-            self.check_reset_outputs()
+            # A synchronous reset shows at the outputs from its second cycle
+            await ClockCycles(dut.clk, min(cycles, 2))
+            if cycles >= 2:
+                self.check_reset_outputs()
+            if cycles > 2:
+                await ClockCycles(dut.clk, cycles - 2)
+                self.check_reset_outputs()
             errors = self.model.errors
             self.model = FabricModel([StreamConfig(enable=False) for _ in range(NUM_STREAMS)], classes, accs,
                                      logging.getLogger("cocotb.ytd.model"), self.cycle)
@@ -121,6 +125,8 @@ class YtdEnv(uvm_env):
         block_id = await self.regs.read(REG_ID)
         if block_id != BLOCK_ID:
             self.model.error(f"ID {block_id:#x} in the first access after reset")
+        if after_reset is not None:
+            await after_reset()
 
         for index, config in enumerate(classes):
             await self.regs.write_all(config.register_writes(index))
