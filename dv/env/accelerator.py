@@ -6,6 +6,7 @@ from dataclasses import dataclass, field
 
 import cocotb
 from cocotb.triggers import ClockCycles, Event, RisingEdge
+from cocotb.utils import get_sim_time
 from cocotbext.axi import AxiStreamBus, AxiStreamSink
 from pyuvm import uvm_component
 
@@ -191,6 +192,7 @@ class AcceleratorAgent(uvm_component):
         self.credit_event = Event()
         self.job_event = Event()
         self.epoch = 0                         # advances when the fabric or the accelerator is reset
+        self.forgotten_at = -1                 # simulator time of the last reset
         self.hold = None                       # function of a job: True keeps its result back
         self.error_when = None                 # function of a job: True sets tuser on its result
         self.short_when = None                 # function of a job: True ends its result a row early
@@ -230,6 +232,11 @@ class AcceleratorAgent(uvm_component):
             cycle = self.env.cycle(frame.sim_time_start)
             data = bytes(frame.tdata)
             tile = model.dispatch(self.index, data, frame.tkeep, cycle)
+            if frame.sim_time_end <= self.forgotten_at:
+                # The last beat came no later than a reset that this agent has already applied, so the
+                # accelerator lost the tile with the reset
+                model.tile_missing(tile)
+                continue
             fields = unpack_acc_header(int.from_bytes(data[:16], "little"))
             header = Header(**{key: fields[key] for key in Header.__dataclass_fields__ if key in fields})
             cells = tile_cells(header.length)
@@ -268,7 +275,7 @@ class AcceleratorAgent(uvm_component):
                 await self.credit_event.wait()
                 continue
             await RisingEdge(self.dut.clk)
-            if self.frozen or self.in_reset:
+            if self.frozen or self.in_reset or self.credits_due == [0, 0]:
                 continue
             jobs = min(self.credits_due[0], 16)
             cells = min(self.credits_due[1], (1 << 15) - 1)
@@ -610,6 +617,7 @@ class AcceleratorAgent(uvm_component):
     def forget(self):
         """Every job, credit and packet in progress is gone."""
         self.epoch += 1
+        self.forgotten_at = get_sim_time()
         self.jobs.clear()
         self.discarded.clear()
         self.jobs_held = 0

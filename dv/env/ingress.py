@@ -73,6 +73,9 @@ class IngressMonitor(uvm_component):
         agents = self.env.ingress
         while True:
             await RisingEdge(dut.clk)
+            if dut.rst_n.value != 1:
+                self.beats = [0] * NUM_PORTS
+                continue
             model = self.env.model
             for port in range(NUM_PORTS):
                 if not (valid[port].value == 1 and ready[port].value == 1):

@@ -23,9 +23,11 @@ class RegisterAgent(uvm_component):
             data = await self.apb.read(address, error_expected=error)
         return int.from_bytes(data, "little")
 
-    async def write(self, address, value, strobe=-1, error=False):
+    async def write(self, address, value, strobe=-1, error=False, when=None):
+        """A write, left out when a when() condition no longer holds once the bus is taken."""
         async with self.lock:
-            await self.apb.write(address, value & 0xFFFF_FFFF, strb=strobe, error_expected=error)
+            if when is None or when():
+                await self.apb.write(address, value & 0xFFFF_FFFF, strb=strobe, error_expected=error)
 
     async def write_all(self, writes):
         for address, value in writes:

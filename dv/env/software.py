@@ -24,9 +24,11 @@ class RingSoftware(uvm_component):
         self.checked = [0] * NUM_STREAMS
         self.freeing = 0
         self.busy = False
+        self.epoch = 0                            # advances at every fabric reset
         self.task = cocotb.start_soon(self.run())
 
     def forget(self):
+        self.epoch += 1
         self.ring_write = [0] * NUM_STREAMS
         self.checked = [0] * NUM_STREAMS
 
@@ -36,6 +38,7 @@ class RingSoftware(uvm_component):
             if self.dut.irq.value != 1:
                 await RisingEdge(self.dut.irq)
             self.busy = True
+            epoch = self.epoch
             status = await regs.read(REG_IRQ_STATUS)
             enable = await regs.read(REG_IRQ_ENABLE)
             if not status & enable:
@@ -43,9 +46,9 @@ class RingSoftware(uvm_component):
                 await ClockCycles(self.dut.clk, 16)
                 self.busy = False
                 continue
-            await regs.write(REG_IRQ_STATUS, status)
+            await regs.write(REG_IRQ_STATUS, status, when=lambda: epoch == self.epoch)
             for stream in range(NUM_STREAMS):
-                if status >> stream & 1:
+                if status >> stream & 1 and epoch == self.epoch:
                     await self.service(stream)
             self.busy = False
 
@@ -53,7 +56,10 @@ class RingSoftware(uvm_component):
         """Checks every new record of a stream in memory and, unless held, frees its slots."""
         model = self.env.model
         frames = model.frames[stream]
+        epoch = self.epoch
         write = await self.env.regs.read(reg_stream(stream, RING_WRITE)) & 0xFFFF
+        if epoch != self.epoch:
+            return
         if (frames.ring_write - write) & 0xFFFF > 1:
             model.error(f"stream {stream}: RING_WRITE {write}, {frames.ring_write} records seen")
         config = model.streams[stream]
@@ -74,14 +80,18 @@ class RingSoftware(uvm_component):
     async def free(self, stream, ring_read):
         """Moves RING_READ and waits out the time the fabric may take to return the contexts."""
         self.freeing += 1
-        frames = self.env.model.frames[stream]
+        epoch = self.epoch
+        model = self.env.model
+        surface = self.env.surface
+        frames = model.frames[stream]
         passed = sum(1 for frame in frames.held if frames.frames[frame].status == CLOSED
                      and signed16(ring_read - frames.frames[frame].record_index) > 0)
-        await self.env.regs.write(reg_stream(stream, RING_READ), ring_read)
+        # A fabric reset while the write waits for the bus makes it stale, so it is left out
+        await self.env.regs.write(reg_stream(stream, RING_READ), ring_read, when=lambda: epoch == self.epoch)
         # Contexts return one after the other, each within its own allowance
         await ClockCycles(self.dut.clk, 2 + CONTEXT_RETURN_CYCLES * max(passed, 1))
-        for frame in self.env.model.release(stream, ring_read):
-            self.env.surface.release(stream, frame % 4)
+        for frame in model.release(stream, ring_read):
+            surface.release(stream, frame % 4)
         self.freeing -= 1
 
     def idle(self):
