@@ -306,7 +306,8 @@ class InvariantChecker(uvm_component):
         frame = word & 0xFFFF
         self.checks["record"] += 1
         last = self.last_record[stream]
-        if last is not None and signed16(frame - last) <= 0:
+        # A window restart may open a frame up to 0x7FFF past the one after the last, which is not older
+        if last is not None and signed16(frame - last - 1) < 0:
             self.error(f"stream {stream}: record of frame {frame:#x} after the record of frame {last:#x}")
         self.last_record[stream] = frame
         for other in burst.outstanding_before:
