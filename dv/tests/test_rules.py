@@ -7,10 +7,17 @@ from cocotb.triggers import ClockCycles, FallingEdge, RisingEdge
 from pyuvm import uvm_root
 
 from env.accelerator import FLUSH_START_CYCLES, Packet, packet_beats
-from env.environment import Settings
-from model.spec import COUNTER_INDEX, NUM_ACCS, reg_counter
+from env.environment import Settings, TopTest
+from model.fabric import NOW_TOLERANCE
+from model.spec import (
+    ACC_STATUS, BLOCK_ID, COUNTER_INDEX, COUNTER_NAMES, INGRESS_MASK, NUM_ACCS, NUM_LEVELS, NUM_MODELS, NUM_PORTS,
+    NUM_STREAMS, RECORD_BYTES, REG_CTRL, REG_ID, REG_IRQ_ENABLE, REG_IRQ_STATUS, REG_NOW, REG_STATUS, REG_TIMEOUT,
+    AccConfig, payload_beats, reg_acc, reg_class, reg_counter, reg_estimate, reg_level, reg_stream,
+    unpack_acc_header,
+)
+from model.ytd_model import ADMITTED, result_packet
 from test_faults import DirectedFaultTest
-from test_top import plain_stream, tile_header
+from test_top import plain_stream, streams_of, tile_header
 
 # Cycles from an event at a port to the first read that must count it (Registers, Counter timing)
 COUNT_CYCLES = 24
@@ -396,6 +403,448 @@ class CounterTiming(RuleTest):
             agent.error_when = None
 
 
+# APB ACCESS HELD ACROSS RESET
+# Cycles of an access from its setup phase by which pready must have come (Registers)
+APB_READY_CYCLES = 3
+
+# Cycles an access held across reset is watched before it is given up
+APB_GIVE_UP_CYCLES = 1000
+
+
+class ApbAcrossReset(TopTest):
+    """A requester that is not reset with the fabric holds psel and penable high across rst_n.
+
+    No accelerator is enabled and no stream is programmed, so the resets of the test leave nothing that the
+    environment would have to program again."""
+
+    settings = Settings(seed="apb-across-reset", watchdog=60_000)
+    cases = ()                     # (cycle of the setup phase, reset cycles, write value or None)
+
+    def configuration(self):
+        classes, _, streams = super().configuration()
+        return classes, [AccConfig(enable=False) for _ in range(NUM_ACCS)], streams
+
+    def drive(self, address, value, phase):
+        dut = self.env.dut
+        if phase == "idle":
+            dut.psel.value = 0
+            dut.penable.value = 0
+            return
+        dut.paddr.value = address
+        dut.pwrite.value = int(value is not None)
+        dut.pwdata.value = 0 if value is None else value
+        dut.pstrb.value = 0 if value is None else 0xF
+        dut.pprot.value = 0
+        dut.psel.value = 1
+        dut.penable.value = int(phase == "access")
+
+    async def access_across_reset(self, setup, cycles, address, value=None):
+        """Cycle 0 is the one before rst_n falls, and rst_n is low in cycles 1 to cycles. The setup phase is in
+        cycle setup. Returns the cycle after reset in which pready was seen (1 is the first), prdata and pslverr."""
+        env = self.env
+        dut = env.dut
+        async with env.regs.lock:
+            await RisingEdge(dut.clk)
+            env.log.info("%s %#06x, setup phase in cycle %d, rst_n low in cycles 1 to %d, cycle 0 at %d",
+                         "read of" if value is None else f"write of {value:#x} to", address, setup, cycles,
+                         env.cycle())
+            for cycle in range(cycles + 1):
+                dut.rst_n.value = int(cycle == 0)
+                phase = "idle" if cycle < setup else "setup" if cycle == setup else "access"
+                self.drive(address, value, phase)
+                await RisingEdge(dut.clk)
+            dut.rst_n.value = 1
+            self.drive(address, value, "access")
+
+            # pready and prdata are sampled in the middle of the cycle
+            seen = None
+            for after in range(1, APB_GIVE_UP_CYCLES + 1):
+                await FallingEdge(dut.clk)
+                if dut.pready.value == 1:
+                    seen = after
+                    data = int(dut.prdata.value)
+                    error = int(dut.pslverr.value)
+                    break
+                await RisingEdge(dut.clk)
+            else:
+                data = error = None
+            await RisingEdge(dut.clk)
+            self.drive(address, value, "idle")
+        await ClockCycles(dut.clk, 4)
+        return seen, data, error
+
+    def judge(self, what, seen, error):
+        model = self.env.model
+        if seen is None:
+            model.error(f"{what}: no pready in {APB_GIVE_UP_CYCLES} cycles after reset")
+        elif not 2 <= seen <= APB_READY_CYCLES:
+            model.error(f"{what}: pready in cycle {seen} after reset, expected in cycle 2 or 3 of an access whose "
+                        f"setup phase is the first cycle after reset")
+        elif error:
+            model.error(f"{what}: PSLVERR")
+
+    async def scenario(self):
+        env = self.env
+        for setup, cycles, value in self.cases:
+            where = {0: "before reset", 1: "in the first reset cycle"}.get(setup, "in the last reset cycle")
+            if value is None:
+                what = f"read of ID, setup phase {where}, rst_n low for {cycles} cycles"
+                seen, data, error = await self.access_across_reset(setup, cycles, REG_ID)
+                self.judge(what, seen, error)
+                if seen is not None and data != BLOCK_ID:
+                    env.model.error(f"{what}: read {data:#x}, expected {BLOCK_ID:#x}")
+            else:
+                what = f"write of IRQ_ENABLE {value:#x}, setup phase {where}, rst_n low for {cycles} cycles"
+                seen, _, error = await self.access_across_reset(setup, cycles, REG_IRQ_ENABLE, value)
+                self.judge(what, seen, error)
+                enable = await env.regs.read(REG_IRQ_ENABLE)
+                if enable != value:
+                    env.model.error(f"{what}: IRQ_ENABLE reads {enable:#x} after it")
+            env.log.info("%s: pready in cycle %s after reset", what, seen)
+
+        # Leave IRQ_ENABLE as the environment programmed it
+        await env.regs.write(REG_IRQ_ENABLE, 0)
+
+
+class ApbReadAcrossReset(ApbAcrossReset):
+    cases = tuple((0, cycles, None) for cycles in range(2, 7))
+
+
+class ApbSetupInReset(ApbAcrossReset):
+    cases = tuple((setup, cycles, None) for cycles in range(2, 7) for setup in (1, cycles))
+
+
+class ApbWriteAcrossReset(ApbAcrossReset):
+    cases = tuple((setup, cycles, 0x5A00_0000 | cycles << 8 | setup)
+                  for cycles in range(2, 7) for setup in sorted({0, 1, cycles}))
+
+
+class ApbAcrossOneCycleReset(ApbAcrossReset):
+    cases = ((0, 1, None), (1, 1, None), (0, 1, 0x0F0F_00F1), (1, 1, 0x00F0_F0F2))
+
+
+# RESULT HEADER BEFORE THE LAST BEAT
+class ResultHeaderBeforeLastBeat(TopTest):
+    """Accelerators 0 and 1 present each result header in the cycle after the tile's header beat is taken, and
+    its rows right behind it, with acc_tready high in half the cycles."""
+
+    settings = Settings(seed="early-result-header", watchdog=40_000, acc_pause=0.5, memory_latency=(4, 20))
+    stream = 12
+
+    def configuration(self):
+        classes, _, _ = super().configuration()
+        accs = [AccConfig(enable=index < 2, jobs=4, cells=1024) for index in range(NUM_ACCS)]
+        config = plain_stream(self.stream, frame_width=64, frame_height=24)
+        return classes, accs, streams_of(**{f"s{self.stream}": config})
+
+    def take_dispatch_at_header(self):
+        """The model learns of a dispatch at its header beat, so that a result can be judged before the last
+        beat. The packet the accelerator agent completes later is then checked against that dispatch."""
+        model = self.env.model
+        dispatch = model.dispatch
+        self.dispatched = {}
+
+        def at_end(acc, data, keep, cycle):
+            tile = self.dispatched.pop((acc, data[:16]), None)
+            if tile is None:
+                return dispatch(acc, data, keep, cycle)
+            length = tile.header.length
+            beats = payload_beats(length)
+            if len(data) != 16 * (1 + beats) or data[16:16 + length] != tile.payload[:length]:
+                model.error(f"acc {acc} tile {tile.uid}: payload differs from the ingress payload")
+            valid = length % 16 or 16
+            expected_keep = [1] * (16 * beats + valid) + [0] * (16 - valid)
+            if keep and list(keep) != expected_keep[:len(keep)]:
+                model.error(f"acc {acc} tile {tile.uid}: tkeep pattern wrong")
+            return tile
+
+        model.dispatch = at_end
+        return dispatch
+
+    async def watch_port(self, index, dispatch):
+        env = self.env
+        dut = env.dut
+        valid = getattr(dut, f"acc{index}_tvalid")
+        ready = getattr(dut, f"acc{index}_tready")
+        data = getattr(dut, f"acc{index}_tdata")
+        last = getattr(dut, f"acc{index}_tlast")
+        opening = True
+        while True:
+            await RisingEdge(dut.clk)
+            if valid.value != 1 or ready.value != 1:
+                continue
+            if opening:
+                self.answer(index, int(data.value), dispatch)
+            opening = last.value == 1
+
+    def answer(self, index, word, dispatch):
+        env = self.env
+        model = env.model
+        head = word.to_bytes(16, "little")
+        candidate = next((tile for tile in model.tiles if tile.outcome == ADMITTED and tile.acc is None
+                          and (tile.header.pack() & INGRESS_MASK) == (word & INGRESS_MASK)), None)
+        if candidate is None:
+            model.error(f"acc {index}: header beat of no admitted tile: {unpack_acc_header(word)}")
+            return
+        tile = dispatch(index, head + candidate.payload, None, env.cycle())
+        if tile is None:
+            return
+        self.dispatched[(index, head)] = tile
+        _, verdict = model.result(index, tile.tag, tile.generation)
+        if verdict != "ok":
+            model.error(f"acc {index}: result of tile {tile.uid} judged {verdict}")
+        env.surface.expect_tile(tile)
+        item = Packet(packet_beats(result_packet(model.result_image(tile), tile.tag, tile.generation)))
+        self.present(index, item)
+        self.tasks.append(cocotb.start_soon(self.finish(index, tile, item)))
+
+    def present(self, index, item):
+        """Puts the header beat on the result port now when the port is free, or queues the packet."""
+        driver = self.env.accs[index].driver
+        if driver.current is not None or driver.packets or driver.driving:
+            driver.send(item)
+            return
+        data, last, user = item.beats[0]
+        driver.data.value = data
+        driver.last.value = last
+        driver.user.value = user
+        driver.keep.value = 0xFFFF
+        driver.valid.value = 1
+        driver.driving = True
+        driver.current = item
+        item.presented = self.env.cycle() + 1
+        driver.event.set()
+
+    async def finish(self, index, tile, item):
+        env = self.env
+        agent = env.accs[index]
+        await item.done.wait()
+        await env.wait_for(lambda: any(job.tile is tile for job in agent.jobs), step=1)
+        job = next(job for job in agent.jobs if job.tile is tile)
+        agent.jobs.remove(job)
+        agent.jobs_held -= 1
+        agent.give_credit(1, 0)
+        self.early.append((tile.uid, index, item.presented, job.last_beat))
+
+    async def scenario(self):
+        env = self.env
+        model = env.model
+        self.tasks = []
+        self.early = []
+        for agent in env.accs[:2]:
+            agent.hold = lambda job: True
+        dispatch = self.take_dispatch_at_header()
+        watchers = [cocotb.start_soon(self.watch_port(index, dispatch)) for index in range(2)]
+
+        level = model.streams[self.stream].levels[0]
+        count = level.tiles_x * level.tiles_y
+        for number in range(count):
+            tile_x, tile_y = number % level.tiles_x, number // level.tiles_x
+            await env.send(number % NUM_PORTS, tile_header(self.stream, 0, tile_x, tile_y,
+                                                           length=env.rng.randint(200, 600), model=number % 2))
+        await env.wait_for(lambda: len(self.early) == count, step=8)
+        await env.wait_quiet()
+        for watcher in watchers:
+            watcher.cancel()
+
+        env.log.info("result headers (uid, acc, presented, last beat of the tile): %s", self.early)
+        late = [entry for entry in self.early if entry[2] is None or entry[2] >= entry[3]]
+        if late:
+            model.error(f"result headers not presented before the tile's last beat (uid, acc, presented, last "
+                        f"beat): {late}")
+        cas_lost = await env.regs.read(reg_counter(COUNTER_INDEX["CAS_LOST"]))
+        if cas_lost:
+            model.error(f"CAS_LOST {cas_lost} after {count} tiles whose result headers came before their last beat, "
+                        f"expected 0")
+
+
+# ONE-CYCLE RESET
+def reset_values(streams=range(NUM_STREAMS), estimates=True):
+    """(address, value, mask) of every register after reset, apart from NOW, for the given streams."""
+    values = [(REG_ID, BLOCK_ID, 0xFFFF_FFFF), (REG_CTRL, 0, 0xFFFF_FFFF), (REG_STATUS, 1, 1),
+              (REG_TIMEOUT, 0, 0xFFFF_FFFF), (REG_IRQ_STATUS, 0, 0xFFFF_FFFF), (REG_IRQ_ENABLE, 0, 0xFFFF_FFFF)]
+    for index in range(4):
+        values += [(reg_class(index, 0x0), 1, 0xFFFF_FFFF), (reg_class(index, 0x4), 0, 0xFFFF_FFFF),
+                   (reg_class(index, 0x8), 16384, 0xFFFF_FFFF), (reg_class(index, 0xC), 1024 << 16, 0xFFFF_FFFF)]
+    for index in range(NUM_ACCS):
+        values += [(reg_acc(index, offset), 0, 0xFFFF_FFFF) for offset in (0x00, 0x04, 0x08, 0x0C)]
+        values.append((reg_acc(index, ACC_STATUS), 1 << 8, 0xFFFF_FFFF))
+        if estimates:
+            values += [(reg_estimate(index, model), 0, 0xFFFF_FFFF) for model in range(NUM_MODELS)]
+    values += [(reg_counter(index), 0, 0xFFFF_FFFF) for index in range(len(COUNTER_NAMES))]
+    for stream in streams:
+        values += [(reg_stream(stream, offset), 0, 0xFFFF_FFFF) for offset in range(0x00, 0x28, 4)]
+        for level in range(NUM_LEVELS):
+            values += [(reg_level(stream, level, offset), 0, 0xFFFF_FFFF) for offset in range(0x00, 0x20, 4)]
+    return values
+
+
+class OneCycleReset(TopTest):
+    """rst_n low for one clock edge with stream 0 enabled and tiles, results and bursts in flight."""
+
+    settings = Settings(seed="one-cycle-reset", watchdog=120_000, acc_pause=0.2, result_pause=0.2,
+                        memory_pause=0.2, memory_latency=(10, 60))
+    checked_streams = range(NUM_STREAMS)
+    check_estimates = True
+    reset_cycles = 1
+
+    def configuration(self):
+        classes, accs, _ = super().configuration()
+        self.layout = (classes, accs, streams_of(s0=plain_stream(0, budget=20_000, grace=500),
+                                                 s9=plain_stream(9, bytes_per_pixel=3, budget=20_000, grace=500)))
+        return self.layout
+
+    async def frames(self, first, count):
+        env = self.env
+        for frame in range(first, first + count):
+            for stream in (0, 9):
+                for level, tile_x, tile_y in env.model.streams[stream].tiles():
+                    await env.send(env.rng.randrange(NUM_PORTS), tile_header(stream, frame, tile_x, tile_y,
+                                                                             length=env.rng.randint(1, 2048)))
+
+    async def check_reset_values(self):
+        env = self.env
+        wrong = []
+        registers = reset_values(self.checked_streams, self.check_estimates)
+        for address, value, mask in registers:
+            read = await env.regs.read(address)
+            if read & mask != value:
+                wrong.append(f"{address:#06x} reads {read:#x}, expected {value:#x}")
+        now = await env.regs.read(REG_NOW)
+        if abs(now - env.cycle()) > NOW_TOLERANCE:
+            wrong.append(f"NOW reads {now}, {env.cycle()} cycles after reset")
+        if wrong:
+            env.model.error(f"after a reset of {self.reset_cycles} cycles at {self.point}, {len(wrong)} registers "
+                            f"differ from their reset value: {wrong[:8]}")
+        env.log.info("after the reset at %s: %d registers read", self.point, len(registers))
+
+    async def reset_once(self, point):
+        env = self.env
+        self.point = point
+        env.log.info("reset of %d cycles at %s, cycle %d, %d bursts seen", self.reset_cycles, point, env.cycle(),
+                     env.surface.bursts)
+        await env.reset_fabric(*self.layout, cycles=self.reset_cycles, after_reset=self.check_reset_values)
+
+    async def scenario(self):
+        env = self.env
+        await self.frames(0, 3)
+        await env.wait_for(lambda: env.surface.bursts > 20 and any(not agent.idle() for agent in env.accs), step=4)
+        await self.reset_once("mid traffic")
+        await self.frames(0, 3)
+
+
+class OneCycleResetRepeated(OneCycleReset):
+    """A one-cycle reset while tiles come in, while the first tiles go out, under result bursts, right after a
+    record and with the fabric idle, each followed by traffic."""
+
+    settings = Settings(seed="one-cycle-resets", watchdog=200_000, acc_pause=0.2, result_pause=0.2,
+                        memory_pause=0.2, memory_latency=(10, 60))
+    checked_streams = (0,)
+    check_estimates = False
+
+    async def scenario(self):
+        env = self.env
+        await self.frames(0, 1)
+        await env.wait_for(lambda: env.ingress_monitor.accepted[0] + env.ingress_monitor.accepted[1] > 6, step=1)
+        await self.reset_once("ingress")
+
+        await self.frames(0, 1)
+        await env.wait_for(lambda: any(tile.acc is not None for tile in env.model.tiles), step=1)
+        await self.reset_once("first dispatch")
+
+        await self.frames(0, 1)
+        await env.wait_for(lambda: env.surface.bursts > 10 and env.surface.outstanding, step=1)
+        await self.reset_once("result bursts")
+
+        await self.frames(0, 1)
+        await env.wait_for(lambda: env.model.records, step=1)
+        await self.reset_once("first record")
+
+        await self.frames(0, 1)
+        await env.wait_quiet()
+        await self.reset_once("idle")
+
+        await self.frames(0, 2)
+
+
+# WINDOW RESTART
+class WindowRestart(TopTest):
+    """One-tile frames of a stream: frame F is written, its record freed and its context returned, then a tile
+    of F + 0x8000 restarts the window, ten times over."""
+
+    settings = Settings(seed="window-restart", watchdog=60_000)
+    streams = (11,)
+    restarts = 10
+
+    def configuration(self):
+        classes, accs, _ = super().configuration()
+        configs = {f"s{stream}": plain_stream(stream, frame_width=16, frame_height=12, ring_log2=2)
+                   for stream in self.streams}
+        return classes, accs, streams_of(**configs)
+
+    def chain(self, stream):
+        first = (0x0123 + 0x0101 * stream) & 0xFFFF
+        return [(first + 0x8000 * step) & 0xFFFF for step in range(self.restarts + 1)]
+
+    async def run_chain(self, stream):
+        env = self.env
+        model = env.model
+        software = env.software
+        for step, frame in enumerate(self.chain(stream)):
+            await env.send(stream % NUM_PORTS, tile_header(stream, frame, 0, 0, length=64 + stream, model=step % 8))
+            await env.wait_for(lambda: sum(1 for record_stream, _ in model.records if record_stream == stream)
+                               > step, step=4)
+            await software.free(stream, model.frames[stream].ring_write)
+            if frame in model.frames[stream].frames:
+                model.error(f"stream {stream}: frame {frame:#x} still holds its context after its record was freed")
+
+    async def log_records(self):
+        """Logs the AW of every record with its stream and frame, to place a checker failure."""
+        env = self.env
+        dut = env.dut
+        while True:
+            await RisingEdge(dut.clk)
+            if dut.m_axi_awvalid.value != 1 or dut.m_axi_awready.value != 1:
+                continue
+            address = int(dut.m_axi_awaddr.value)
+            for stream in self.streams:
+                config = env.model.streams[stream]
+                if config.ring_base <= address < config.ring_base + (RECORD_BYTES << config.ring_log2):
+                    index = self.records_issued[stream]
+                    self.records_issued[stream] += 1
+                    env.log.info("stream %d: AW of record %d (frame %#06x) at cycle %d", stream, index,
+                                 self.chain(stream)[index], env.cycle())
+
+    async def scenario(self):
+        env = self.env
+        model = env.model
+        for stream in self.streams:
+            env.software.consume[stream] = False
+        self.records_issued = defaultdict(int)
+        logger = cocotb.start_soon(self.log_records())
+        tasks = [cocotb.start_soon(self.run_chain(stream)) for stream in self.streams]
+        for task in tasks:
+            await task
+        logger.cancel()
+
+        for stream in self.streams:
+            got = [(fields["frame"], fields["reason"], fields["written"], fields["missing"])
+                   for record_stream, fields in model.records if record_stream == stream]
+            want = [(frame, 0, 1, 0) for frame in self.chain(stream)]
+            if got != want:
+                model.error(f"stream {stream}: records (frame, reason, written, missing) {got}, expected {want}")
+        skipped = await env.regs.read(reg_counter(COUNTER_INDEX["FRAMES_SKIPPED"]))
+        if skipped != self.restarts * len(self.streams):
+            model.error(f"FRAMES_SKIPPED {skipped}, expected {self.restarts * len(self.streams)}")
+
+
+class WindowRestartEveryStream(WindowRestart):
+    """The same on all 32 streams at once, so whichever stream the record order checker watches sees it."""
+
+    settings = Settings(seed="window-restart-all", watchdog=120_000)
+    streams = tuple(range(NUM_STREAMS))
+
+
 # TESTS
 @cocotb.test()
 async def test_results_cut_by_flush(dut):
@@ -407,3 +856,57 @@ async def test_results_cut_by_flush(dut):
 async def test_counter_timing(dut):
     """Each counter shows its event to a read that starts the rule's number of cycles after it."""
     await uvm_root().run_test(CounterTiming)
+
+
+@cocotb.test()
+async def test_apb_read_across_reset(dut):
+    """A read of ID whose setup phase comes before rst_n falls, held across resets of 2 to 6 cycles."""
+    await uvm_root().run_test(ApbReadAcrossReset)
+
+
+@cocotb.test()
+async def test_apb_setup_in_reset(dut):
+    """A read of ID whose setup phase is in the first or the last cycle of resets of 2 to 6 cycles."""
+    await uvm_root().run_test(ApbSetupInReset)
+
+
+@cocotb.test()
+async def test_apb_write_across_reset(dut):
+    """A write of IRQ_ENABLE held across resets of 2 to 6 cycles takes effect."""
+    await uvm_root().run_test(ApbWriteAcrossReset)
+
+
+@cocotb.test()
+async def test_apb_across_one_cycle_reset(dut):
+    """Reads of ID and writes of IRQ_ENABLE held across a reset of one cycle."""
+    await uvm_root().run_test(ApbAcrossOneCycleReset)
+
+
+@cocotb.test()
+async def test_result_header_before_last_beat(dut):
+    """Result headers presented while their tiles are still sent count nothing in CAS_LOST."""
+    await uvm_root().run_test(ResultHeaderBeforeLastBeat)
+
+
+@cocotb.test()
+async def test_one_cycle_reset(dut):
+    """A one-cycle reset in mid traffic fires no assertion and leaves every register at its reset value."""
+    await uvm_root().run_test(OneCycleReset)
+
+
+@cocotb.test()
+async def test_one_cycle_reset_repeated(dut):
+    """One-cycle resets at five points of the traffic, each followed by traffic."""
+    await uvm_root().run_test(OneCycleResetRepeated)
+
+
+@cocotb.test()
+async def test_window_restart(dut):
+    """Stream 11 restarts its window 0x7FFF frames past the next one, ten times over."""
+    await uvm_root().run_test(WindowRestart)
+
+
+@cocotb.test()
+async def test_window_restart_every_stream(dut):
+    """Every stream restarts its window 0x7FFF frames past the next one, ten times over."""
+    await uvm_root().run_test(WindowRestartEveryStream)
