@@ -605,9 +605,11 @@ timeout writes inside the fabric to measure the time to act.
        each check and wrote each timeout, and fails unless a check is
        served right behind the timeout of its own tag (U6)
 
-Counting rules (``test_rules.py``) check the rules of the interface
-specification on which discarded results count where, and by which cycle a
-counter shows its event.
+Rule tests (``test_rules.py``) check rules of the interface specification
+on which discarded results count where, by which cycle a counter shows its
+event, how an APB access and the fabric behave across a reset, and what a
+result header presented early and a window restart leave in the counters
+and records.
 
 .. list-table::
    :header-rows: 1
@@ -633,6 +635,53 @@ counter shows its event.
        ``acc_error``, a credit return in a flush, a tile's last B and a
        record's B. The first read with the new count started 4 to 17
        cycles after the event (W2)
+   * - ``test_apb_read_across_reset``
+     - a read of ``ID`` whose setup phase is in the cycle before ``rst_n``
+       falls, with ``psel`` and ``penable`` held high through resets of 2 to
+       6 cycles, as a requester that is not reset with the fabric holds
+       them. ``pready`` must come in the second or third cycle after reset,
+       with 0x5954_4446 and no ``PSLVERR`` (Known issues)
+   * - ``test_apb_setup_in_reset``
+     - the same read with its setup phase in the first or in the last cycle
+       of the reset (Known issues)
+   * - ``test_apb_write_across_reset``
+     - a write of ``IRQ_ENABLE`` held the same way, with its setup phase
+       before the reset, in its first or in its last cycle. ``pready`` comes
+       as for the read, and the register reads back the written value
+       (Known issues)
+   * - ``test_apb_across_one_cycle_reset``
+     - reads of ``ID`` and writes of ``IRQ_ENABLE`` held across a reset of
+       one cycle, with the setup phase before it or in it (Known issues)
+   * - ``test_result_header_before_last_beat``
+     - accelerators 0 and 1 with ``ACC_JOBS`` 4 and ``ACC_CELLS`` 1,024
+       take the eight tiles of one frame, 200 to 600 bytes each, with
+       ``acc_tready`` high in half the cycles. Each result header is
+       presented in the cycle after its tile's header beat is taken, with
+       the rows right behind it, and must come before the tile's last beat.
+       Every tile is written, record and surfaces match the model, and
+       ``CAS_LOST`` and ``TIMEOUT`` stay at 0 (Known issues)
+   * - ``test_one_cycle_reset``
+     - ``rst_n`` low for one clock edge while streams 0 and 9 have tiles,
+       results and bursts in flight. No assertion may fire, every register
+       of the map must read its reset value after it (``NOW`` within 4
+       cycles of the time since reset), and three frames of each stream
+       sent after it must end in correct records and surfaces (Known issues)
+   * - ``test_one_cycle_reset_repeated``
+     - one-cycle resets while tiles come in, at the first dispatch, under
+       result bursts, right after the first record and with the fabric
+       idle, each followed by traffic. After each reset the global, class,
+       accelerator and counter registers and those of stream 0 and its
+       levels are read back (Known issues)
+   * - ``test_window_restart``
+     - one-tile frames of stream 11. Frame F is written, its record freed
+       and its context returned, then a tile of F + 0x8000 restarts the
+       window, ten times over. The records must name the eleven frames in
+       order, each complete with its tile written, and ``FRAMES_SKIPPED``
+       must read 10
+   * - ``test_window_restart_every_stream``
+     - the same on all 32 streams at once, so that the record order checker
+       meets a restart whichever stream it watches. ``FRAMES_SKIPPED`` must
+       read 320 (Known issues)
 
 Review cases V1 to V9
 ---------------------
@@ -1593,3 +1642,23 @@ Known issues
 - The lines of mutant rows 7 and 34 occur twice in their files. They are
   placed by their line number, and a row of them leaves the table once an
   edit above it moves that line.
+- An APB access held across ``rst_n`` never completes.
+  ``test_apb_read_across_reset``, ``test_apb_setup_in_reset`` and
+  ``test_apb_write_across_reset`` stop at their first case (a reset of 2
+  cycles), where the register block's checker reports ``pready`` later
+  than the third cycle of the access in the second cycle after reset. The
+  later cases of these tests have not run on this RTL.
+- A one-cycle reset fires the scheduler's ``a_time_copy`` in the first
+  cycle after it (local time not reset, ``now`` 0).
+  ``test_one_cycle_reset``, ``test_one_cycle_reset_repeated`` and
+  ``test_apb_across_one_cycle_reset`` stop there, so their register reads
+  and traffic after the reset have run only with resets of two cycles,
+  where both reset tests pass.
+- ``test_result_header_before_last_beat`` reads ``CAS_LOST`` 2 after eight
+  tiles whose result headers came before their last beats. Tiles, record
+  and surfaces are right.
+- The record order checker watches one stream, drawn at each reset, and
+  fires on a legal window restart (``test_window_restart_every_stream``).
+  ``test_window_restart`` runs the restart on stream 11 alone and passes
+  on the seed of ``make test``, because the checker then watches another
+  stream, so it catches the fault only on seeds whose draw is stream 11.
