@@ -1646,19 +1646,25 @@ Known issues
   ``test_apb_read_across_reset``, ``test_apb_setup_in_reset`` and
   ``test_apb_write_across_reset`` stop at their first case (a reset of 2
   cycles), where the register block's checker reports ``pready`` later
-  than the third cycle of the access in the second cycle after reset. The
-  later cases of these tests have not run on this RTL.
+  than the third cycle of the access in the second cycle after reset. In a
+  build with the assertions compiled out, made by hand outside ``make
+  test``, every case of the four APB tests got no ``pready`` in 1,000
+  cycles and no write changed ``IRQ_ENABLE``.
 - A one-cycle reset fires the scheduler's ``a_time_copy`` in the first
   cycle after it (local time not reset, ``now`` 0).
   ``test_one_cycle_reset``, ``test_one_cycle_reset_repeated`` and
-  ``test_apb_across_one_cycle_reset`` stop there, so their register reads
-  and traffic after the reset have run only with resets of two cycles,
-  where both reset tests pass.
+  ``test_apb_across_one_cycle_reset`` stop there. The two reset tests pass
+  with resets of two cycles, and with one cycle in the build without
+  assertions, so no check at the ports or registers has failed for them.
 - ``test_result_header_before_last_beat`` reads ``CAS_LOST`` 2 after eight
   tiles whose result headers came before their last beats. Tiles, record
   and surfaces are right.
 - The record order checker watches one stream, drawn at each reset, and
   fires on a legal window restart (``test_window_restart_every_stream``).
-  ``test_window_restart`` runs the restart on stream 11 alone and passes
-  on the seed of ``make test``, because the checker then watches another
-  stream, so it catches the fault only on seeds whose draw is stream 11.
+  Records and ``FRAMES_SKIPPED`` are right in the build without
+  assertions. ``test_window_restart`` runs the restart on stream 11 alone
+  and passes on the seed of ``make test``, where the checker does not
+  fire, so it catches the fault only on seeds whose draw is stream 11.
+- The environment's own record order check follows the last record of
+  each stream and is not told when a stream is enabled again, although
+  the first tile after an enable may open any frame.
