@@ -77,6 +77,21 @@ Two settings change what is timed, each for the reason given:
   later repair and the sign-off timing include ``rst_n`` with the delays
   above.
 
+Unit synthesis reads the same SDC but times ``rst_n`` from the start. It
+builds its own buffer trees, so it takes the false path back as soon as the
+SDC is read, and every unit netlist handed to layout is built with the paths
+from ``rst_n`` timed at the input delay above. Earlier unit runs kept the
+exception, so their netlists and unit-run slacks left ``rst_n`` untimed.
+The layout flow keeps the exception until the clock tree as before.
+
+With ``rst_n`` timed, no unit's worst path starts at ``rst_n``. The least
+slack of a path from ``rst_n`` is 286.8 ps, in the scheduler, where the
+reset meets the min-tree's merge selects (``make pnr-synth-scheduler``).
+The timed reset still moves a unit's other paths, because synthesis builds
+the unit differently around a reset input that arrives a fifth of the
+period late. The worst slack of the result writer fell from 110.9 ps to
+-56.5 ps with no change of RTL.
+
 Units
 ~~~~~
 
@@ -124,18 +139,17 @@ Units
      - ``ytd_regs``, whole
      - ``make pnr-regs``
 
-Results of ``make pnr`` in ps at 1,667 ps. The bank, the egress engine and
-the ingress port have no change of RTL since their layouts. The scheduler
-and the register block were split into modules and retimed in this
-release, and their rows are from layouts of this release's RTL. The cell
-buffer, the dispatcher, the queue manager, the tile tracker, the result
-writer and the frame sequencer ran on the RTL of commit df91801 ("Cell
-buffer: bank depth parameter for a layout of the buffer alone"). The queue
-manager, the tile tracker, the result writer and the frame sequencer were
-restructured after that, and their layouts were not run again on this
-release's RTL, because the router fault below does not depend on it. A
-unit whose flow stopped before the sign-off timing has no slacks, and
-``pnr/report.py`` fails on it.
+Results of ``make pnr`` in ps at 1,667 ps. The bank and the ingress port
+were laid out again on commit e98fa9c ("Interface: a frame's context returns
+only once every tile admitted to it has been dispatched or dropped"), from
+unit netlists synthesized with ``rst_n`` timed. Their RTL has not changed
+since their earlier layouts. The egress engine, the scheduler and the
+register block were laid out on this release's RTL from unit netlists
+synthesized with ``rst_n`` untimed, and they were not laid out again. The
+cell buffer, the dispatcher, the queue manager, the tile tracker, the result
+writer and the frame sequencer stop in the router and have no row here
+(below). A unit whose flow stopped before the sign-off timing has no
+slacks, and ``pnr/report.py`` fails on it.
 
 .. list-table::
    :header-rows: 1
@@ -151,15 +165,15 @@ unit whose flow stopped before the sign-off timing has no slacks, and
      - Router DRC
      - Layout time
    * - bank
-     - 3,629
+     - 3,492
      - 16
-     - 393.2
-     - 62.3
-     - 855.5
-     - 33.6
-     - 5,820 of 5,820
+     - 407.5
+     - 56.9
+     - 877.0
+     - 27.0
+     - 5,683 of 5,683
      - 0
-     - 116 s
+     - 106 s
    * - egress
      - 10,216
      - 0
@@ -181,15 +195,15 @@ unit whose flow stopped before the sign-off timing has no slacks, and
      - 0
      - 186 s
    * - ingress
-     - 26,707
+     - 26,281
      - 0
-     - 544.1
-     - 36.1
-     - 943.1
-     - 19.6
-     - 36,798 of 36,798
+     - 570.6
+     - 35.0
+     - 954.9
+     - 14.8
+     - 36,371 of 36,371
      - 0
-     - 147 s
+     - 286 s
    * - regs
      - 228,712
      - 0
@@ -203,8 +217,10 @@ unit whose flow stopped before the sign-off timing has no slacks, and
 
 Cells count logic, buffers and clock tree cells, without taps, fillers and
 decaps. Layout time is the sum of the flow's steps on a shared machine,
-with three cores for the bank, the egress engine and the register block,
-two for the scheduler and the ingress port, and one for the others.
+with two cores for the bank, four for the ingress port, three for the
+egress engine and the register block, and two for the scheduler. The
+target took 166 s for the bank and 370 s for the ingress port, unit
+synthesis included.
 
 The register block at a placement density of 0.60 ended detailed routing
 with one violation left, and the flow stopped at extraction on two shorts
@@ -236,8 +252,8 @@ The units with the platform's register-file macros, which hold every
 dispatcher, the queue manager, the tile tracker, the result writer and the
 frame sequencer. The router stops with violations left because their count
 no longer falls, and the flow then stops, at the extraction of parasitics
-or, for the queue manager and the frame sequencer, at the end of detailed
-routing with nets left unrouted. These units have no sign-off timing and no sign-off report. Nearly all
+or, for the queue manager, the result writer and the frame sequencer, at
+the end of detailed routing with nets left unrouted. These units have no sign-off timing and no sign-off report. Nearly all
 violations lie at the pin edges of those macros. In the dispatcher, 2,015
 of the 2,032 violations lie within 0.3 um of a macro's pin edge, and 1,147
 of them involve the macro's own M4 power stripes. The register-file macros
@@ -252,8 +268,11 @@ the obstruction dropped. These six layouts are unfinished for this release.
 In all six, placement, the clock tree and global routing ran through, so
 their dies and pin settings work.
 
-Where each of these layouts stopped, from ``make pnr-UNIT`` with one core.
-The time is the wall time of the target, unit synthesis included.
+Where each of these layouts stopped, from ``make pnr-UNIT``. The cell
+buffer and the result writer ran on commit e98fa9c with four cores, from
+unit netlists synthesized with ``rst_n`` timed. The other four ran on
+commit df91801 with one core and were not run again. The time is the wall
+time of the target, unit synthesis included.
 The setup slack is the estimate of the global route step at WC, which the
 flow prints before detailed routing. It is not a sign-off figure, and
 there is none for hold.
@@ -269,10 +288,10 @@ there is none for hold.
      - Time to the stop
    * - cellbuf
      - 64 (and 16 RAM macros of the banks)
-     - 5,863
-     - extraction, 475 faults of the layout
-     - 180.3 ps
-     - 2,003 s
+     - 6,532
+     - extraction, 370 faults of the layout
+     - 344.1 ps
+     - 1,458 s
    * - dispatcher
      - 16
      - 2,032
@@ -293,10 +312,10 @@ there is none for hold.
      - 202 s
    * - writer
      - 72
-     - 2,706
-     - extraction, 220 faults of the layout
-     - 186.0 ps
-     - 619 s
+     - 1,733
+     - detailed route, with nets left unrouted
+     - 163.4 ps
+     - 1,175 s
    * - sequencer
      - 32
      - 3,205
@@ -391,10 +410,9 @@ What the layout leaves out
 - Three of the four ingress ports are not laid out, because every port runs
   the same logic.
 - The cell buffer's banks are laid out at 256 rows, as described above.
-- The queue manager, the tile tracker, the result writer and the frame
-  sequencer were restructured after their layout runs, which stopped at the
-  register-file macros, and they were not laid out again on this release's
-  RTL.
+- The queue manager, the tile tracker and the frame sequencer were
+  restructured after their layout runs, which stopped at the register-file
+  macros, and they were not laid out again on this release's RTL.
 - In ``make synth`` of the full design on this release's RTL the result
   writer misses the clock by 72.9 ps (a row engine's emitted-beat address),
   the queue manager by 11.1 ps (the tracker's admission descriptor into the
@@ -425,15 +443,17 @@ Netlist checks
        cycles on ``rst_n`` (the bank has no reset), macros compared at their
        pins
      - ``make pnr-equiv``
-     - equivalent for the ingress port (218 s) and the register block
-       (130 s) on the layouts above, and for the routed netlists of the
-       dispatcher (15 s), the result writer (231 s), the tile tracker
-       (18 s) and the cell buffer at ``BANK_ROWS=256`` (14 s), whose
-       layouts have violations left. The queue manager and the frame
-       sequencer have no routed netlist, so their checks fail. The bank,
-       the egress engine and the scheduler were proved equivalent on their layouts (5 s, 13 s and
-       2 minutes), and the scheduler's three earlier layouts on earlier
-       versions of its RTL as well.
+     - equivalent for the bank (3 s), the ingress port (168 s) and the
+       cell buffer at ``BANK_ROWS=256`` (20 s) on their layouts of commit
+       e98fa9c, the cell buffer's with violations left. Equivalent for the
+       register block (130 s), the egress engine (13 s) and the scheduler
+       (2 minutes) on their layouts of this release, and for the
+       scheduler's three earlier layouts on earlier versions of its RTL.
+       The routed netlists of the dispatcher (15 s) and the tile tracker
+       (18 s), from their layouts of commit df91801 with violations left,
+       were proved equivalent as well. The result writer's layout of commit e98fa9c,
+       the queue manager and the frame sequencer have no routed netlist, so
+       their checks fail.
    * - The full synthesized netlist runs ``test_one_frame_end_to_end`` of
        the top-level bench in the simulator: two tiles of one frame are
        admitted, dispatched, written, and their completion record is read
