@@ -505,8 +505,9 @@ its turn, the decision reads these inputs of the scheduler:
    * - Cycle
      - Inputs read
    * - ``t``
-     - the turn conditions of every accelerator (``ENABLE``, flush, job
-       credits, free job slot, dispatch queue room)
+     - the turn conditions of every accelerator (``ENABLE``, a flush in
+       progress or starting in the next cycle, job credits, free job slot,
+       dispatch queue room)
    * - ``t + 1``
      - the view: every head with ``now``, the frame closes, ``LATE_DROP``,
        and the accelerator's ``ACC_AFFINITY``, ``ACC_CELLS`` and
@@ -541,8 +542,9 @@ ceilings are those of the ``CLASS_WEIGHT`` of cycle ``c - 2``.
 The cell credit counter is read one cycle before the rest of the check
 because the accelerator has no other decision in flight, so only a credit
 return or a flush can change it in that cycle. A return only adds, and a
-flush fails the turn conditions of ``t + 9``, so a tile never exceeds the
-credits it is dispatched against.
+flush that starts by ``t + 10`` fails the turn conditions of ``t + 9``, so a
+tile never exceeds the credits it is dispatched against and no commit for an
+accelerator is on the commit bus in a cycle of its flush.
 
 The commit bus carries one commit per cycle, the dispatch or drop decided in
 the cycle before. Its fields are the stream, tag, head cell, cells and class
