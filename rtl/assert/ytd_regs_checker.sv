@@ -23,6 +23,18 @@ module ytd_regs_checker
     input logic [NUM_STREAMS-1:0][NUM_LEVELS-1:0][SUM_W-1:0] level_total
 );
 
+  // A reset cycle still shows the values from before the reset, because a single reset cycle clears
+  // nothing until its end. Checks against the past therefore skip the first cycle after reset.
+  logic after_reset;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      after_reset <= 1'b1;
+    end else begin
+      after_reset <= 1'b0;
+    end
+  end
+
   // APB
   assert property (@(posedge clk) disable iff (!rst_n) pready |-> psel && penable)
   else $error("pready outside an access phase");
@@ -30,15 +42,17 @@ module ytd_regs_checker
   assert property (@(posedge clk) disable iff (!rst_n) pready |=> !pready)
   else $error("pready held past the end of the access");
 
+  // An access held across reset takes the first cycle after it as its setup phase
   assert property (@(posedge clk) disable iff (!rst_n)
-      psel && penable && !pready |=> pready || !(psel && penable))
+      psel && penable && !pready && !after_reset |=> pready || !(psel && penable))
   else $error("pready later than the third cycle of the access");
 
   assert property (@(posedge clk) disable iff (!rst_n) pslverr |-> pready)
   else $error("pslverr without pready");
 
   // INTERRUPTS
-  assert property (@(posedge clk) disable iff (!rst_n) irq == $past(|(irq_status & irq_enable)))
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !after_reset |-> irq == $past(|(irq_status & irq_enable)))
   else $error("irq does not follow the enabled status");
 
   for (genvar stream = 0; stream < NUM_STREAMS; stream++) begin : g_stream
@@ -46,7 +60,7 @@ module ytd_regs_checker
     else $error("stream %0d interrupt set lost", stream);
 
     // CONFIGURATION OF AN ENABLED STREAM
-    assert property (@(posedge clk) disable iff (!rst_n) $past(
+    assert property (@(posedge clk) disable iff (!rst_n) !after_reset && $past(
         stream_q[stream].enable
     ) |-> stream_q[stream].budget == $past(
         stream_q[stream].budget
@@ -81,7 +95,10 @@ module ytd_regs_checker
   end
 
   // TIME BASE
-  assert property (@(posedge clk) disable iff (!rst_n) $past(rst_n) |-> now == $past(now) + 1'b1)
+  assert property (@(posedge clk) disable iff (!rst_n) !after_reset |-> now == $past(now) + 1'b1)
   else $error("time base skipped");
+
+  assert property (@(posedge clk) disable iff (!rst_n) after_reset |-> now == '0)
+  else $error("time base %0h in the first cycle after reset", now);
 
 endmodule

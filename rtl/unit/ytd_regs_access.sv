@@ -174,8 +174,21 @@ module ytd_regs_access
   word_t                      level_read;
   word_t                      counter_read;
 
-  assign setup  = psel && !penable && !access_q && !pready;
+  // A requester that is not reset with the fabric can hold an access across rst_n, already in its
+  // access phase. The first cycle after reset therefore takes psel alone as a setup, and the access
+  // completes as if it had started there.
+  logic after_reset;
+
+  assign setup  = psel && (!penable || after_reset) && !access_q && !pready;
   assign access = access_q && psel && penable;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      after_reset <= 1'b1;
+    end else begin
+      after_reset <= 1'b0;
+    end
+  end
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
