@@ -333,18 +333,17 @@ module ytd_tile_tracker_state
           finish = (current.state == TAG_ADMITTED);
           lost   = !finish;
         end
+        // A report of the accelerator port that finds its tile already taken on by a result, a
+        // timeout or a flush, or its tag handed to a new tile, changes nothing and counts nothing.
+        // A discarded tile never had its last beat taken, so only a dispatched one is its own.
         EVENT_SENT: begin
           if (current.state == TAG_DISPATCHED && same_gen && same_acc) begin
             write = 1'b1;
             write_record.state = TAG_SENT;
-          end else if (!((current.state == TAG_WRITING || timed_out) && same_gen && same_acc)) begin
-            // A result taken, or a timeout acted on, before the report leaves nothing to do
-            lost = 1'b1;
           end
         end
         EVENT_DISCARD: begin
-          finish = held && same_acc;
-          lost   = !finish;
+          finish = (current.state == TAG_DISPATCHED) && same_acc;
         end
         EVENT_CHECK: begin
           check_resp_valid = 1'b1;
