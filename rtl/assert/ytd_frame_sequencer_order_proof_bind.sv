@@ -3,6 +3,7 @@ bind ytd_frame_sequencer ytd_frame_sequencer_order_proof_checker u_order_proof_c
     .clk               (clk),
     .rst_n             (rst_n),
     .stream_cfg        (cfg.stream_cfg),
+    .context_busy      (status.context_busy),
     .check_resp_valid  (frame.check_resp_valid),
     .check_resp_ok     (frame.check_resp_ok),
     .check_resp_context(frame.check_resp_context),

@@ -6,6 +6,7 @@ module ytd_frame_sequencer_order_proof_checker
     input logic rst_n,
 
     input stream_cfg_t [NUM_STREAMS-1:0] stream_cfg,
+    input logic [NUM_STREAMS-1:0][CONTEXTS_PER_STREAM-1:0] context_busy,
 
     input logic     check_resp_valid,
     input logic     check_resp_ok,
@@ -71,21 +72,32 @@ module ytd_frame_sequencer_order_proof_checker
   end
 
   // LAST RECORD
-  // A stream enabled again may start from any frame, so the order restarts with it.
+  // A stream enabled again may start from any frame, so the order restarts with it. A stream that
+  // holds no context may restart its window up to 0x7FFF frames past the one after its last record,
+  // so a record after such a gap is only checked to lie in that range.
   logic   last_valid;
   frame_t last_frame;
+  logic   restart;  // no context held since the last record
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       last_valid <= 1'b0;
       last_frame <= '0;
+      restart <= 1'b0;
     end else if (!stream_cfg[watch].enable) begin
       last_valid <= 1'b0;
     end else if (take) begin
       last_valid <= 1'b1;
       last_frame <= take_frame;
+      restart <= 1'b0;
+    end else if (context_busy[watch] == '0) begin
+      restart <= 1'b1;
     end
   end
+
+  frame_t step;  // frames past the one after the last record
+
+  assign step = take_frame - last_frame - 1'b1;
 
   // REACH
   // The proof's covers are immediate, because its reader drops a cover property. They are taken
@@ -118,8 +130,7 @@ module ytd_frame_sequencer_order_proof_checker
   assert property (@(posedge clk) disable iff (!rst_n) !take || in_flight[take_slot] == '0);
 
   p_record_frame_order :
-  assert property (@(posedge clk) disable iff (!rst_n) !(take && last_valid) || $signed(
-      take_frame - last_frame
-  ) > 0);
+  assert property (@(posedge clk) disable iff (!rst_n) !(take && last_valid) || (restart ?
+      !step[FRAME_W-1] : $signed(take_frame - last_frame) > 0));
 
 endmodule
