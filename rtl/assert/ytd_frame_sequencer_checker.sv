@@ -63,12 +63,24 @@ module ytd_frame_sequencer_checker
   localparam int unsigned SWEEP_GRACE_AGE = 4;  // cycles from the sweep's read of grace to the close
   localparam int unsigned SLOT_W = $clog2(CONTEXTS_PER_STREAM);
 
+  // A reset cycle still shows the values from before it, so no check compares with it
+  logic after_reset;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      after_reset <= 1'b1;
+    end else begin
+      after_reset <= 1'b0;
+    end
+  end
+
   // BITMAP WORD FLAGS
   assert property (@(posedge clk) !rst_n |=> word_valid == '0)
   else $error("bitmap word flags not cleared by the reset");
 
   // WINDOW CHECK
-  assert property (@(posedge clk) disable iff (!rst_n) window_resp_valid == $past(window_req_valid))
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !after_reset |-> window_resp_valid == $past(window_req_valid))
   else $error("window answer not in the cycle after the request");
 
   // An open is written into its context in the cycle after the answer
@@ -84,7 +96,7 @@ module ytd_frame_sequencer_checker
   else $error("window admitted a frame that its context does not hold");
 
   assert property (@(posedge clk) disable iff (!rst_n)
-      window_resp_valid |-> window_resp_context == $past(
+      window_resp_valid && !after_reset |-> window_resp_context == $past(
       {window_req_stream, window_req_frame[SLOT_W-1:0]}
   ))
   else $error("window answered with another context");
@@ -119,7 +131,8 @@ module ytd_frame_sequencer_checker
         ctx_frame[{stream_t'(stream), window_start[stream][SLOT_W-1:0]}] == window_start[stream])
     else $error("stream %0d oldest held frame has no context", stream);
 
-    assert property (@(posedge clk) disable iff (!rst_n) irq_set[stream] |-> $past(record_done))
+    assert property (@(posedge clk) disable iff (!rst_n)
+        irq_set[stream] && !after_reset |-> $past(record_done))
     else $error("stream %0d interrupt without a record", stream);
   end
 
@@ -157,13 +170,14 @@ module ytd_frame_sequencer_checker
   // reason and close time of a context that the last tile closed in the meantime.
   for (genvar c = 0; c < NUM_CONTEXTS; c++) begin : g_close_once
     assert property (@(posedge clk) disable iff (!rst_n)
-        $past(ctx_state[c]) != CTX_FREE && $past(ctx_state[c]) != CTX_OPEN
+        !after_reset && $past(ctx_state[c]) != CTX_FREE && $past(ctx_state[c]) != CTX_OPEN
         |-> $stable(ctx_reason[c]) && $stable(ctx_close_time[c]))
     else $error("context %0d closed again after its close", c);
   end
 
   // RESULT FRAME CHECK
-  assert property (@(posedge clk) disable iff (!rst_n) check_resp_valid == $past(check_valid))
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !after_reset |-> check_resp_valid == $past(check_valid))
   else $error("frame check not answered in the next cycle");
 
   assert property (@(posedge clk) disable iff (!rst_n)
