@@ -5,7 +5,6 @@ module ytd_scheduler_slack
     input logic clk,
     input logic rst_n,
 
-    input time_t                    now,
     input head_t [ NUM_STREAMS-1:0] head,
     input logic  [NUM_CONTEXTS-1:0] frame_closed,
     input logic  [ NUM_STREAMS-1:0] late_drop,
@@ -44,21 +43,31 @@ module ytd_scheduler_slack
   logic [NUM_STREAMS-1:0][REMAIN_HALF_W-1:0] snap_remain_high_less;  // less one
 
   // Local time
-  // The copy is loaded from the port one cycle ahead and equals now in every cycle, because the
-  // time base counts up by one from reset. The subtractions below then start at a flop, and the
-  // port drives one incrementer, split in halves like the subtractions. A plain incrementer left
-  // the unit 78.0 ps to spare.
-  time_t time_now;
-  (* keep *) logic time_carry;  // lower half all ones
+  // The unit keeps its own count of the time base, which also counts up by one from zero after
+  // reset, so the two are equal in every cycle and no path starts at the port. The count is held
+  // twice: one copy feeds the incrementer and the other feeds the subtractions of every stream, so
+  // that neither load slows the other. The carry into the upper half is registered a cycle ahead.
+  // A copy loaded from the port left 79.4 ps to spare once it reset to zero, and a single copy
+  // left 32.7 ps.
+  time_t time_count;
+  (* keep *) time_t time_now;
+  time_t time_next;
+  logic  time_carry;  // lower half all ones
 
-  assign time_carry = &now[REMAIN_HALF_W-1:0];
+  assign time_next = {
+    time_count[TIME_W-1:REMAIN_HALF_W] + REMAIN_HALF_W'(time_carry),
+    time_count[REMAIN_HALF_W-1:0] + 1'b1
+  };
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      time_now <= now;
+      time_count <= '0;
+      time_now   <= '0;
+      time_carry <= 1'b0;
     end else begin
-      time_now[REMAIN_HALF_W-1:0] <= now[REMAIN_HALF_W-1:0] + 1'b1;
-      time_now[TIME_W-1:REMAIN_HALF_W] <= now[TIME_W-1:REMAIN_HALF_W] + time_carry;
+      time_count <= time_next;
+      time_now   <= time_next;
+      time_carry <= time_count[REMAIN_HALF_W-1:0] == {{(REMAIN_HALF_W - 1) {1'b1}}, 1'b0};
     end
   end
 
