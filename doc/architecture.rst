@@ -531,9 +531,10 @@ for the split scheduler with every piece kept:
    * - late flag from four slices for both borrows
      - one 32-bit subtraction (now used)
      - 156.9 ps
-   * - local time incremented in halves
-     - one 32-bit increment
-     - 78.0 ps
+   * - local time counted in the unit, held twice, in halves with a
+       registered carry
+     - a copy loaded from ``now`` and reset to zero
+     - 79.4 ps
    * - estimate subtracted in three kept parts
      - parts not kept
      - -110.6 ps
@@ -556,7 +557,7 @@ for the split scheduler with every piece kept:
 The figures for the parts not kept and the sums not kept were taken with the
 plain late flag in place.
 
-With these pieces the unit run gives 156.9 ps, short of the 167 ps we aim
+With these pieces the unit run gives 133.8 ps, short of the 167 ps we aim
 at. Its worst path starts at the local time, which feeds the subtractions of
 every stream, and ends in the lower half of ``deadline - now``.
 
@@ -702,6 +703,13 @@ A timeout is accepted for a tile that is dispatched or sent with the wait's
 generation, because the wait starts at the handshake of the last beat while
 its report may still wait for the port. A report that arrives after the
 timeout finds the tile timed out and changes nothing.
+
+The reports of the accelerator port count nothing in ``CAS_LOST``. A last-beat
+report sets a dispatched tile of its generation to sent. A discard ends a
+tile only while it is dispatched to that accelerator, because a discarded
+tile never had its last beat taken. Either report changes nothing when the
+tile has already been taken on by its result, a timeout or a flush, or when
+its tag has gone to a new tile.
 
 An accelerator is flushed when its ``acc_error`` rises, when ``acc_reset``
 rises outside a flush, and on a register flush. Every flush includes a reset
@@ -1038,7 +1046,11 @@ Registers
 ---------
 
 The APB4 slave completes each access in three cycles, with ``pready`` in
-the third. Configuration sits in flops and reaches the units through the
+the third. An APB requester that is not reset with the fabric can keep
+``psel`` and ``penable`` high across ``rst_n``. The first cycle after reset
+therefore takes ``psel`` as a setup phase whatever ``penable`` shows, so such
+an access completes with ``pready`` in the third cycle after reset.
+Configuration sits in flops and reaches the units through the
 configuration interface. The block is split into modules, which share the
 register offsets and the decode of the package ``ytd_regs_pkg``:
 
