@@ -531,9 +531,9 @@ for the split scheduler with every piece kept:
    * - late flag from four slices for both borrows
      - one 32-bit subtraction (now used)
      - 156.9 ps
-   * - local time counted in the unit, held twice, in halves with a
-       registered carry
-     - a copy loaded from ``now`` and reset to zero
+   * - local time counted in the unit from ``now`` at reset, held twice,
+       in halves with a registered carry
+     - a copy loaded from ``now`` in every cycle and reset to zero
      - 79.4 ps
    * - estimate subtracted in three kept parts
      - parts not kept
@@ -557,8 +557,9 @@ for the split scheduler with every piece kept:
 The figures for the parts not kept and the sums not kept were taken with the
 plain late flag in place.
 
-With these pieces the unit run gives 133.8 ps, short of the 167 ps we aim
-at. Its worst path starts at the local time, which feeds the subtractions of
+With these pieces the unit run gives 192.5 ps, inside the 167 ps we aim
+at, though figures of this unit have moved by more than 100 ps between runs
+of nearly the same RTL. Its worst path starts at the local time, which feeds the subtractions of
 every stream, and ends in the lower half of ``deadline - now``.
 
 The trees carry the stream number alone, which keeps the load on each

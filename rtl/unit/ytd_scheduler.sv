@@ -48,6 +48,7 @@ module ytd_scheduler
   ytd_scheduler_slack u_slack (
       .clk           (clk),
       .rst_n         (rst_n),
+      .now           (cfg.now),
       .head          (head.head),
       .frame_closed  (status.frame_closed),
       .late_drop     (late_drop),

@@ -5,6 +5,7 @@ module ytd_scheduler_slack
     input logic clk,
     input logic rst_n,
 
+    input time_t                    now,
     input head_t [ NUM_STREAMS-1:0] head,
     input logic  [NUM_CONTEXTS-1:0] frame_closed,
     input logic  [ NUM_STREAMS-1:0] late_drop,
@@ -43,27 +44,36 @@ module ytd_scheduler_slack
   logic [NUM_STREAMS-1:0][REMAIN_HALF_W-1:0] snap_remain_high_less;  // less one
 
   // Local time
-  // The unit keeps its own count of the time base, which also counts up by one from zero after
-  // reset, so the two are equal in every cycle and no path starts at the port. The count is held
-  // twice: one copy feeds the incrementer and the other feeds the subtractions of every stream, so
-  // that neither load slows the other. The carry into the upper half is registered a cycle ahead.
-  // A copy loaded from the port left 79.4 ps to spare once it reset to zero, and a single copy
-  // left 32.7 ps.
+  // The unit counts the time itself, from the value of now at reset, so the count equals now in
+  // every cycle and the subtractions below start at a flop. The count is held twice, one copy for
+  // the incrementer and one for the subtractions, so that neither load slows the other. It is
+  // split in halves like the subtractions, with the carry into the upper half registered a cycle
+  // ahead. A copy loaded from now in every cycle left 79.4 ps to spare in the unit run, and a
+  // single counted copy 32.7 ps.
+  // The port shows the time base's reset value only from the second reset cycle on. After a single
+  // reset cycle it still shows the old time, so the count takes zero, the reset value of now.
   time_t time_count;
   (* keep *) time_t time_now;
   time_t time_next;
+  time_t time_start;
   logic  time_carry;  // lower half all ones
+  logic  reset_last;
 
   assign time_next = {
     time_count[TIME_W-1:REMAIN_HALF_W] + REMAIN_HALF_W'(time_carry),
     time_count[REMAIN_HALF_W-1:0] + 1'b1
   };
+  assign time_start = reset_last ? now : '0;
+
+  always_ff @(posedge clk) begin
+    reset_last <= !rst_n;
+  end
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      time_count <= '0;
-      time_now   <= '0;
-      time_carry <= 1'b0;
+      time_count <= time_start;
+      time_now   <= time_start;
+      time_carry <= time_start[REMAIN_HALF_W-1:0] == '1;
     end else begin
       time_count <= time_next;
       time_now   <= time_next;
