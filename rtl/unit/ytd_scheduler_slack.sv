@@ -44,21 +44,40 @@ module ytd_scheduler_slack
   logic [NUM_STREAMS-1:0][REMAIN_HALF_W-1:0] snap_remain_high_less;  // less one
 
   // Local time
-  // The copy is loaded from the port one cycle ahead and equals now in every cycle, because the
-  // time base counts up by one from reset. The subtractions below then start at a flop, and the
-  // port drives one incrementer, split in halves like the subtractions. A plain incrementer left
-  // the unit 78.0 ps to spare.
-  time_t time_now;
-  (* keep *) logic time_carry;  // lower half all ones
+  // The unit counts the time itself, from the value of now at reset, so the count equals now in
+  // every cycle and the subtractions below start at a flop. The count is held twice, one copy for
+  // the incrementer and one for the subtractions, so that neither load slows the other. It is
+  // split in halves like the subtractions, with the carry into the upper half registered a cycle
+  // ahead. A copy loaded from now in every cycle left 79.4 ps to spare in the unit run, and a
+  // single counted copy 32.7 ps.
+  // The port shows the time base's reset value only from the second reset cycle on. After a single
+  // reset cycle it still shows the old time, so the count takes zero, the reset value of now.
+  time_t time_count;
+  (* keep *) time_t time_now;
+  time_t time_next;
+  time_t time_start;
+  logic  time_carry;  // lower half all ones
+  logic  reset_last;
 
-  assign time_carry = &now[REMAIN_HALF_W-1:0];
+  assign time_next = {
+    time_count[TIME_W-1:REMAIN_HALF_W] + REMAIN_HALF_W'(time_carry),
+    time_count[REMAIN_HALF_W-1:0] + 1'b1
+  };
+  assign time_start = reset_last ? now : '0;
+
+  always_ff @(posedge clk) begin
+    reset_last <= !rst_n;
+  end
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      time_now <= now;
+      time_count <= time_start;
+      time_now   <= time_start;
+      time_carry <= time_start[REMAIN_HALF_W-1:0] == '1;
     end else begin
-      time_now[REMAIN_HALF_W-1:0] <= now[REMAIN_HALF_W-1:0] + 1'b1;
-      time_now[TIME_W-1:REMAIN_HALF_W] <= now[TIME_W-1:REMAIN_HALF_W] + time_carry;
+      time_count <= time_next;
+      time_now   <= time_next;
+      time_carry <= time_count[REMAIN_HALF_W-1:0] == {{(REMAIN_HALF_W - 1) {1'b1}}, 1'b0};
     end
   end
 
