@@ -10,5 +10,7 @@ bind ytd_top ytd_top_checker u_top_checker (
     .m_axi_wvalid (m_axi_wvalid),
     .m_axi_bready (m_axi_bready),
     .pready       (pready),
-    .irq          (irq)
+    .irq          (irq),
+    .head         (head_file.head),
+    .ctx_state    (u_frame_sequencer.ctx_state)
 );

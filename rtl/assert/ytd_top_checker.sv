@@ -12,7 +12,9 @@ module ytd_top_checker
     input logic m_axi_wvalid,
     input logic m_axi_bready,
     input logic pready,
-    input logic irq
+    input logic irq,
+    input head_t [NUM_STREAMS-1:0] head,
+    input logic [NUM_CONTEXTS-1:0][2:0] ctx_state
 );
 
   // QUIET IN RESET
@@ -20,5 +22,12 @@ module ytd_top_checker
   assert property (@(posedge clk) !rst_n |->
       in_tready == '0 && acc_tvalid == '0 && res_tready == '0 && acc_reset_req == '1
       && !m_axi_awvalid && !m_axi_wvalid && !m_axi_bready && !pready && !irq);
+
+  // HEADS HOLD THEIR CONTEXT
+  for (genvar stream = 0; stream < NUM_STREAMS; stream++) begin : g_head
+    a_head_context_held :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        head[stream].valid |-> ctx_state[head[stream].frame_context] != 3'd0);
+  end
 
 endmodule

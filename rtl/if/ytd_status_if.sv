@@ -6,7 +6,7 @@ interface ytd_status_if;
   logic [NUM_STREAMS-1:0] irq_set;
   logic [NUM_STREAMS-1:0][FRAME_W-1:0] window_start;
   logic [NUM_STREAMS-1:0][CONTEXTS_PER_STREAM-1:0] context_busy;
-  logic [NUM_CONTEXTS-1:0] frame_closed;  // context closing, closed or waiting for the read index
+  logic [NUM_CONTEXTS-1:0] frame_closed;  // context not open, a free one included
   logic axi_idle;
 
   modport sequencer(

@@ -91,6 +91,7 @@ module ytd_top
   ytd_sent_if sent ();
   ytd_result_if result ();
   ytd_frame_if frame ();
+  ytd_pending_if pending ();
 
   count_vec_t [NUM_EVENT_SOURCES-1:0] events;
 
@@ -177,6 +178,7 @@ module ytd_top
       .head        (head_file),
       .commit      (commit),
       .buffer_queue(buffer_queue),
+      .pending     (pending),
       .events      (events[EVENT_QUEUE])
   );
 
@@ -279,8 +281,9 @@ module ytd_top
       .cfg   (cfg),
       .window(window),
       .frame (frame),
-      .status(status),
-      .events(events[EVENT_SEQUENCER])
+      .status (status),
+      .pending(pending),
+      .events (events[EVENT_SEQUENCER])
   );
 
 endmodule

@@ -9,6 +9,7 @@ module ytd_frame_sequencer
            ytd_window_if.sequencer window,
            ytd_frame_if.sequencer  frame,
            ytd_status_if.sequencer status,
+           ytd_pending_if.sequencer pending,
     output count_vec_t             events
 );
 
@@ -169,6 +170,7 @@ module ytd_frame_sequencer
       .ctx_deadline    (ctx_deadline),
       .ctx_record_index(ctx_record_index),
       .ctx_recorded    (ctx_recorded),
+      .tiles_pending   (pending.tiles_pending),
       .window_start    (window_start),
       .opening         (opening),
       .opening_stream  (opening_stream),
@@ -357,7 +359,7 @@ module ytd_frame_sequencer
   for (genvar c = 0; c < NUM_CONTEXTS; c++) begin : g_busy
     assign status.context_busy[c/CONTEXTS_PER_STREAM][c%CONTEXTS_PER_STREAM] =
         ctx_state[c] != CTX_FREE || ctx_opening[c];
-    assign status.frame_closed[c] = ctx_state[c] != CTX_FREE && ctx_state[c] != CTX_OPEN;
+    assign status.frame_closed[c] = ctx_state[c] != CTX_OPEN && !ctx_opening[c];
   end
 
   // EVENTS

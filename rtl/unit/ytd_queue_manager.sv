@@ -12,6 +12,7 @@ module ytd_queue_manager
     ytd_head_if.queue         head,
     ytd_commit_if.unit        commit,
     ytd_buffer_queue_if.queue buffer_queue,
+    ytd_pending_if.queue      pending,
 
     output count_vec_t events
 );
@@ -33,6 +34,7 @@ module ytd_queue_manager
   logic [NUM_PORTS-1:0] enq_grant;
   logic [NUM_PORTS-1:0] abort_valid;
   class_t [NUM_PORTS-1:0] abort_class;
+  context_t [NUM_PORTS-1:0] abort_context;
   cell_t [NUM_PORTS-1:0] abort_head_cell;
   tile_cells_t [NUM_PORTS-1:0] abort_written;
   tile_cells_t [NUM_PORTS-1:0] abort_unwritten;
@@ -45,6 +47,7 @@ module ytd_queue_manager
     assign enq[port].enq_ready = enq_grant[port];
     assign abort_valid[port] = enq[port].abort_valid;
     assign abort_class[port] = enq[port].abort_class;
+    assign abort_context[port] = enq[port].abort_context;
     assign abort_head_cell[port] = enq[port].abort_head_cell;
     assign abort_written[port] = enq[port].abort_written;
     assign abort_unwritten[port] = enq[port].abort_unwritten;
@@ -228,6 +231,31 @@ module ytd_queue_manager
       .free_valid   (buffer_queue.free_valid),
       .free_class   (buffer_queue.free_class),
       .used         (used)
+  );
+
+  // TILES PENDING PER CONTEXT
+  // Observed by the bound checker only
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [NUM_CONTEXTS-1:0][TAG_COUNT_W-1:0] pending_count;
+  /* verilator lint_on UNUSEDSIGNAL */
+  context_t [NUM_STREAMS-1:0] head_context;
+
+  for (genvar stream = 0; stream < NUM_STREAMS; stream++) begin : g_head_context
+    assign head_context[stream] = head.head[stream].frame_context;
+  end
+
+  ytd_queue_manager_pending u_pending (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .grant_valid  (grant.valid),
+      .grant_context(grant.frame_context),
+      .commit_valid (commit.valid),
+      .commit_stream(commit.stream),
+      .head_context (head_context),
+      .abort_valid  (abort_any),
+      .abort_context(abort_context[abort_port]),
+      .count        (pending_count),
+      .tiles_pending(pending.tiles_pending)
   );
 
   // No counter of the package belongs to this unit

@@ -69,6 +69,9 @@ class Bench:
         self.outcome_cycles = 0
         self.first_error = None
         self.record_limit = RECORD_LIMIT
+        self.pending = set()  # contexts with tiles queued, as the queue manager shows them
+        self.pending_shown = set()
+        self.pending_cleared = {}
 
     def drive(self, name, value):
         getattr(self.dut, name).value = value
@@ -96,7 +99,7 @@ class Bench:
         self.apply_config()
         for name in ("window_req_valid", "window_req_stream", "window_req_frame", "check_valid", "check_stream",
                      "check_frame", "done_valid", "done_context", "done_tile_index", "done_written",
-                     "record_ready", "record_done"):
+                     "record_ready", "record_done", "tiles_pending"):
             self.drive(name, 0)
         for _ in range(6):
             await RisingEdge(self.dut.clk)
@@ -150,6 +153,10 @@ class Bench:
         if self.b_queue and self.b_queue[0][0] <= self.cycle:
             b_stream = self.b_queue.popleft()[1]
         self.drive("record_done", int(b_stream is not None))
+        for context in self.pending_shown - self.pending:
+            self.pending_cleared[context] = self.cycle
+        self.pending_shown = set(self.pending)
+        self.drive("tiles_pending", sum(1 << context for context in self.pending_shown))
 
         await ReadOnly()
         self.observe(window, check, outcome, b_stream)
@@ -188,7 +195,7 @@ class Bench:
         closed_word = self.read("frame_closed")
         busy = {context for context in range(NUM_CONTEXTS) if busy_word >> context & 1}
         closed = {context for context in range(NUM_CONTEXTS) if closed_word >> context & 1}
-        model.returns(busy, self.cycle)
+        model.returns(busy, self.cycle, self.pending_shown, self.pending_cleared)
         model.closes(closed, now, self.cycle)
 
         # ANSWERS TO THE REQUESTS OF THE LAST CYCLE
@@ -758,3 +765,51 @@ async def test_open_in_sweep_read_cycle(dut):
 
 def time_after(later, earlier):
     return ((later - earlier + (1 << 31)) & TIME_MASK) - (1 << 31)
+
+
+# A CONTEXT WITH TILES STILL QUEUED
+@cocotb.test()
+async def test_release_waits_for_tiles(dut):
+    """A frame is recorded and passed by the read index while the queue manager shows tiles of its
+    context pending. The context is held for three sweep visits, and returns at the first visit
+    whose read of the flag, two cycles after the sweep reads the context, finds it clear. The flag
+    is cleared one, two and three cycles after that read."""
+    bench = await make_bench(dut, seed=71)
+    model = bench.model
+    index = 9
+    bench.configure(index, StreamConfig(enable=True, budget=20000, grace=0, expected=1, ring_log2=2,
+                                        ring_base=0x7_0000_0000))
+    stream = model.streams[index]
+    await bench.idle(2)
+    for number, clear_offset in enumerate((1, 2, 3)):
+        context = index * CONTEXTS_PER_STREAM + number % CONTEXTS_PER_STREAM
+        # The flag rises as the queue manager shows it, three cycles after the window answer
+        await bench.step(window=(index, number))
+        frame = stream.held[number]
+        await bench.step()
+        await bench.step(check=(index, number, 0, True), done=False)
+        await bench.step(done=False)
+        bench.pending.add(context)
+        while frame.record_index is None or ((stream.ring_read - frame.record_index) & RING_MASK) == 0:
+            await bench.step()
+            if bench.cycle > 100000:
+                raise CheckError(f"frame {number} was not recorded and passed")
+
+        await bench.idle(3 * SWEEP_PERIOD)
+        if number not in stream.held:
+            raise CheckError(f"frame {number} returned its context with tiles pending")
+
+        read = sweep_read_cycle(context, bench.cycle + 10)
+        while bench.cycle + 1 < read + clear_offset:
+            await bench.step()
+        bench.pending.discard(context)
+        while number in stream.held:
+            await bench.step()
+            if bench.cycle > read + 2 * SWEEP_PERIOD:
+                raise CheckError(f"frame {number} held {bench.cycle - read} cycles after the flag cleared")
+        visit = read if clear_offset <= 2 else read + SWEEP_PERIOD
+        if bench.cycle != visit + SWEEP_ACT + 1:
+            raise CheckError(f"flag cleared {clear_offset} cycles after the sweep's read: frame {number} "
+                             f"returned in cycle {bench.cycle}, expected {visit + SWEEP_ACT + 1}")
+    if model.errors:
+        raise ModelError(model.errors[0])
