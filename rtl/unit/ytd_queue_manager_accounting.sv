@@ -356,7 +356,9 @@ module ytd_queue_manager_accounting
   split_t [NUM_CLASSES-1:0][1:0] room_grown;
   split_t [NUM_CLASSES-1:0][1:0] kept_held;
   split_t [NUM_CLASSES-1:0][1:0] grown_held;
-  logic [NUM_CLASSES-1:0] grown_pick;
+  // The admission is kept in a register for each part, so that one flop does not drive the 48
+  // room selects of its class.
+  (* keep *) logic [NUM_CLASSES-1:0][1:0] grown_pick;
 
   always_comb begin
     for (int class_index = 0; class_index < NUM_CLASSES; class_index++) begin
@@ -402,17 +404,19 @@ module ytd_queue_manager_accounting
         grown_held[class_index][part] <= room_grown[class_index][part];
       end
     end
-    if (!rst_n) begin
-      grown_pick <= '0;
-    end else begin
-      grown_pick <= admit_class;
+    for (int class_index = 0; class_index < NUM_CLASSES; class_index++) begin
+      if (!rst_n) begin
+        grown_pick[class_index] <= '0;
+      end else begin
+        grown_pick[class_index] <= {2{admit_class[class_index]}};
+      end
     end
   end
 
   for (genvar class_index = 0; class_index < NUM_CLASSES; class_index++) begin : g_room
-    assign reserve_room[class_index] = split_join(grown_pick[class_index]
+    assign reserve_room[class_index] = split_join(grown_pick[class_index][0]
         ? grown_held[class_index][0] : kept_held[class_index][0]);
-    assign limit_room[class_index] = split_join(grown_pick[class_index]
+    assign limit_room[class_index] = split_join(grown_pick[class_index][1]
         ? grown_held[class_index][1] : kept_held[class_index][1]);
   end
 
