@@ -427,8 +427,13 @@ class ApbAcrossReset(TopTest):
     def drive(self, address, value, phase):
         dut = self.env.dut
         if phase == "idle":
+            # The APB master of the environment drives pwrite only for writes, so a read after this must
+            # find it low
             dut.psel.value = 0
             dut.penable.value = 0
+            dut.pwrite.value = 0
+            dut.pwdata.value = 0
+            dut.pstrb.value = 0
             return
         dut.paddr.value = address
         dut.pwrite.value = int(value is not None)
