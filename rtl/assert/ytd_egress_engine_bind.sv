@@ -30,5 +30,6 @@ bind ytd_egress_engine ytd_egress_engine_checker #(
     .sent_tag       (sent_tag),
     .discard_valid  (discard_valid),
     .discard_ready  (discard_ready),
-    .discard_tag    (discard_tag)
+    .discard_tag    (discard_tag),
+    .discard_gen    (discard_gen)
 );

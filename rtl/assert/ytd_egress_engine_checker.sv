@@ -38,7 +38,8 @@ module ytd_egress_engine_checker
     input tag_t sent_tag,
     input logic discard_valid,
     input logic discard_ready,
-    input tag_t discard_tag
+    input tag_t discard_tag,
+    input gen_t discard_gen
 );
 
   // TILE STREAM
@@ -132,7 +133,7 @@ module ytd_egress_engine_checker
   a_discard_held :
   assert property (@(posedge clk) disable iff (!rst_n)
       discard_valid && !discard_ready |=> discard_valid && $stable(
-      discard_tag
+      {discard_tag, discard_gen}
   ));
 
 endmodule

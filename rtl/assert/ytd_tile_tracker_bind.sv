@@ -37,6 +37,7 @@ bind ytd_tile_tracker ytd_tile_tracker_checker u_checker (
     .discard_valid     (sent.discard_valid),
     .discard_ready     (sent.discard_ready),
     .discard_tag       (sent.discard_tag),
+    .discard_gen       (sent.discard_gen),
     .flushing          (acc_status.flushing),
     .slot_free         (acc_status.slot_free),
     .acc_reset_req     (acc_reset_req),

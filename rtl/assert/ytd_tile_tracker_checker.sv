@@ -50,6 +50,7 @@ module ytd_tile_tracker_checker
     input logic [NUM_ACCS-1:0] discard_valid,
     input logic [NUM_ACCS-1:0] discard_ready,
     input tag_t [NUM_ACCS-1:0] discard_tag,
+    input gen_t [NUM_ACCS-1:0] discard_gen,
 
     // ACCELERATORS
     input logic [NUM_ACCS-1:0] flushing,
@@ -237,7 +238,7 @@ module ytd_tile_tracker_checker
     assert property (@(posedge clk) disable iff (!rst_n)
         discard_valid[acc] && !discard_ready[acc]
         |=> discard_valid[acc] && $stable(
-        discard_tag[acc]
+        {discard_tag[acc], discard_gen[acc]}
     ));
 
     a_reset_request_in_flush :

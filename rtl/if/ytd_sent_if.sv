@@ -12,6 +12,7 @@ interface ytd_sent_if;
   logic [NUM_ACCS-1:0] discard_valid;
   logic [NUM_ACCS-1:0] discard_ready;
   tag_t [NUM_ACCS-1:0] discard_tag;
+  gen_t [NUM_ACCS-1:0] discard_gen;
 
   modport dispatcher(
       output sent_valid,
@@ -20,7 +21,8 @@ interface ytd_sent_if;
       output sent_gen,
       output discard_valid,
       input discard_ready,
-      output discard_tag
+      output discard_tag,
+      output discard_gen
   );
 
   modport tracker(
@@ -30,6 +32,7 @@ interface ytd_sent_if;
       input sent_gen,
       input discard_valid,
       output discard_ready,
-      input discard_tag
+      input discard_tag,
+      input discard_gen
   );
 endinterface

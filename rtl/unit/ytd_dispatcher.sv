@@ -162,7 +162,8 @@ module ytd_dispatcher
         .sent_gen       (sent.sent_gen[acc]),
         .discard_valid  (sent.discard_valid[acc]),
         .discard_ready  (sent.discard_ready[acc]),
-        .discard_tag    (sent.discard_tag[acc])
+        .discard_tag    (sent.discard_tag[acc]),
+        .discard_gen    (sent.discard_gen[acc])
     );
   end
 

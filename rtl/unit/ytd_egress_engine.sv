@@ -46,7 +46,8 @@ module ytd_egress_engine
     output gen_t sent_gen,
     output logic discard_valid,
     input  logic discard_ready,
-    output tag_t discard_tag
+    output tag_t discard_tag,
+    output gen_t discard_gen
 );
 
   localparam int unsigned JOBS = 2;
@@ -374,6 +375,7 @@ module ytd_egress_engine
     end
     if (discard_found && !discard_valid) begin
       discard_tag <= job_header[discard_slot].tag_id.tag;
+      discard_gen <= job_header[discard_slot].tag_id.gen;
     end
   end
 

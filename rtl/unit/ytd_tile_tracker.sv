@@ -232,6 +232,7 @@ module ytd_tile_tracker
       .discard_valid     (sent.discard_valid),
       .discard_ready     (sent.discard_ready),
       .discard_tag       (sent.discard_tag),
+      .discard_gen       (sent.discard_gen),
       .timeout_valid     (timeout_valid),
       .timeout_ready     (timeout_ready),
       .timeout_slot      (timeout_slot),

@@ -53,6 +53,7 @@ module ytd_tile_tracker_state
     input  logic [NUM_ACCS-1:0] discard_valid,
     output logic [NUM_ACCS-1:0] discard_ready,
     input  tag_t [NUM_ACCS-1:0] discard_tag,
+    input  gen_t [NUM_ACCS-1:0] discard_gen,
 
     // TIMEOUTS
     input  logic [NUM_ACCS-1:0]                 timeout_valid,
@@ -137,6 +138,7 @@ module ytd_tile_tracker_state
       .discard_valid    (discard_valid),
       .discard_ready    (discard_ready),
       .discard_tag      (discard_tag),
+      .discard_gen      (discard_gen),
       .timeout_valid    (timeout_valid),
       .timeout_ready    (timeout_ready),
       .timeout_slot     (timeout_slot),
@@ -343,7 +345,7 @@ module ytd_tile_tracker_state
           end
         end
         EVENT_DISCARD: begin
-          finish = (current.state == TAG_DISPATCHED) && same_acc;
+          finish = (current.state == TAG_DISPATCHED) && same_gen && same_acc;
         end
         EVENT_CHECK: begin
           check_resp_valid = 1'b1;

@@ -51,6 +51,7 @@ module ytd_tile_tracker_state_requests
     input  logic [NUM_ACCS-1:0] discard_valid,
     output logic [NUM_ACCS-1:0] discard_ready,
     input  tag_t [NUM_ACCS-1:0] discard_tag,
+    input  gen_t [NUM_ACCS-1:0] discard_gen,
 
     // TIMEOUTS
     input  logic [NUM_ACCS-1:0]                 timeout_valid,
@@ -359,6 +360,7 @@ module ytd_tile_tracker_state_requests
         select_kind = EVENT_DISCARD;
         select_acc  = acc_t'(32'(turn) - REQ_DISCARD);
         select_tag  = discard_tag[select_acc];
+        select_gen  = discard_gen[select_acc];
       end else begin
         select_kind = EVENT_TIMEOUT;
         select_acc  = acc_t'(32'(turn) - REQ_TIMEOUT);
