@@ -1407,10 +1407,15 @@ class ClosedFrameHeads(TopTest):
         for tile_x in range(self.served_tiles):
             await env.send(tile_x % 4, tile_header(self.stream, 1, tile_x, 1, length=self.served_length,
                                                    model=self.served_model))
-        served = tiles_of(env, stream=self.stream, frame=1)
-        done = await wait_until(env, lambda: len(served) == self.served_tiles and all(
-            env.invariants.tiles.get(tile.uid) is not None
-            and env.invariants.tiles[tile.uid].written_cycle is not None for tile in served), 3000)
+
+        # The tiles reach the model as they are admitted, so the list is read again on every check
+        def all_written():
+            served = tiles_of(env, stream=self.stream, frame=1)
+            return len(served) == self.served_tiles and all(
+                env.invariants.tiles.get(tile.uid) is not None
+                and env.invariants.tiles[tile.uid].written_cycle is not None for tile in served)
+
+        done = await wait_until(env, all_written, 3000)
         if not done:
             served = tiles_of(env, stream=self.stream, frame=1)
             dispatched = sum(1 for tile in served if tile.dispatch_cycle is not None)
@@ -1447,6 +1452,7 @@ class ClosedFrameOneCellHeads(ClosedFrameHeads):
     """33 heads of one cell each, on two rows of the grid."""
 
     settings = Settings(seed="closed-heads-small", watchdog=50_000, memory_latency=(4, 30))
+    served_length = 64              # frame 1 must fit the class limit of 33 cells
 
     def blocked_tiles(self, rng):
         return [(tile_x, 0, 64) for tile_x in range(32)] + [(0, 1, 64)]
