@@ -238,6 +238,14 @@ package ytd_pkg;
     logic [TAG_COUNT_W-1:0] tag_limit;
   } class_cfg_t;
 
+  localparam class_cfg_t CLASS_CFG_RESET = '{
+      weight: WEIGHT_W'(1),
+      reserve: '0,
+      limit: CELL_COUNT_W'(NUM_CELLS),
+      tag_reserve: '0,
+      tag_limit: TAG_COUNT_W'(NUM_TAGS)
+  };
+
   typedef struct packed {
     logic enable;
     logic [NUM_MODELS-1:0] affinity;

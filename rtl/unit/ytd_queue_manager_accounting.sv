@@ -61,11 +61,16 @@ module ytd_queue_manager_accounting
 
   // CONFIGURATION
   // The class sizes are taken from a register copy, so a write reaches the rooms a cycle later.
-  // The copy loads in reset too, because the shared room takes its reset value from it.
+  // The copy and the rooms reset to the reset values of the class registers, not to the port,
+  // because the registers clear in the same edge and a single reset cycle would keep the old sizes.
   class_cfg_t [NUM_CLASSES-1:0] cfg_held;
 
   always_ff @(posedge clk) begin
-    cfg_held <= class_cfg;
+    if (!rst_n) begin
+      cfg_held <= {NUM_CLASSES{CLASS_CFG_RESET}};
+    end else begin
+      cfg_held <= class_cfg;
+    end
   end
 
   // CARRY-SAVE STEP
@@ -397,7 +402,8 @@ module ytd_queue_manager_accounting
     for (int class_index = 0; class_index < NUM_CLASSES; class_index++) begin
       for (int part = 0; part < 2; part++) begin
         if (!rst_n) begin
-          kept_held[class_index][part] <= split_add(sum_t'(class_size[class_index][part]), '0);
+          kept_held[class_index][part] <= split_add(
+              part == 0 ? sum_t'(CLASS_CFG_RESET.reserve) : sum_t'(CLASS_CFG_RESET.limit), '0);
         end else begin
           kept_held[class_index][part] <= room_kept[class_index][part];
         end
@@ -496,7 +502,7 @@ module ytd_queue_manager_accounting
   always_ff @(posedge clk) begin
     for (int class_index = 0; class_index < NUM_CLASSES; class_index++) begin
       if (!rst_n) begin
-        shared_behind[class_index] <= sum_t'(cfg_held[class_index].reserve) + sum_t'(NUM_CELLS);
+        shared_behind[class_index] <= sum_t'(CLASS_CFG_RESET.reserve) + sum_t'(NUM_CELLS);
       end else begin
         shared_behind[class_index] <= shared_behind_next[class_index];
       end

@@ -29,8 +29,6 @@ module ytd_regs_config
     output logic [NUM_ACCS-1:0] flush_request
 );
 
-  localparam logic [CELL_COUNT_W-1:0] CLASS_LIMIT_RESET = CELL_COUNT_W'(NUM_CELLS);
-  localparam logic [TAG_COUNT_W-1:0] CLASS_TAG_LIMIT_RESET = TAG_COUNT_W'(NUM_TAGS);
 
   // WRITE ADDRESS FIELDS
   stream_t apply_stream;
@@ -63,13 +61,7 @@ module ytd_regs_config
       acc_q <= '0;
       flush_request <= '0;
       for (int class_index = 0; class_index < NUM_CLASSES; class_index++) begin
-        class_q[class_index] <= '{
-            weight: WEIGHT_W'(1),
-            reserve: '0,
-            limit: CLASS_LIMIT_RESET,
-            tag_reserve: '0,
-            tag_limit: CLASS_TAG_LIMIT_RESET
-        };
+        class_q[class_index] <= CLASS_CFG_RESET;
       end
     end else begin
       flush_request <= '0;
