@@ -89,6 +89,12 @@ against a copy of the RTL with the fault planted (a deliberate test bug),
 where it failed. For V1, V3 and V8 an existing checker assertion stopped
 that run before the test's own check.
 
+Cases P1 to P8 were found by running the top level against the interface
+specification. Each top-level test in the last column was written from the
+specification alone and failed on the RTL before its fix. P9 to P11 are
+hazards of the same kind found by reasoning while P1 to P6 were fixed, and
+P12 is a fault of the unit synthesis script.
+
 These cases were worked in the same pass and held, by the mechanism named:
 
 - A record pick and a tile outcome on the same context in one cycle. A quiet
@@ -1283,3 +1289,143 @@ Yvetot-TDF test plan.
        is its grant and no request for the tag follows in the next cycle in
        any bench traffic. A copy of the RTL without the forward passed
        ``test_top.py::test_random_traffic``.
+   * - P1
+     - Frame 0 of stream 3 closes at its deadline with 30 heads queued whose
+       model no enabled accelerator runs. Drops wait for the reclaim walkers,
+       and software moves ``RING_READ`` past the record at once, so the
+       context returns with 18 heads left. They read a free context as open
+       and are never dropped, and the stream's later tiles wait behind them
+       for ever. Where an accelerator runs them they are sent thousands of
+       cycles after the close, refused as ``LATE_RESULT``, and every later
+       frame of the stream is recorded with no tile written. A context
+       reopened for frame f + 4 would take them as its own.
+     - hang, wrong result
+     - The queue manager counts, per context, the tiles admitted and not yet
+       dispatched or dropped (a grant adds one, a commit or a malformed
+       tile's abort takes one). The sequencer returns a context only once
+       its count is zero, so a head's context is held as long as the head
+       exists and a free context also counts as closed. The specification
+       says so in Completion records and Concurrent requests.
+     - ``test_corners.py::test_closed_frame_heads``, ``_one_cell``,
+       ``_large``, ``_one_job``, ``_one_job_four`` and ``_one_job_six``,
+       ``test_cbqm.py::test_pending_counts``,
+       ``test_seq.py::test_release_waits_for_tiles``, checker assertions
+       that every valid head's context is held and that a context never
+       returns with tiles pending
+   * - P2
+     - Tile A of accelerator 0 is being sent and B waits in its dispatch
+       queue when ``ACC_CTRL.FLUSH`` is written. The egress engine discarded
+       jobs only while ``acc_reset`` was high, so B's header beat was
+       presented after the flush start. Under flush storms a commit reached
+       the bus in the first cycle of a flush, because the scheduler checked
+       the flush one cycle before its commit, and tiles reached the
+       accelerator after the fabric had ended them and reloaded its credits.
+     - invariant broken (credits), wrong result
+     - A flush cause is registered into a notice, and the flush starts in the
+       next cycle, two cycles after its cause. The scheduler's turn conditions
+       read the notice, so no commit falls in a flush. From the notice on the
+       engine loads no header beat and discards every job whose header was
+       not presented, freeing its cells.
+     - ``test_faults.py::test_flush_queued_tiles``, ``test_flush_storm``,
+       ``test_flush_storm_mixed``, ``a_commit_not_flushing``, engine checker
+       assertion that no header beat is first presented in a flush
+   * - P3
+     - An APB requester that is not reset with the fabric holds ``psel`` and
+       ``penable`` across ``rst_n``. The register block started an access
+       only from a setup phase seen with ``penable`` low, so the access never
+       completed.
+     - hang
+     - In the first cycle after reset ``psel`` alone starts an access. The
+       register checker takes the same view. The specification states the
+       rule in Clock and reset.
+     - ``test_rules.py::test_apb_read_across_reset``,
+       ``test_apb_setup_in_reset``, ``test_apb_write_across_reset``,
+       ``test_apb_across_one_cycle_reset``
+   * - P4
+     - Each result header is presented right after its tile's header beat.
+       The later report of the last beat found the tile already ended by its
+       result and counted ``CAS_LOST``.
+     - wrong count
+     - A last-beat report or a discard that finds its tile taken on by a
+       result, a timeout or a flush, or its tag at another generation,
+       changes nothing and counts nothing. Only a dispatched tile can be
+       discarded.
+     - ``test_rules.py::test_result_header_before_last_beat``
+   * - P5
+     - Accelerator 0 leaves its flush with ``ACC_JOBS`` 4 and ``ACC_CELLS``
+       100, then ``ACC_CELLS`` is written 5000. The dispatcher took its
+       limits from the registers in every cycle, so the job clamp followed a
+       live ``ACC_JOBS`` and the credit checks compared with live values.
+     - invariant checks wrong, wrong clamp
+     - The limits load with the counters at the end of a flush and hold
+       until the next one. The checker and the credit proof compare with the
+       loaded values, and the proof takes the registers as free inputs.
+     - ``test_faults.py::test_live_cells_raise``, ``test_live_jobs_lower``,
+       ``test_live_cells_lower``, ``make formal`` (credit proof), checker
+       assertion that the limits change only in a flush
+   * - P6
+     - ``rst_n`` is low for a single edge in mid traffic. The scheduler's
+       local time loaded ``now`` in reset while ``now`` cleared in the same
+       edge, and the register checker compared with values sampled before
+       the reset.
+     - wrong result for one cycle, false assertions
+     - The local time counts from its own reset value and equals ``now`` in
+       every cycle. The register and sequencer checkers skip comparisons that
+       reach back into a reset cycle.
+     - ``test_rules.py::test_one_cycle_reset``,
+       ``test_one_cycle_reset_repeated``, ``a_time_copy``
+   * - P7
+     - Stream 11 writes frame F, frees its context, then a tile of frame F +
+       0x8000 restarts the window. The record order checker restarted its
+       order only at a stream disable and read 0x8000 frames ahead as older.
+     - false assertion
+     - Once the watched stream has held no context, the next record may lie
+       1 to 0x8000 frames past the last one. Otherwise it must be newer.
+     - ``test_rules.py::test_window_restart_every_stream``, ``make formal``
+       (order proof and its planted control)
+   * - P8
+     - A discard report waits in its engine while the flush ends the tile,
+       the tag is admitted again and dispatched to the same accelerator. The
+       report carried no generation, so it would end the new tile.
+     - wrong result
+     - The discard report carries the generation, and the tag state ends the
+       tile only at that generation.
+     - engine and tracker checker assertions that a report holds its tag and
+       generation. No test reaches the reuse, because the flush ends a
+       discarded tile's tag in the same interval. The flush tests of P2 pass
+       with the generation check.
+   * - P9
+     - The queue manager's class size copy and rooms loaded the class
+       configuration in reset, while the register block clears it in the
+       same edge, so after a single reset cycle they held the old sizes for
+       up to two cycles.
+     - wrong result for two cycles
+     - They reset to the class registers' reset values, one package
+       constant shared with the register block.
+     - ``test_rules.py::test_one_cycle_reset``. No admission falls in those
+       two cycles in any test.
+   * - P10
+     - A grant for a context in flight while the context returns would be
+       lost from its count.
+     - hang
+     - The window answers OK only for an open or opening context, and a
+       context needs its record and its B before it can return, far more
+       than the four cycles from the answer to the count.
+     - sequencer checker assertion that an answered context is not returned
+       for four cycles
+   * - P11
+     - The ingress port keeps the context of each admitted tile until its
+       last cell, for the abort of a malformed tile. More than four tiles in
+       the port's pipeline would overwrite one.
+     - wrong count
+     - A FIFO of four entries, bounded by the port's admission pipeline.
+     - ingress checker assertions on the FIFO's bound and on the abort's
+       context
+   * - P12
+     - Unit synthesis read the layout SDC, whose false path from ``rst_n``
+       the layout flow takes back before the clock tree, and never took it
+       back, so no unit figure timed ``rst_n``.
+     - timing not checked
+     - The unit synthesis script takes the exception back after reading the
+       SDC and writes the worst path from ``rst_n``.
+     - ``make pnr-synth-UNIT`` (``reset_path.rpt``)

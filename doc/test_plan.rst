@@ -141,6 +141,10 @@ writer alone (``test_writer.py``), and the frame sequencer alone
        a run of refill requests from higher streams, its tag is given to a
        stream 9 tile and linked to a second one within 24 cycles, and
        stream 3 still presents only its own tiles and every tile ends once
+   * - ``test_cbqm.py::test_pending_counts``
+     - the count of tiles pending per context against the bench's own, with
+       counts above one and two events on one context in a cycle. Every
+       cbqm test also checks the pending flags cycle by cycle
    * - ``test_writer.py::test_surfaces_random_geometry``
      - every pixel size with random geometry and halos, every byte of every
        surface against the model
@@ -200,6 +204,10 @@ writer alone (``test_writer.py``), and the frame sequencer alone
        request before, around the next frame, half the frame range away and
        across the frame number wrap, each answer checked against the model
        and each status answered at least 20 times
+   * - ``test_seq.py::test_release_waits_for_tiles``
+     - a context whose record ``RING_READ`` has passed stays held across
+       three sweep visits while tiles of its frame are pending, and returns
+       at the first visit whose pending flag reads clear
 
 The queue manager's checker backs the ready list tests in every bench that
 holds the unit. It keeps a flag per tag from its append to its dequeue, and
@@ -487,11 +495,11 @@ review cases that need the whole fabric.
        back before the last head is dropped, then shows it back within 160
        cycles. Ten tiles of frame 1 behind them are written, and a repeat
        of frame 0 is admitted whole while one more cell is refused at the
-       class limit, so every cell and tag came back (Known issues)
+       class limit, so every cell and tag came back
    * - ``test_closed_frame_heads_one_cell``,
        ``test_closed_frame_heads_large``
      - the same with 33 heads of one cell, and with 30 heads of 31 to 60
-       cells (Known issues)
+       cells
    * - ``test_closed_frame_heads_one_job``
      - two streams send a whole frame of 32 tiles of 16 to 32 cells to
        accelerator 0, which takes one job at a time and answers 200 to 300
@@ -501,12 +509,10 @@ review cases that need the whole fabric.
        for the packet to start and 4 of ``NOW`` tolerance). The tiles of
        frame 1 sent after the records are all written. Results that would
        fall in the 160 cycles where the close can go either way are held
-       to the record, while their job credit goes back on time (Known
-       issues)
+       to the record, while their job credit goes back on time
    * - ``test_closed_frame_heads_one_job_four``,
        ``test_closed_frame_heads_one_job_six``
      - the same with four and six streams of tiles of 16 to 256 bytes
-       (Known issues)
 
 Faults, resets and timeouts (``test_faults.py``) run with accelerator models
 that report errors, reset themselves, stay silent or stall in a result, and
@@ -717,18 +723,17 @@ and records.
        falls, with ``psel`` and ``penable`` held high through resets of 2 to
        6 cycles, as a requester that is not reset with the fabric holds
        them. ``pready`` must come in the second or third cycle after reset,
-       with 0x5954_4446 and no ``PSLVERR`` (Known issues)
+       with 0x5954_4446 and no ``PSLVERR``
    * - ``test_apb_setup_in_reset``
      - the same read with its setup phase in the first or in the last cycle
-       of the reset (Known issues)
+       of the reset
    * - ``test_apb_write_across_reset``
      - a write of ``IRQ_ENABLE`` held the same way, with its setup phase
        before the reset, in its first or in its last cycle. ``pready`` comes
        as for the read, and the register reads back the written value
-       (Known issues)
    * - ``test_apb_across_one_cycle_reset``
      - reads of ``ID`` and writes of ``IRQ_ENABLE`` held across a reset of
-       one cycle, with the setup phase before it or in it (Known issues)
+       one cycle, with the setup phase before it or in it
    * - ``test_result_header_before_last_beat``
      - accelerators 0 and 1 with ``ACC_JOBS`` 4 and ``ACC_CELLS`` 1,024
        take the eight tiles of one frame, 200 to 600 bytes each, with
@@ -736,29 +741,26 @@ and records.
        presented in the cycle after its tile's header beat is taken, with
        the rows right behind it, and must come before the tile's last beat.
        Every tile is written, record and surfaces match the model, and
-       ``CAS_LOST`` and ``TIMEOUT`` stay at 0 (Known issues)
+       ``CAS_LOST`` and ``TIMEOUT`` stay at 0
    * - ``test_one_cycle_reset``
      - ``rst_n`` low for one clock edge while streams 0 and 9 have tiles,
        results and bursts in flight. No assertion may fire, every register
        of the map must read its reset value after it (``NOW`` within 4
        cycles of the time since reset), and three frames of each stream
-       sent after it must end in correct records and surfaces (Known issues)
+       sent after it must end in correct records and surfaces
    * - ``test_one_cycle_reset_repeated``
      - one-cycle resets while tiles come in, at the first dispatch, under
        result bursts, right after the first record and with the fabric
        idle, each followed by traffic. After each reset the global, class,
        accelerator and counter registers and those of stream 0 and its
-       levels are read back (Known issues)
-   * - ``test_window_restart``
-     - one-tile frames of stream 11. Frame F is written, its record freed
-       and its context returned, then a tile of F + 0x8000 restarts the
-       window, ten times over. The records must name the eleven frames in
-       order, each complete with its tile written, and ``FRAMES_SKIPPED``
-       must read 10
+       levels are read back
    * - ``test_window_restart_every_stream``
-     - the same on all 32 streams at once, so that the record order checker
-       meets a restart whichever stream it watches. ``FRAMES_SKIPPED`` must
-       read 320 (Known issues)
+     - one-tile frames on all 32 streams at once. Frame F of each stream is
+       written, its record freed and its context returned, then a tile of F
+       + 0x8000 restarts the window, ten times over, so that the record
+       order checker meets a restart whichever stream it watches. The
+       records must name the eleven frames of each stream in order, each
+       complete with its tile written, and ``FRAMES_SKIPPED`` must read 320
 
 Review cases V1 to V9
 ---------------------
@@ -1705,14 +1707,6 @@ Known issues
   seeds (99.22 % at the least). Every miss is allowed by the
   specification, most of them because only the head of a ready list is
   considered.
-- The six ``test_closed_frame_heads`` tests fail on the current RTL. The
-  context of a closed frame returns once ``RING_READ`` passes its record,
-  while heads of the frame still wait. Those heads are then neither dropped
-  nor, for a model that no accelerator runs, ever dispatched (12 of 30
-  heads of 20 cells dropped, 32 of 33 of one cell, 8 of 30 of 31 to 60
-  cells). Where an accelerator runs them they are dispatched 250 to 3,383
-  cycles after the close, their results are refused as ``LATE_RESULT``,
-  and frame 1 of every stream is recorded with no tile written.
 - No bound is given for a head drop after a close, so the closed-head tests
   wait 2,000 cycles for the drops. The 38-cycle limit on a header after the
   close takes 8 cycles from commit to header beat with nothing queued, a
@@ -1734,17 +1728,6 @@ Known issues
 - The lines of mutant rows 7 and 34 occur twice in their files. They are
   placed by their line number, and a row of them leaves the table once an
   edit above it moves that line.
-- Six tests of ``test_faults.py`` fail on the current RTL and are listed
-  in ``dv/known_failures.txt``. In ``test_flush_queued_tiles`` the header
-  of B is presented about a hundred cycles after the ``FLUSH`` write, while
-  ``acc_reset_req`` is high. In both flush storms a header is presented
-  after ``acc_reset_req`` has risen, and the mixed storm also stops on
-  ``a_commit_not_flushing``. The three tests of live credit writes stop on
-  ``a_room``, ``p_job_credits_advertised`` or ``p_cell_credits_advertised``
-  two or three cycles after the write. A run that let the simulation go
-  on past the assertions showed the job counter taking a lowered
-  ``ACC_JOBS`` at once instead of at the next flush, while both tests of
-  ``ACC_CELLS`` passed at the ports.
 - In ``test_flush_queued_tiles`` the fabric decides no tile for
   accelerator 0 while A is being sent and B waits in the dispatch queue,
   although the queue then holds one tile (Accelerator turns). C is decided
@@ -1754,29 +1737,6 @@ Known issues
 - The flush storms choose only accelerators that are not flushing and
   whose last flush ended more than 16 cycles before, so a cause that joins
   a running flush or falls next to its end is not reached there.
-- An APB access held across ``rst_n`` never completes.
-  ``test_apb_read_across_reset``, ``test_apb_setup_in_reset`` and
-  ``test_apb_write_across_reset`` stop at their first case (a reset of 2
-  cycles), where the register block's checker reports ``pready`` later
-  than the third cycle of the access in the second cycle after reset. In a
-  build with the assertions compiled out, made by hand outside ``make
-  test``, every case of the four APB tests got no ``pready`` in 1,000
-  cycles and no write changed ``IRQ_ENABLE``.
-- A one-cycle reset fires the scheduler's ``a_time_copy`` in the first
-  cycle after it (local time not reset, ``now`` 0).
-  ``test_one_cycle_reset``, ``test_one_cycle_reset_repeated`` and
-  ``test_apb_across_one_cycle_reset`` stop there. The two reset tests pass
-  with resets of two cycles, and with one cycle in the build without
-  assertions, so no check at the ports or registers has failed for them.
-- ``test_result_header_before_last_beat`` reads ``CAS_LOST`` 2 after eight
-  tiles whose result headers came before their last beats. Tiles, record
-  and surfaces are right.
-- The record order checker watches one stream, drawn at each reset, and
-  fires on a legal window restart (``test_window_restart_every_stream``).
-  Records and ``FRAMES_SKIPPED`` are right in the build without
-  assertions. ``test_window_restart`` runs the restart on stream 11 alone
-  and passes on the seed of ``make test``, where the checker does not
-  fire, so it catches the fault only on seeds whose draw is stream 11.
 - The environment's own record order check follows the last record of
   each stream and is not told when a stream is enabled again, although
   the first tile after an enable may open any frame.
