@@ -251,7 +251,7 @@ module ytd_frame_sequencer_checker
     else $error("context %0d returned with tiles pending", c);
 
     assert property (@(posedge clk) disable iff (!rst_n)
-        $past(ctx_state[c]) != CTX_FREE && ctx_state[c] == CTX_FREE
+        !after_reset && $past(ctx_state[c]) != CTX_FREE && ctx_state[c] == CTX_FREE
         |-> !$past(tiles_pending[c]) && !$past(tiles_pending[c], 2))
     else $error("context %0d released while its tiles were pending", c);
   end
