@@ -78,6 +78,16 @@ module ytd_credit_formal
   assign acc_status.flush_next = flush_next;
 
   // COMMITS
+  // As in the scheduler, a commit is checked against the counters it reads, and an accelerator has
+  // at most one decision in flight, so it never gets commits in two cycles in a row.
+  logic last_take;
+  acc_t last_acc;
+
+  always_ff @(posedge clk) begin
+    last_take <= rst_n && commit_valid && !commit_drop;
+    last_acc  <= commit_acc;
+  end
+
   assign commit.valid = commit_valid;
   assign commit.drop = commit_drop;
   assign commit.acc = commit_acc;
@@ -88,6 +98,7 @@ module ytd_credit_formal
     if (rst_n && commit_valid && !commit_drop) begin
       assume (acc_status.job_credits[commit_acc] != '0);
       assume (CELL_COUNT_W'(commit_cells) <= acc_status.cell_credits[commit_acc]);
+      assume (!last_take || last_acc != commit_acc);
     end
   end
 
@@ -96,7 +107,7 @@ module ytd_credit_formal
   for (genvar acc = 0; acc < NUM_ACCS; acc++) begin : g_lemma
     logic [CELL_COUNT_W-1:0] added;
 
-    assign added = u_dispatcher.cell_added_valid[acc] ? u_dispatcher.cell_added[acc] : '0;
+    assign added = u_dispatcher.cell_added[acc];
 
     p_limits_loaded :
     assert property (@(posedge clk) disable iff (!rst_n)
@@ -110,6 +121,7 @@ module ytd_credit_formal
         || (u_dispatcher.cell_credits[acc] <= u_dispatcher.cell_limit[acc]
         && u_dispatcher.job_credits[acc] <= u_dispatcher.job_limit[acc]
         && added <= u_dispatcher.cell_limit[acc] - u_dispatcher.cell_credits[acc]
+        && u_dispatcher.cell_taken[acc] <= u_dispatcher.cell_credits[acc]
         && u_dispatcher.cell_room[acc] + added
         == u_dispatcher.cell_limit[acc] - u_dispatcher.cell_credits[acc]));
 
@@ -117,7 +129,7 @@ module ytd_credit_formal
     assert property (@(posedge clk) disable iff (!rst_n)
         !u_dispatcher.flushing_last[acc]
         || (u_dispatcher.job_credits[acc] == '0 && u_dispatcher.cell_credits[acc] == '0
-        && !u_dispatcher.return_valid[acc] && !u_dispatcher.cell_added_valid[acc]));
+        && !u_dispatcher.return_valid[acc] && u_dispatcher.cell_added[acc] == '0));
   end
 
 endmodule

@@ -15,15 +15,23 @@ module ytd_dispatcher_checker
     input logic [NUM_ACCS-1:0]                   flushing,
     input logic [NUM_ACCS-1:0]                   flushing_last,
     input logic [NUM_ACCS-1:0]                   return_valid,
-    input logic [NUM_ACCS-1:0]                   cell_added_valid,
     input logic [NUM_ACCS-1:0][CELL_COUNT_W-1:0] cell_added,
     input logic [NUM_ACCS-1:0][CELL_COUNT_W-1:0] cell_room,
+    input logic [NUM_ACCS-1:0][CELL_COUNT_W-1:0] cell_taken,
     input logic [NUM_ACCS-1:0][ JOB_COUNT_W-1:0] job_credits,
     input logic [NUM_ACCS-1:0][CELL_COUNT_W-1:0] cell_credits,
     input logic [NUM_ACCS-1:0][ JOB_COUNT_W-1:0] job_limit,
     input logic [NUM_ACCS-1:0][CELL_COUNT_W-1:0] cell_limit,
     input logic [NUM_ACCS-1:0]                   queue_room
 );
+
+  // The cell counter lags the take by one cycle. The count that the specification states is the
+  // counter less the take still to be applied.
+  logic [NUM_ACCS-1:0][CELL_COUNT_W-1:0] cell_count;
+
+  for (genvar acc = 0; acc < NUM_ACCS; acc++) begin : g_count
+    assign cell_count[acc] = cell_credits[acc] - cell_taken[acc];
+  end
 
   // COMMIT
   a_commit_not_flushing :
@@ -41,7 +49,7 @@ module ytd_dispatcher_checker
 
   a_cell_credits_held :
   assert property (@(posedge clk) disable iff (!rst_n)
-      commit_take |-> CELL_COUNT_W'(commit_cells) <= cell_credits[commit_acc]);
+      commit_take |-> CELL_COUNT_W'(commit_cells) <= cell_count[commit_acc]);
 
   a_header_of_tag :
   assert property (@(posedge clk) disable iff (!rst_n) push_pending |-> read_tag == $past(
@@ -63,14 +71,23 @@ module ytd_dispatcher_checker
     assert property (@(posedge clk) disable iff (!rst_n)
         !flushing_last[acc] |-> cell_credits[acc] <= cell_limit[acc]);
 
+    a_taken_held :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        !flushing_last[acc] |-> cell_taken[acc] <= cell_credits[acc]);
+
+    a_added_of_return :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        cell_added[acc] != '0 |-> $past(
+        return_valid[acc] && !flushing[acc]
+    ));
+
     a_added_in_headroom :
     assert property (@(posedge clk) disable iff (!rst_n)
-        cell_added_valid[acc] && !flushing_last[acc]
-        |-> cell_added[acc] <= cell_limit[acc] - cell_credits[acc]);
+        !flushing_last[acc] |-> cell_added[acc] <= cell_limit[acc] - cell_credits[acc]);
 
     a_room :
     assert property (@(posedge clk) disable iff (!rst_n)
-        !flushing_last[acc] |-> cell_room[acc] + (cell_added_valid[acc] ? cell_added[acc] : '0)
+        !flushing_last[acc] |-> cell_room[acc] + cell_added[acc]
         == cell_limit[acc] - cell_credits[acc]);
 
     a_zero_in_flush :
@@ -86,10 +103,10 @@ module ytd_dispatcher_checker
 
     a_cell_take :
     assert property (@(posedge clk) disable iff (!rst_n)
-        commit_take && commit_acc == acc_t'(acc) && !cell_added_valid[acc] && !flushing[acc]
+        commit_take && commit_acc == acc_t'(acc) && cell_added[acc] == '0 && !flushing[acc]
         && !flushing_last[acc]
-        |=> cell_credits[acc] == $past(
-        cell_credits[acc]
+        |=> cell_count[acc] == $past(
+        cell_count[acc]
     ) - CELL_COUNT_W'($past(
         commit_cells
     )));

@@ -8,7 +8,8 @@ module ytd_dispatcher_credit_proof_checker
     input acc_cfg_t [NUM_ACCS-1:0] acc_cfg,
     input logic [NUM_ACCS-1:0]                   flushing,
     input logic [NUM_ACCS-1:0][ JOB_COUNT_W-1:0] job_credits,
-    input logic [NUM_ACCS-1:0][CELL_COUNT_W-1:0] cell_credits
+    input logic [NUM_ACCS-1:0][CELL_COUNT_W-1:0] cell_credits,
+    input logic [NUM_ACCS-1:0][CELL_COUNT_W-1:0] cell_credits_shown
 );
 
   logic [NUM_ACCS-1:0][ JOB_COUNT_W-1:0] advertised_jobs;
@@ -43,6 +44,10 @@ module ytd_dispatcher_credit_proof_checker
     p_cell_credits_advertised :
     assert property (@(posedge clk) disable iff (!rst_n)
         flushing[acc] || cell_credits[acc] <= loaded_cells[acc]);
+
+    p_cell_shown_advertised :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        flushing[acc] || cell_credits_shown[acc] <= loaded_cells[acc]);
   end
 
 endmodule

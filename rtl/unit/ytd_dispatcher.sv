@@ -57,7 +57,6 @@ module ytd_dispatcher
   logic [NUM_ACCS-1:0][CELL_COUNT_W-1:0] cell_limit;
   logic [NUM_ACCS-1:0] take_credit;
   logic [NUM_ACCS-1:0] credit_clamp;
-  logic [NUM_ACCS-1:0] cell_added_valid;
   logic [NUM_ACCS-1:0][CELL_COUNT_W-1:0] cell_added;
   logic [NUM_ACCS-1:0] flush_return;
 
@@ -204,46 +203,68 @@ module ytd_dispatcher
     end
   end
 
+  // CELL TAKE
+  // The commit's cells reach the cell counter and the room one cycle after the commit, from a
+  // register of their own, because the commit arrives too late in the cycle to go through the
+  // adders. The counter and the room then stand before the take, and every view subtracts it.
+  logic [NUM_ACCS-1:0][CELL_COUNT_W-1:0] cell_taken;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      cell_taken <= '0;
+    end else begin
+      for (int acc = 0; acc < NUM_ACCS; acc++) begin
+        cell_taken[acc] <= take_credit[acc] ? CELL_COUNT_W'(commit.cells) : '0;
+      end
+    end
+  end
+
   // CELL RETURN CLAMP
   // A return is clamped one cycle before it is added to the counter. The clamp is against the
   // room, which is the advertised value less the counter and less the clamped return still to be
-  // added, so a return never lifts the counter above the advertised value. The room is kept in a
-  // register of its own, so that the clamp is one compare of registers. The counter lags a return
-  // by one cycle.
+  // added, so a return never lifts the counter above the advertised value. The room register
+  // lacks the take of the last cycle, and the clamp is the sign of room plus take less return.
+  localparam int unsigned ROOM_SUM_W = CELL_COUNT_W + 2;
+
   logic [NUM_ACCS-1:0][CELL_COUNT_W-1:0] cell_room;
+  logic [NUM_ACCS-1:0][CELL_COUNT_W-1:0] room_taken;
+  logic [NUM_ACCS-1:0][ROOM_SUM_W-1:0] room_left;
   logic [NUM_ACCS-1:0] cell_over;
+  logic [NUM_ACCS-1:0][CELL_COUNT_W-1:0] cell_shown;
 
   always_comb begin
     for (int acc = 0; acc < NUM_ACCS; acc++) begin
-      cell_over[acc] = return_valid[acc] && (return_cells[acc] > cell_room[acc]);
+      logic [CELL_COUNT_W-1:0] cell_return;
+      cell_return = return_valid[acc] ? return_cells[acc] : '0;
+      room_taken[acc] = cell_room[acc] + cell_taken[acc];
+      room_left[acc] = ROOM_SUM_W'(cell_room[acc]) + ROOM_SUM_W'(cell_taken[acc])
+          - ROOM_SUM_W'(cell_return);
+      cell_over[acc] = room_left[acc][ROOM_SUM_W-1];
+      cell_shown[acc] = cell_credits[acc] + cell_added[acc] - cell_taken[acc];
     end
   end
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      cell_added_valid <= '0;
-      cell_room <= '0;
+      cell_added <= '0;
+      cell_room  <= '0;
     end else begin
-      cell_added_valid <= return_valid & ~flushing;
       for (int acc = 0; acc < NUM_ACCS; acc++) begin
-        logic [CELL_COUNT_W-1:0] cell_return;
-        logic [CELL_COUNT_W-1:0] cell_taken;
-        cell_return = return_valid[acc] ? return_cells[acc] : '0;
-        cell_taken  = take_credit[acc] ? CELL_COUNT_W'(commit.cells) : '0;
         if (flushing[acc] || flushing_last[acc]) begin
           cell_room[acc] <= '0;
         end else if (cell_over[acc]) begin
-          cell_room[acc] <= cell_taken;
+          cell_room[acc] <= '0;
         end else begin
-          cell_room[acc] <= cell_room[acc] - cell_return + cell_taken;
+          cell_room[acc] <= CELL_COUNT_W'(room_left[acc]);
+        end
+
+        // The added cells read zero without a return, so no sum needs the valid
+        if (!return_valid[acc] || flushing[acc]) begin
+          cell_added[acc] <= '0;
+        end else begin
+          cell_added[acc] <= cell_over[acc] ? room_taken[acc] : return_cells[acc];
         end
       end
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    for (int acc = 0; acc < NUM_ACCS; acc++) begin
-      cell_added[acc] <= cell_over[acc] ? cell_room[acc] : return_cells[acc];
     end
   end
 
@@ -258,16 +279,11 @@ module ytd_dispatcher
         logic [JOB_SUM_W-1:0] job_sum;
         logic job_over;
         logic [JOB_COUNT_W-1:0] job_base;
-        logic [CELL_COUNT_W-1:0] cell_return;
-        logic [CELL_COUNT_W-1:0] cell_taken;
 
         job_sum = JOB_SUM_W'(job_credits[acc])
             + (return_valid[acc] ? JOB_SUM_W'(return_jobs[acc]) : '0);
         job_over = job_sum > JOB_SUM_W'(job_limit[acc]);
         job_base = job_over ? job_limit[acc] : JOB_COUNT_W'(job_sum);
-
-        cell_return = cell_added_valid[acc] ? cell_added[acc] : '0;
-        cell_taken = take_credit[acc] ? CELL_COUNT_W'(commit.cells) : '0;
 
         credit_clamp[acc] <= 1'b0;
         if (flushing[acc]) begin
@@ -278,21 +294,22 @@ module ytd_dispatcher
           cell_credits[acc] <= cell_limit[acc];
         end else begin
           job_credits[acc]  <= job_base - JOB_COUNT_W'(take_credit[acc]);
-          cell_credits[acc] <= cell_credits[acc] + cell_return - cell_taken;
+          cell_credits[acc] <= cell_shown[acc];
           credit_clamp[acc] <= return_valid[acc] && (job_over || cell_over[acc]);
         end
       end
     end
   end
 
-  // Counters read zero from the first cycle of a flush. The register view adds a cell return in
-  // the cycle its job credit lands, because the cell clamp takes one cycle more.
+  // Counters read zero from the first cycle of a flush. The scheduler reads the cell counter
+  // without the take of the last cycle, which is safe because it reads an accelerator's counter
+  // only while that accelerator has no commit of its own in the last cycle. The register view
+  // subtracts the take and adds a cell return in the cycle its job credit lands.
   always_comb begin
     for (int acc = 0; acc < NUM_ACCS; acc++) begin
       acc_status.job_credits[acc] = flushing[acc] ? '0 : job_credits[acc];
       acc_status.cell_credits[acc] = flushing[acc] ? '0 : cell_credits[acc];
-      acc_status.cell_credits_shown[acc] = flushing[acc] ? '0
-          : cell_credits[acc] + (cell_added_valid[acc] ? cell_added[acc] : '0);
+      acc_status.cell_credits_shown[acc] = flushing[acc] ? '0 : cell_shown[acc];
     end
   end
 
