@@ -85,6 +85,7 @@ module ytd_egress_engine
   logic sink_first;
   logic [LEN_W-1:0] sink_left;
   logic [LEN_W-1:0] sink_bytes;
+  logic sink_more;  // bytes left after the last word
   logic sink_keep;
 
   // EGRESS FIFO
@@ -228,18 +229,22 @@ module ytd_egress_engine
   assign start_class = job_class[start_slot];
 
   // WORD SINK
-  // Words past the payload and words of a discarded tile are dropped.
+  // Words past the payload and words of a discarded tile are dropped. Past the first word the keep
+  // decision reads a flag kept beside the length, because the write enable fans out to every FIFO
+  // word.
   assign sink_bytes = sink_first ? job_header[sink_slot].payload_len : sink_left;
-  assign sink_keep = sink_bytes != '0;
+  assign sink_keep = sink_first ? job_header[sink_slot].payload_len != '0 : sink_more;
   assign fifo_push = word_valid && sink_found && sink_keep && !job_discard[sink_slot] && !acc_reset;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       sink_first <= 1'b1;
       sink_left  <= '0;
+      sink_more  <= 1'b0;
     end else if (word_valid) begin
       sink_first <= word_last;
       sink_left  <= (sink_bytes <= LEN_W'(BEAT_BYTES)) ? '0 : sink_bytes - LEN_W'(BEAT_BYTES);
+      sink_more  <= sink_bytes > LEN_W'(BEAT_BYTES);
     end
   end
 
