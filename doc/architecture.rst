@@ -622,11 +622,26 @@ and ``ACC_CELLS``. The counters load the limits in the cycle after the flush
 ends, and the job clamp, the cell room and the limits keep those values until
 the next flush, so a write while the accelerator runs moves no bound.
 
-The cell room update holds the worst paths of ``make pnr-synth-dispatcher``.
-Synthesis builds the sum of room, return and take as a 15-bit ripple carry
-and puts either the clamp compare or the decode of the commit's take in
-series with it. Synthesis judges the clock met by its own estimate of the
-layout and spends the spare time on area, so the ripple chains stay.
+The commit bus arrives late in the cycle, so its cells never enter an adder
+directly. They are decoded by accelerator into a take register, and the cell
+counter and the cell room take them one cycle after the commit. The job
+counter still takes its credit in the commit cycle.
+
+- The cell room register stands before the last take. The clamp is the sign
+  of room plus take less return, one three-input sum of registers, and the
+  room becomes that sum or zero.
+- ``ACC_STATUS`` shows the counter less the take plus the clamped return, so
+  a take shows in the same cycle as its job credit and a return as before.
+- The scheduler reads the counter register, which can still lack the last
+  take. It reads an accelerator's counter in ``t + 8`` of a decision, when
+  the previous commit of that accelerator is at least eight cycles old, so
+  the take has landed.
+
+With this structure ``make pnr-synth-dispatcher`` gives +60.7 ps and
+``make pnr-synth-egress`` +93.7 ps, short of the aim of 167 ps. The worst
+paths of both are the egress FIFO write enables, from the engine's queue
+order register through the sink slot pick to a 128-bit row enable. A flag
+beside the sink length takes the length compare off that path.
 
 Tile tracker
 ------------
