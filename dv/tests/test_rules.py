@@ -906,12 +906,6 @@ async def test_one_cycle_reset_repeated(dut):
 
 
 @cocotb.test()
-async def test_window_restart(dut):
-    """Stream 11 restarts its window 0x7FFF frames past the next one, ten times over."""
-    await uvm_root().run_test(WindowRestart)
-
-
-@cocotb.test()
 async def test_window_restart_every_stream(dut):
     """Every stream restarts its window 0x7FFF frames past the next one, ten times over."""
     await uvm_root().run_test(WindowRestartEveryStream)
