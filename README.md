@@ -52,7 +52,9 @@ C register header is `sw/include/ytd_regs.h`.
   robin with bounded deficits, the per-stream late policy, and drops of
   heads whose frame has closed.
 - Eight egress engines with job queues and job and cell credit counters that
-  never exceed the advertised values.
+  never exceed the advertised values, with limits loaded at the end of each
+  flush. A flush is announced a cycle ahead, so no decision is committed and
+  no tile is first presented during it.
 - A tile tracker with 1,024 tags and generations, compare-and-set tag state,
   16 job slots per accelerator, the accelerator flush with its reset
   handshake, and tile timeouts with a wait timer per job slot. A timed-out
@@ -64,9 +66,13 @@ C register header is `sw/include/ytd_regs.h`.
   tile after the B of its last issued burst.
 - A frame sequencer with 128 contexts, frame windows with wrap and restart,
   1,024-bit tile bitmaps, close on completion or deadline plus grace,
-  completion records in frame order and per-stream rings. Records read a
+  completion records in frame order and per-stream rings. A context returns
+  only once every tile admitted to its frame has been dispatched or dropped,
+  counted per context in the queue manager. Records read a
   copy of the bitmaps of their own, so tile outcomes never hold them back.
-- APB4 registers for the whole configuration map and every counter.
+- APB4 registers for the whole configuration map and every counter. An
+  access held across the fabric's reset completes as one that starts in the
+  first cycle after it.
 
 ## Building and testing
 
