@@ -50,20 +50,20 @@ neighbouring block on the same clock.
 
 The delays count from the clock's arrival at one register of the unit, the
 first register clock pin in name order, and not from the ideal clock edge.
-The RAM macros count as registers here, so the bank's reference is the
-clock pin of its first macro. The neighbour's registers hang on the same
-clock tree as the unit's own, so
-their launch and capture carry the same insertion delay. Against the ideal
-clock, the whole insertion delay of a unit's tree would count against input
-hold and output setup, and in favour of input setup and output hold. The
-scheduler's tree reaches its registers about 350 ps after the edge at WC, so
-the error is a fifth of the period. Before the clock tree is built, the
-clock is ideal at the reference pin too. The spread of latencies of a unit's
-tree bounds how far the reference can differ from any other register or
-macro: 2.3 ps in the egress engine, 13.7 ps in the scheduler and 220.6 ps in
-the bank (figures of the clock tree step). The bank's tree reaches its
-macros about 250 ps before its registers at WC, so its inputs are timed
-against the early end of its tree.
+The RAM macros count as registers here, so the bank's reference is the clock
+pin of its first macro. The neighbour's registers hang on the same clock
+tree as the unit's own, so their launch and capture carry the same insertion
+delay. Against the ideal clock, the whole insertion delay of a unit's tree
+would count against input hold and output setup, and in favour of input
+setup and output hold. The scheduler's tree reaches its registers about 380
+ps after the edge at WC, so the error is a fifth of the period. Before the
+clock tree is built, the clock is ideal at the reference pin too. The spread
+of latencies of a unit's tree bounds how far the reference can differ from
+any other register or macro: 4.6 ps in the egress engine, 11.6 ps in the
+scheduler, 12.9 ps in the register block, 247.7 ps in the dispatcher, 253.4
+ps in the queue manager and 220.6 ps in the bank (figures of the clock tree
+step). The bank's tree reaches its macros about 250 ps before its registers
+at WC, so its inputs are timed against the early end of its tree.
 
 Two settings change what is timed, each for the reason given:
 
@@ -84,13 +84,15 @@ from ``rst_n`` timed at the input delay above. Earlier unit runs kept the
 exception, so their netlists and unit-run slacks left ``rst_n`` untimed.
 The layout flow keeps the exception until the clock tree as before.
 
-With ``rst_n`` timed, no unit's worst path starts at ``rst_n``. The least
-slack of a path from ``rst_n`` is 286.8 ps, in the scheduler, where the
-reset meets the min-tree's merge selects (``make pnr-synth-scheduler``).
-The timed reset still moves a unit's other paths, because synthesis builds
-the unit differently around a reset input that arrives a fifth of the
-period late. The worst slack of the result writer fell from 110.9 ps to
--56.5 ps with no change of RTL.
+With ``rst_n`` timed, no unit's worst path in unit synthesis starts at
+``rst_n``. On commit a883cb9 the least slack of a path from ``rst_n`` is
+237.1 ps, in the register block, into the tables' ``min_all`` flags
+(``make pnr-synth-regs``). The scheduler's is 341.7 ps, into a min-tree
+node. After layout, the register block's least setup slack at both corners
+is on a path from ``rst_n`` (below). The timed reset still moves a unit's
+other paths, because synthesis builds the unit differently around a reset
+input that arrives a fifth of the period late. The worst slack of the result
+writer fell from 110.9 ps to -56.5 ps with no change of RTL.
 
 Units
 ~~~~~
@@ -139,17 +141,20 @@ Units
      - ``ytd_regs``, whole
      - ``make pnr-regs``
 
-Results of ``make pnr`` in ps at 1,667 ps. The bank and the ingress port
-were laid out again on commit e98fa9c ("Interface: a frame's context returns
-only once every tile admitted to it has been dispatched or dropped"), from
-unit netlists synthesized with ``rst_n`` timed. Their RTL has not changed
-since their earlier layouts. The egress engine, the scheduler and the
-register block were laid out on this release's RTL from unit netlists
-synthesized with ``rst_n`` untimed, and they were not laid out again. The
-cell buffer, the dispatcher, the queue manager, the tile tracker, the result
-writer and the frame sequencer stop in the router and have no row here
-(below). A unit whose flow stopped before the sign-off timing has no
-slacks, and ``pnr/report.py`` fails on it.
+Results of ``make pnr`` in ps at 1,667 ps. The egress engine, the
+scheduler, the ingress port and the register block were laid out on commit
+a883cb9, this release's RTL, from unit netlists synthesized with ``rst_n``
+timed. The bank was laid out on commit e98fa9c ("Interface: a frame's
+context returns only once every tile admitted to it has been dispatched or
+dropped"), also with ``rst_n`` timed, and ``ytd_ram_1rw`` has not changed
+since. The cell buffer, the dispatcher, the queue manager, the tile tracker,
+the result writer and the frame sequencer stop in the router and have no row
+here (below). A unit whose flow stopped before the sign-off timing has no
+slacks, and ``pnr/report.py`` fails on it, so ``make pnr-report`` exits 1
+for this release.
+
+Five of the eleven units pass sign-off: the bank, the egress engine, the
+scheduler, the ingress port and the register block. The other six do not.
 
 .. list-table::
    :header-rows: 1
@@ -175,107 +180,132 @@ slacks, and ``pnr/report.py`` fails on it.
      - 0
      - 106 s
    * - egress
-     - 10,216
+     - 10,316
      - 0
-     - 699.6
-     - 47.7
-     - 950.4
-     - 14.2
-     - 10,519 of 10,519
+     - 652.8
+     - 46.8
+     - 908.9
+     - 17.4
+     - 10,621 of 10,621
      - 0
-     - 62 s
+     - 30 s
    * - scheduler
-     - 112,268
+     - 112,467
      - 0
-     - 218.1
-     - 32.9
-     - 750.6
-     - 15.6
-     - 123,102 of 123,102
+     - 288.3
+     - 27.3
+     - 799.5
+     - 16.2
+     - 123,309 of 123,309
      - 0
-     - 186 s
+     - 397 s
    * - ingress
-     - 26,281
+     - 26,618
      - 0
-     - 570.6
-     - 35.0
-     - 954.9
-     - 14.8
-     - 36,371 of 36,371
+     - 569.6
+     - 29.8
+     - 980.8
+     - 18.1
+     - 36,709 of 36,709
      - 0
-     - 286 s
+     - 109 s
    * - regs
-     - 228,712
+     - 229,367
      - 0
-     - 236.2
-     - 28.9
-     - 738.1
-     - 10.7
-     - 243,756 of 243,756
+     - 230.9
+     - 44.1
+     - 738.2
+     - 21.1
+     - 244,406 of 244,406
      - 0
-     - 299 s
+     - 580 s
 
 Cells count logic, buffers and clock tree cells, without taps, fillers and
-decaps. Layout time is the sum of the flow's steps on a shared machine,
-with two cores for the bank, four for the ingress port, three for the
-egress engine and the register block, and two for the scheduler. The
-target took 166 s for the bank and 370 s for the ingress port, unit
-synthesis included.
+decaps. Layout time is the sum of the flow's steps on a shared machine. The
+units of commit a883cb9 ran with three cores each, two layouts at a time,
+while other jobs kept the machine's load at about 10 to 15. The target,
+unit synthesis and the sign-off timing included, took 58 s for the egress
+engine, 145 s for the ingress port, 475 s for the scheduler and 706 s for
+the register block. The bank ran with two cores, and its target took 166 s.
 
 The register block at a placement density of 0.60 ended detailed routing
 with one violation left, and the flow stopped at extraction on two shorts
 (``status.ring_write`` and ``status.window_start``). At 0.50, which its
 pin-bound die leaves room for, it routes clean.
 
-The bank, the egress engine and the scheduler pass. The least setup slack
-of the scheduler is on a path from ``head.head`` into ``u_slack.drop_flag``
-at both corners. The least hold slack is on a path from ``head.head``
-straight into ``u_slack.snap_cells`` at WC.
+The least slacks of the passing units of commit a883cb9 lie on these
+paths:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Least setup slack
+     - Least hold slack
+   * - egress
+     - ``oldest`` into ``fifo_count`` at WC, ``acc_reset`` to ``tvalid``
+       at BC
+     - ``push_header`` into ``job_header`` at WC, ``out_data`` to
+       ``tdata`` at BC
+   * - scheduler
+     - ``head.head`` into ``u_slack.drop_flag`` at both corners
+     - ``head.head`` into ``u_slack.snap_class`` at WC, between two
+       ``tree_tag`` registers at BC
+   * - ingress
+     - ``header`` into ``origin_y_low`` at WC, ``cell_wr.cell_take`` into
+       ``cells_taken`` at BC
+     - ``admit.resp_tag_id`` into ``tile_tag`` at WC, ``request_desc`` to
+       ``admit.req_desc`` at BC
+   * - regs
+     - ``rst_n`` into ``u_config.level_q`` at both corners
+     - ``status.irq_set`` into ``u_config.irq_status`` at WC,
+       ``u_config.level_q`` to ``cfg.level_cfg`` at BC
 
 The scheduler's ports carry the whole configuration and head interfaces,
-36,712 bits of which most are never read (8,103 have a load). Their pins,
-one track apart, set its die. Horizontal pins go on M4 and vertical pins on
-M5 and M7, which gives 39,926 places on a die of 350 um square. M6 takes no
-pins, because the platform's power grid brings its M6 straps out as pins on
-the left and right edges. The clock tree reaches the registers 341 ps to
-354 ps after the edge at WC, and hold repair inserted 455 buffers.
+36,720 bits, most of which are never read. Their pins, one track apart, set
+its die. Horizontal pins go on M4 and vertical pins on M5 and M7, which
+gives 39,926 places on a die of 350 um square. M6 takes no pins, because
+the platform's power grid brings its M6 straps out as pins on the left and
+right edges. The clock tree reaches the registers 377 ps to 388 ps after the
+edge at WC, and hold repair inserted 187 buffers.
 
-The ingress port and the register block pass. The least setup slack of
-the ingress port is on a path from ``cell_wr.cell_take`` into
-``cells_left`` at both corners, and that of the register block on a path
-from the registered read address into ``prdata`` at WC. The least hold
-slack of the register block is on a path from ``pwdata`` into ``wdata_q``
-at WC.
+The units with the platform's register-file macros, which hold every 1R1W
+array of the design over 4,096 bits, do not route clean: the cell buffer,
+the dispatcher, the queue manager, the tile tracker, the result writer and
+the frame sequencer. The router stops with violations left because their
+count no longer falls. The flow then stops at the extraction of parasitics,
+or, for the result writer and the frame sequencer, at the end of detailed
+routing with nets left unrouted. These units have no sign-off timing and no
+sign-off report.
 
-The units with the platform's register-file macros, which hold every
-1R1W array of the design over 4,096 bits, do not route clean: the cell buffer, the
-dispatcher, the queue manager, the tile tracker, the result writer and the
-frame sequencer. The router stops with violations left because their count
-no longer falls, and the flow then stops, at the extraction of parasitics
-or, for the queue manager, the result writer and the frame sequencer, at
-the end of detailed routing with nets left unrouted. These units have no sign-off timing and no sign-off report. Nearly all
-violations lie at the pin edges of those macros. In the dispatcher, 2,015
-of the 2,032 violations lie within 0.3 um of a macro's pin edge, and 1,147
-of them involve the macro's own M4 power stripes. The register-file macros
-bring their pins out three M4 tracks apart, and their M4 power stripes
-start 0.048 um inside the pin edge, level with some of the pins. The RAM
-macros of the bank, with pins six tracks apart and M4 blocked over the whole
-macro, route with no violation. With a 2 um halo the dispatcher ended at
-2,139 violations, and with 10 um in front of each pin edge at 2,032. An M4
-routing obstruction over each register-file macro from 0.048 um inward made
-it worse (more than 5,000 violations part way), so that run was stopped and
-the obstruction dropped. These six layouts are unfinished for this release.
-In all six, placement, the clock tree and global routing ran through, so
-their dies and pin settings work.
+Nearly every violation lies at the edge of a register-file macro. On commit
+a883cb9, 1,712 of the dispatcher's 1,715 violations lie within 0.3 um of a
+macro, as do 1,831 of the queue manager's 1,848, all 738 of the tile
+tracker's and 3,723 of the frame sequencer's 3,734. About half to two
+thirds of them involve a supply net. The register-file macros bring their
+pins out three M4 tracks apart, and their M4 power stripes start 0.048 um
+inside the pin edge, level with some of the pins. The RAM macros of the
+bank, with pins six tracks apart and M4 blocked over the whole macro, route
+with no violation.
 
-Where each of these layouts stopped, from ``make pnr-UNIT``. The cell
-buffer and the result writer ran on commit e98fa9c with four cores, from
-unit netlists synthesized with ``rst_n`` timed. The other four ran on
-commit df91801 with one core and were not run again. The time is the wall
-time of the target, unit synthesis included.
-The setup slack is the estimate of the global route step at WC, which the
-flow prints before detailed routing. It is not a sign-off figure, and
-there is none for hold.
+On earlier RTL the dispatcher ended at 2,139 violations with a 2 um halo and
+at 2,032 with 10 um in front of each pin edge. An M4 routing obstruction
+over each register-file macro from 0.048 um inward made it worse (more than
+5,000 violations part way), so that run was stopped and the obstruction
+dropped. These six layouts are unfinished for this release. In all six,
+placement, the clock tree and global routing ran through, so their dies and
+pin settings work.
+
+Where each of these layouts stopped, from ``make pnr-UNIT``. The dispatcher,
+the queue manager, the tile tracker and the frame sequencer ran on commit
+a883cb9 with three cores, two layouts at a time on a loaded machine. The
+cell buffer and the result writer ran on commit e98fa9c with four cores.
+Their modules have not changed since, but the result writer's accelerator
+status port has gained the ``flush_next`` input, which it does not read.
+All six were synthesized with ``rst_n`` timed. The time is the wall time of
+the target, unit synthesis included. The setup slack is the estimate of the
+global route step at WC, which the flow prints before detailed routing. It
+is not a sign-off figure, and there is none for hold.
 
 .. list-table::
    :header-rows: 1
@@ -294,22 +324,22 @@ there is none for hold.
      - 1,458 s
    * - dispatcher
      - 16
-     - 2,032
-     - extraction, 271 faults of the layout
-     - 130.6 ps
-     - 473 s
+     - 1,715
+     - extraction, 210 faults of the layout
+     - 302.5 ps
+     - about 495 s
    * - qm
      - 36
-     - 4,215
-     - detailed route, with nets left unrouted
-     - 83.7 ps
-     - 1,022 s
+     - 1,848
+     - extraction, 360 faults of the layout
+     - 188.3 ps
+     - 594 s
    * - tracker
      - 6
-     - 258
-     - extraction, 52 faults of the layout
-     - 94.9 ps
-     - 202 s
+     - 738
+     - extraction, 49 faults of the layout
+     - 320.0 ps
+     - 267 s
    * - writer
      - 72
      - 1,733
@@ -318,10 +348,17 @@ there is none for hold.
      - 1,175 s
    * - sequencer
      - 32
-     - 3,205
+     - 3,734
      - detailed route, with nets left unrouted
-     - 224.9 ps
-     - 669 s
+     - 225.5 ps
+     - 702 s
+
+Counted on their final databases, the routed dispatcher, queue manager and
+tile tracker hold 90,393, 73,267 and 60,846 cells, and every net of two pins
+or more carries wiring (93,497, 78,422 and 63,178 nets). On its earlier RTL
+the queue manager stopped with nets left unrouted. Its layout of commit
+a883cb9 routes every net and stops at extraction, as the dispatcher and the
+tile tracker do.
 
 Every unit that takes the configuration interface whole has its die set by
 its pins, as the scheduler has, with pins one track apart on M4, M5 and M7.
@@ -336,36 +373,38 @@ its cells need. The ports are left as they are for this release.
      - Die
      - Cell area after unit synthesis
    * - ingress
-     - 32,588
+     - 32,595
      - 320 um square
-     - 1,924 um2
+     - 1,945 um2
    * - dispatcher
-     - 35,155
+     - 35,211
      - 340 um square
-     - 16,028 um2
+     - 16,064 um2
    * - qm
-     - 36,993
+     - 37,149
      - 350 um square
-     - 16,798 um2
+     - 18,523 um2
    * - tracker
-     - 33,387
+     - 33,443
      - 330 um square
-     - 9,345 um2
+     - 9,566 um2
    * - writer
      - 35,385
      - 340 um square
      - 27,049 um2
    * - sequencer
-     - 34,432
+     - 34,560
      - 340 um square
-     - 26,684 um2
+     - 26,619 um2
    * - regs
-     - 38,985
+     - 38,993
      - 370 um square
-     - 23,968 um2
+     - 24,480 um2
 
-The areas include the RAM macros of each unit. The cell buffer has 3,459
-pins and takes its die from a core utilization of 30 %.
+Pins are counted as port bits, clock and reset included. The areas include
+the RAM macros of each unit. Every row but the result writer's is from
+commit a883cb9, and the writer's is from commit e98fa9c. The cell buffer
+has 3,459 pins and takes its die from a core utilization of 30 %.
 
 The cell buffer is laid out with ``BANK_ROWS=256``, a parameter of
 ``ytd_cell_buffer`` that sets the rows of its sixteen banks and defaults to
@@ -410,9 +449,6 @@ What the layout leaves out
 - Three of the four ingress ports are not laid out, because every port runs
   the same logic.
 - The cell buffer's banks are laid out at 256 rows, as described above.
-- The queue manager, the tile tracker and the frame sequencer were
-  restructured after their layout runs, which stopped at the register-file
-  macros, and they were not laid out again on this release's RTL.
 - In ``make synth`` of the full design on this release's RTL the result
   writer misses the clock by 72.9 ps (a row engine's emitted-beat address),
   the queue manager by 11.1 ps (the tracker's admission descriptor into the
@@ -443,17 +479,17 @@ Netlist checks
        cycles on ``rst_n`` (the bank has no reset), macros compared at their
        pins
      - ``make pnr-equiv``
-     - equivalent for the bank (3 s), the ingress port (168 s) and the
-       cell buffer at ``BANK_ROWS=256`` (20 s) on their layouts of commit
-       e98fa9c, the cell buffer's with violations left. Equivalent for the
-       register block (130 s), the egress engine (13 s) and the scheduler
-       (2 minutes) on their layouts of this release, and for the
-       scheduler's three earlier layouts on earlier versions of its RTL.
-       The routed netlists of the dispatcher (15 s) and the tile tracker
-       (18 s), from their layouts of commit df91801 with violations left,
-       were proved equivalent as well. The result writer's layout of commit e98fa9c,
-       the queue manager and the frame sequencer have no routed netlist, so
-       their checks fail.
+     - equivalent on commit a883cb9 for the egress engine (3 s), the
+       ingress port (59 s), the scheduler (84 s) and the register block
+       (263 s), and for the dispatcher (21 s), the queue manager (41 s) and
+       the tile tracker (61 s), whose routed netlists still hold router
+       violations. The frame sequencer stopped with nets unrouted and wrote
+       no routed netlist, so its check fails. Equivalent for the bank (3 s)
+       and the cell buffer at ``BANK_ROWS=256`` (20 s) on their layouts of
+       commit e98fa9c, the cell buffer's with violations left. The result
+       writer's layout of commit e98fa9c has no routed netlist, so its check
+       fails. The scheduler's three earlier layouts were proved equivalent
+       to the earlier versions of its RTL that they were built from.
    * - The full synthesized netlist runs ``test_one_frame_end_to_end`` of
        the top-level bench in the simulator: two tiles of one frame are
        admitted, dispatched, written, and their completion record is read
