@@ -449,14 +449,14 @@ What the layout leaves out
 - Three of the four ingress ports are not laid out, because every port runs
   the same logic.
 - The cell buffer's banks are laid out at 256 rows, as described above.
-- In ``make synth`` of the full design on this release's RTL the result
-  writer misses the clock by 72.9 ps (a row engine's emitted-beat address),
-  the queue manager by 11.1 ps (the tracker's admission descriptor into the
-  class rooms) and the tile tracker by 9.8 ps (the tag state port's turn).
-  Runs of ``make synth`` that differ only in other units' RTL have moved a
-  unit's worst slack by about 100 ps (the result writer read -48.5, -88.2,
-  -149.3 and -72.9 ps in four runs of this release with its RTL unchanged),
-  so a figure per unit from one run is a sample.
+- In ``make synth`` of the full design on commit a883cb9 the result
+  writer misses the clock by 45.6 ps (the tracker's tag state turn into the
+  writer's outstanding count), the tile tracker by 5.7 ps (the tag state
+  port's turn) and the queue manager by 3.5 ps (a ready list head, from
+  ``rst_n``). Runs of ``make synth`` that differ only in other units' RTL
+  have moved a unit's worst slack by about 100 ps (the result writer read
+  -48.5, -88.2, -149.3 and -72.9 ps in four earlier runs with its RTL
+  unchanged), so a figure per unit from one run is a sample.
 - The wiring between units and across the top level is not laid out, so no
   path between units is timed after layout.
 - A unit laid out alone stands in for its neighbours with one of its own
@@ -495,16 +495,16 @@ Netlist checks
        admitted, dispatched, written, and their completion record is read
        and freed by the ring software model
      - ``make netlist-test``
-     - passed (12,485 ns simulated in 283 s, about 6 minutes for the
-       target)
+     - passed (12,485 ns simulated in 1,003 s, on a machine loaded by
+       layout and test runs)
    * - The full synthesized netlist, started from unknown state with unknown
        data inputs, leaves a 16-cycle reset with every control output known
        for 64 cycles
      - ``make netlist-reset-x``
      - passed
 
-Both netlist simulations ran on the netlist of ``make synth`` of this
-release's RTL, which misses the clock by 72.9 ps (770,739 cells). The
+Both netlist simulations ran on the netlist of ``make synth`` of commit
+a883cb9, which misses the clock by 45.6 ps (779,450 cells). The
 synthesis exits with an error because of the miss, but writes the netlist
 first, so the simulations can run on it. The one-frame test also passes on
 the RTL in ``make test``. It replaces ``test_registers_after_reset``, which
