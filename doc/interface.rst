@@ -1296,7 +1296,8 @@ Accelerators
        return from the next cycle on adds to them and is clamped as usual.
    * - a decision for an accelerator and the start of its flush
      - A tile whose header beat was not presented before the flush start is
-       not sent. It ends missing and its cells are freed. A tile whose header
+       not sent. It ends missing, its cells are freed, and it can count one
+       in ``CAS_LOST``, because the flush and its discard both end it. A tile whose header
        beat was presented is sent on until its last beat or until
        ``acc_reset`` is high, and it ends missing too.
    * - the last beat of a tile and ``acc_reset`` rising
