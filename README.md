@@ -140,18 +140,18 @@ are in `dv/requirements.txt` and are installed into `build/venv` by
 | Writer with 128-byte rows and 300-cycle memory latency | about 64 x 128 / 300 = 27.3 bytes per cycle | 27.39 | `make test` (`test_short_rows_latency_bound`) |
 | Deadlines, 85% load in bursts of loose and tight frames, feasible budgets, three fixed seeds | at least 99% on time on each seed | 99.48%, 99.74% and 99.22% (8, 4 and 12 misses of 1,536, every miss allowed by the specification's legal set). Admission order would reach 84.11%, 86.85% and 86.46% on the same arrivals | `make test` (`test_deadlines`, `test_deadlines_seed2`, `test_deadlines_seed3`) |
 | Sharing, 4:2:1 at 150% load | every class within 3 points per 8,192-cell window | worst window 0.51 points off | `make test` (`test_sharing_weights`) |
-| Scheduler, eight accelerators deciding back to back | one decision per cycle, at most one per accelerator in the pipeline | 0.798 dispatches per cycle | `make test` (`test_decisions_in_flight`) |
+| Scheduler, eight accelerators deciding back to back | one decision per cycle, at most one per accelerator in the pipeline | 0.798 dispatches per cycle | `make test` (`test_sched.py::test_decisions_in_flight`) |
 | Completion records with a tile outcome in every cycle | records are not held back | 11 to 23 cycles from due to the writer | `make test` (`test_records_under_outcome_stream`) |
-| Synthesis, ASAP7 slow corner, 1,667 ps | no negative slack | -72.9 ps worst slack, total negative slack -463.0 ps, 770,739 cells, 170,896 registers and 482 macros (known issue, per unit below) | `make synth` |
-| Layout of each unit, WC and BC | every net routed, no router DRC violation, no negative setup or hold slack | 5 of 11 units pass: bank, egress engine, ingress port, scheduler and register block. The cell buffer, dispatcher, queue manager, tile tracker, result writer and frame sequencer stop in the router at the register-file macros (known issue, per unit below) | `make pnr` |
-| Routed netlists against their RTL | equivalent | equivalent for every unit with a routed netlist (9 of 11). Four of them, the cell buffer, dispatcher, tile tracker and result writer, are layouts with router violations left, of an earlier RTL. The queue manager and frame sequencer have none | `make pnr-equiv` |
-| Synthesized netlist, top-level test | a tile moved end to end passes | `test_one_frame_end_to_end` passes (12,485 ns in 283 s) | `make netlist-test` |
+| Synthesis, ASAP7 slow corner, 1,667 ps | no negative slack | -45.6 ps worst slack, total negative slack -120.6 ps, 779,450 cells, 173,040 registers and 482 macros (known issue, per unit below) | `make synth` |
+| Layout of each unit, WC and BC | every net routed, no router DRC violation, no negative setup or hold slack | 5 of 11 units pass: bank, egress engine, ingress port, scheduler and register block. The cell buffer, dispatcher, queue manager and tile tracker stop at extraction with router violations left at the register-file macros, and the result writer and frame sequencer stop in the router with nets unrouted (known issue, per unit below) | `make pnr` |
+| Routed netlists against their RTL | equivalent | equivalent for every unit with a routed netlist (9 of 11). Four of them, the cell buffer, dispatcher, queue manager and tile tracker, are layouts with router violations left. The result writer and frame sequencer have none | `make pnr-equiv` |
+| Synthesized netlist, top-level test | a tile moved end to end passes | `test_one_frame_end_to_end` passes (12,485 ns in 1,003 s on a loaded machine) | `make netlist-test` |
 | Synthesized netlist started from X | every control output known after reset | known in all 64 cycles after a 16-cycle reset | `make netlist-reset-x` |
-| Formal proofs, reduced sizes | every property proved or held to its stated depth, every planted control caught | 48 properties in 66 s, 11 of 11 planted controls caught. Free lists, tag state and credit counters proved. Held for their depth: tag pool 14 cycles, ready lists 15, hand-over 9, the writer's outcome order 12, one cell through free list, tile chain and walk 28, scheduler progress 18, records after their outcomes 18 and record order 24 (known issues on their reach) | `make formal` |
+| Formal proofs, reduced sizes | every property proved or held to its stated depth, every planted control caught | 50 properties in 124 s, 11 of 11 planted controls caught. Free lists, tag state and credit counters proved. Held for their depth: tag pool 14 cycles, ready lists 15, hand-over 9, the writer's outcome order 12, one cell through free list, tile chain and walk 28, scheduler progress 18, records after their outcomes 18 and record order 24 (known issues on their reach) | `make formal` |
 | Protocol models | no error | no error (12.2 million and 1.5 million states) | `make model` |
 | Mutants, 30 rows | every mutant killed or proved equivalent, at most two waived | 17 rows killed by their own test, 7 by the test that answers them, 4 proved equivalent (rows 15, 20, 23 and 29), 2 waived (rows 31 and 36), none open. Both proof controls fail as they must. 355 s at eight jobs | `make mutants` |
 | CI, `make lint elab test coverage formal mutants` on a clean checkout | under half an hour on 8 cores | 13 min 21 s on this machine with no other work, 156 tests passed. The run stopped once at `make formal` on a moved control line, and the same checkout ran formal and mutants after the fix (test plan, Continuous integration) | `.ci/run` |
-| Line and branch coverage of the design, every bench on Verilator | at least 90% of lines and of branches, for the design and for each unit | 99.4% of lines (2,161 of 2,173) and 99.1% of branches (1,275 of 1,287). Lowest units `result_writer` with 98.2% of lines and `tile_tracker` with 97.1% of branches | `make coverage` |
+| Line and branch coverage of the design, every bench on Verilator | at least 90% of lines and of branches, for the design and for each unit | 99.4% of lines (2,166 of 2,178) and 99.2% of branches (1,294 of 1,305). Lowest units `result_writer` with 98.2% of lines and `tile_tracker` with 97.5% of branches | `make coverage` |
 | Cover points of the test plan | every bin hit | 189 of 189 bins in 12 covergroups | `make coverage` |
 
 The throughput, deadline, sharing and scheduler figures are printed by their
@@ -164,22 +164,24 @@ count of each unit at the ASAP7 slow corner, with ideal clocks and before
 layout. The full-run figures below are from one run on this release's RTL.
 The unit-run slack is from `make pnr-synth-UNIT`, which synthesizes the unit
 alone under the layout constraints (every port given a fifth of the period
-on the neighbour's side) with the same buffer trees as the full run. The aim
-for the unit run is a tenth of the period (167 ps) to spare.
+on the neighbour's side) with the same buffer trees as the full run, and
+times `rst_n` like every other input. No unit's worst unit-run path starts
+at `rst_n`. The aim for the unit run is a tenth of the period (167 ps) to
+spare.
 
 | Unit | Cells | Registers | Macros | Full run (ps) | Full run, worst path ends in | Unit run (ps) |
 |---|---|---|---|---|---|---|
-| registers | 144,943 | 40,079 | 0 | +146.2 | the time base | +210.3 |
-| ingress ports (four) | 47,554 | 9,444 | 0 | +365.6 | a row origin, from the header | +352.3 (one port) |
-| cell buffer | 50,845 | 6,200 | 320 | +66.1 | a free list entry, from a reader's window step | +136.0 (banks of 256 rows) |
-| queue manager | 39,065 | 9,749 | 36 | -11.1 | the class rooms, from the tracker's admission descriptor | +41.6 |
-| tile tracker | 54,378 | 13,142 | 6 | -9.8 | the tag state port's turn | +3.9 |
-| scheduler | 101,048 | 19,255 | 0 | +39.0 | a min-tree node, from `rst_n` | +90.8 |
-| dispatcher engines (eight) | 71,824 | 20,776 | 0 | +252.9 | an engine's beat queue | +131.5 (one engine) |
-| dispatcher | 3,848 | 940 | 16 | +148.0 | the cell room, from the commit | -94.7 (with its engines) |
-| result writer | 119,766 | 25,074 | 72 | -72.9 | a row engine's emitted-beat address | +110.9 |
-| frame sequencer | 121,933 | 26,719 | 32 | +58.5 | the written flags, from the writer's tile outcome | -40.4 |
-| top-level glue | 15,535 | 0 | 0 | +476.5 | `acc_tvalid`, from `rst_n` | |
+| registers | 145,184 | 40,079 | 0 | +52.6 | the read data, from the sequencer's open mask | +117.9 |
+| ingress ports (four) | 47,689 | 9,600 | 0 | +364.1 | a level row, from the front state | +363.5 (one port) |
+| cell buffer | 49,993 | 6,200 | 320 | +167.6 | a free list entry, from a reader's window step | +131.5 (banks of 256 rows) |
+| queue manager | 48,610 | 11,603 | 36 | -3.5 | a ready list head, from `rst_n` | +62.8 |
+| tile tracker | 54,688 | 13,090 | 6 | -5.7 | the tag state port's turn | +26.7 |
+| scheduler | 100,076 | 19,288 | 0 | +11.3 | a min-tree runner-up, from a tree node | +77.7 |
+| dispatcher engines (eight) | 73,250 | 20,848 | 0 | +245.1 | an engine's FIFO row, from its oldest job | +144.5 (one engine) |
+| dispatcher | 3,657 | 1,020 | 16 | +151.5 | the credit clamp, from the cell take | +43.7 (with its engines) |
+| result writer | 119,033 | 25,074 | 72 | -45.6 | the outstanding count, from the tracker's tag state turn | -56.5 |
+| frame sequencer | 121,954 | 26,720 | 32 | +23.4 | a bitmap macro's write enable, from its read flag | +47.7 |
+| top-level glue | 15,316 | 0 | 0 | +502.8 | `res_tready`, from a row engine's state | |
 
 The structural changes of this release:
 
@@ -199,6 +201,9 @@ The structural changes of this release:
 - Result writer. A port's queue head depends on its own queue only, and the
   admission's header pick is registered. The row engine is split into its
   position, port control and port queue.
+- Dispatcher. A commit's cells go into a take register per accelerator, so
+  the commit bus feeds no adder, and the clamp is the sign of one sum of
+  registers.
 - Scheduler and registers. Both are split into modules along their
   sections, each split proved equal to the RTL before it. The scheduler's
   late flag is one plain subtraction, and its other hand-built pieces are
@@ -207,48 +212,72 @@ The structural changes of this release:
   flag per level and sum the event counters in parts.
 
 Figures move between runs of nearly the same RTL. The result writer read
--48.5, -88.2, -149.3 and -72.9 ps in four full runs of this release with
-its RTL unchanged, so each unit's figure is one sample.
+-48.5, -88.2, -149.3, -72.9 and -45.6 ps in five full runs with its RTL
+unchanged, and its unit run moved from +110.9 to -56.5 ps when `rst_n` was
+timed, with no path from `rst_n` among its worst. Each unit's figure is one
+sample. The unit runs of the cell buffer and the result writer are of commit
+e98fa9c, whose RTL of those units is this release's. The others are of commit
+a883cb9.
 
 ## Release status
 
 This is not release 1.0. The fabric has every feature of the interface
 specification and no known data corruption or hang, but it misses 600 MHz
-in synthesis of the full design (`make synth`, -72.9 ps worst slack), and
+in synthesis of the full design (`make synth`, -45.6 ps worst slack), and
 six units have no clean layout (`make pnr`). A release must meet the clock
 and lay out every unit.
 
 ## Known issues
 
-- 600 MHz is not met in synthesis after two rounds of structural changes in
-  this release (`make synth`, ASAP7 slow corner, ideal clocks, before
-  layout): -72.9 ps worst slack and -463.0 ps total negative slack, against
-  -116.8 ps before. The failing paths are a row engine's emitted-beat
-  address in the result writer (-72.9 ps), the tracker's tag state turn
-  into the writer's outstanding count (-54.2 ps), the tracker's admission
-  descriptor into the queue manager's class rooms (-11.1 ps), the tag state
-  port's turn (-9.8 ps) and the tag state read into its write record
-  (-8.0 ps).
-- Unit runs under the layout constraints miss the 167 ps aim in most units
-  (table above). The dispatcher with its engines (-94.7 ps) and the frame
-  sequencer (-40.4 ps) fail there outright, though both pass in the full
-  run. The sequencer's unit-run path runs from the window check's frame input under the layout's input delay. The dispatcher's was not looked at.
-- Six units do not route clean in `make pnr`: the cell buffer, the
-  dispatcher, the queue manager, the tile tracker, the result writer and the
-  frame sequencer. Each holds the platform's register-file macros (every
-  1R1W array over 4,096 bits), and nearly every violation lies at their pin
-  edges, where the pins are three M4 tracks apart beside the macros' own M4
-  power stripes. A 10 um halo and an M4 obstruction over the macros did not
-  clear them. The RAM mapping of those arrays is the next thing to change.
-  The last four units were restructured after these layout runs and not
-  laid out again. Their dies are set by their pins (up to 39,000 pins on a
-  370 um die) and are far larger than their cells need.
+- 600 MHz is not met in synthesis (`make synth`, ASAP7 slow corner, ideal
+  clocks, before layout): -45.6 ps worst slack and -120.6 ps total negative
+  slack. The failing paths are the tracker's tag state turn into the
+  writer's outstanding count (-45.6 ps), the tag state port's turn
+  (-5.7 ps) and a ready list head of the queue manager from `rst_n`
+  (-3.5 ps). This round changed no structure for these paths.
+- Unit runs under the layout constraints, with `rst_n` timed, miss the
+  167 ps aim in every unit but the ingress port (table above). The result
+  writer fails there outright (-56.5 ps, a flag of its outstanding table
+  that drives 69 loads through one inverter into the issue stage's job
+  count), though its RTL is unchanged.
+- Six units do not lay out clean in `make pnr`. The cell buffer, the
+  dispatcher, the queue manager and the tile tracker route every net but
+  keep router violations and stop at extraction, and the result writer and
+  the frame sequencer stop in the router with nets unrouted. Each holds the
+  platform's register-file macros (every 1R1W array over 4,096 bits), and
+  nearly every violation lies within 0.3 um of a macro's pin edge, where the
+  pins are three M4 tracks apart beside the macros' own M4 power stripes. A
+  10 um halo and an M4 obstruction over the macros did not clear them. The
+  RAM mapping of those arrays is the next thing to change. Their dies are
+  set by their pins (up to 39,000 pins on a 370 um die) and are far larger
+  than their cells need.
 - The full design is not laid out. A unit laid out alone times its ports
   against the clock at one of its own registers, so the skew between units
   is not known, and the router's DRC is the only layout rule check (no LVS).
 - A decision in flight takes the runner-up of its class when an earlier
   commit took the winner. A third decision on the same class in the
   pipeline loses its turn.
+- An accelerator that is being sent a tile and has one decided tile
+  waiting for its header beat takes no turn, although the specification's
+  dispatch queue then holds one tile and has room (Accelerator turns). The
+  egress engine has two job places, and the tile in progress holds one of
+  them until its last beat. `test_flush_queued_tiles` met it while reading
+  the decisions from `ACC_STATUS`, and no test checks the turn rule alone.
+- The specification gives no bound on how soon a head of a closed frame is
+  dropped, because drops wait for the reclaim walkers, and no figure for the
+  cycles from a commit to its header beat. The closed-head tests take their
+  own figures (2,000 cycles for the drops, 38 cycles for a header after the
+  close), and the test plan says so.
+- The count of tiles pending per context has no formal proof. A checker
+  holds it to its own count in every simulation. An admission answered for
+  a context must land in the count before the context can return, which
+  holds because a return needs the frame's record and its B, and is
+  asserted, not enforced by logic.
+- A discard report that waits while its tag is reused on the same
+  accelerator is refused by its generation, but no test reaches that reuse.
+- The flush storms pick only accelerators that are not flushing and whose
+  last flush ended over 16 cycles before, so a cause that joins a running
+  flush or falls next to its end is reached only by the earlier fault tests.
 - Completion records are still built one at a time.
 - The time to act on a timeout is 160 cycles only when commit cycles are
   left out. Commits are not held back for pending timeouts, so the bound in
