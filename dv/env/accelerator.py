@@ -91,6 +91,20 @@ class ResultDriver:
         self.event.set()
         return packet
 
+    def present_now(self, packet):
+        """Puts a packet's header beat on the idle port in this cycle, ahead of the driver's own step."""
+        data, last, user = packet.beats[0]
+        self.data.value = data
+        self.last.value = last
+        self.user.value = user
+        self.keep.value = 0xFFFF
+        self.valid.value = 1
+        self.driving = True
+        self.current = packet
+        packet.presented = self.env.cycle() + 1
+        self.event.set()
+        return packet
+
     def abort(self):
         """The accelerator was reset: the packet on the port and every queued one are dropped."""
         for packet in ([self.current] if self.current else []) + list(self.packets):

@@ -426,17 +426,7 @@ class FirstCycleAfterReset(FaultTest):
         """Puts a result header beat on an idle result port now."""
         driver = self.env.accs[index].driver
         packet = Packet(packet_beats((tag | generation << 10).to_bytes(16, "little") + bytes(16 * beats)))
-        data, last, user = packet.beats[0]
-        driver.data.value = data
-        driver.last.value = last
-        driver.user.value = user
-        driver.keep.value = 0xFFFF
-        driver.valid.value = 1
-        driver.driving = True
-        driver.current = packet
-        packet.presented = self.env.cycle() + 1
-        driver.event.set()
-        return packet
+        return driver.present_now(packet)
 
     def return_credit(self, index, jobs, cells):
         agent = self.env.accs[index]

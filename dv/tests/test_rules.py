@@ -609,16 +609,7 @@ class ResultHeaderBeforeLastBeat(TopTest):
         if driver.current is not None or driver.packets or driver.driving:
             driver.send(item)
             return
-        data, last, user = item.beats[0]
-        driver.data.value = data
-        driver.last.value = last
-        driver.user.value = user
-        driver.keep.value = 0xFFFF
-        driver.valid.value = 1
-        driver.driving = True
-        driver.current = item
-        item.presented = self.env.cycle() + 1
-        driver.event.set()
+        driver.present_now(item)
 
     async def finish(self, index, tile, item):
         env = self.env
