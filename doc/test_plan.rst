@@ -1668,11 +1668,11 @@ equivalence checker has 1,500 s per proof in this target, because the
 proof of row 20 ran out of its default 900 s at eight jobs on a shared
 machine.
 
-Measured on this machine (8 cores, no other work running) at the default
-job counts, on a clean checkout with an empty HOME. ``.ci/run`` ran lint,
-elab, test and coverage, and stopped at ``make formal`` on a control line
-that had moved into the scheduler's slack module. After that fix the same
-checkout ran ``make formal`` and ``make mutants``.
+Measured on this machine (8 cores) at the default job counts, on a clean
+checkout with an empty HOME, in one run of ``.ci/run``. Layouts of six units
+(about 3 cores), a full synthesis and a netlist simulation ran beside it, so
+the times are those of a loaded machine. The last run on an idle machine, of
+the previous release, took 801 s.
 
 .. list-table::
    :header-rows: 1
@@ -1680,21 +1680,21 @@ checkout ran ``make formal`` and ``make mutants``.
    * - Target
      - Wall time
    * - ``make venv`` and the package installs of ``.ci/run``
-     - about 14 s
+     - about 27 s
    * - ``make lint``
-     - 21 s
+     - 40 s
    * - ``make elab``
-     - under 1 s
-   * - ``make test`` (156 tests passed)
-     - 342 s
+     - 2 s
+   * - ``make test`` (178 tests passed)
+     - 1,455 s
    * - ``make coverage``
-     - 3 s
-   * - ``make formal`` (48 properties held, 11 of 11 controls killed)
-     - 66 s
+     - 9 s
+   * - ``make formal`` (50 properties held, 11 of 11 controls killed)
+     - 124 s
    * - ``make mutants`` (30 rows and 2 controls, passed)
-     - 355 s
-   * - all of the above, without the stopped ``make formal``
-     - 801 s (13 min 21 s)
+     - 711 s
+   * - all of the above
+     - 2,368 s (39 min 28 s)
 
 On a 2-core machine the job counts fall to two, and the CPU time of the
 earlier runs here (about 47 minutes for test, formal and mutants) bounds the

@@ -149,8 +149,8 @@ are in `dv/requirements.txt` and are installed into `build/venv` by
 | Synthesized netlist started from X | every control output known after reset | known in all 64 cycles after a 16-cycle reset | `make netlist-reset-x` |
 | Formal proofs, reduced sizes | every property proved or held to its stated depth, every planted control caught | 50 properties in 124 s, 11 of 11 planted controls caught. Free lists, tag state and credit counters proved. Held for their depth: tag pool 14 cycles, ready lists 15, hand-over 9, the writer's outcome order 12, one cell through free list, tile chain and walk 28, scheduler progress 18, records after their outcomes 18 and record order 24 (known issues on their reach) | `make formal` |
 | Protocol models | no error | no error (12.2 million and 1.5 million states) | `make model` |
-| Mutants, 30 rows | every mutant killed or proved equivalent, at most two waived | 17 rows killed by their own test, 7 by the test that answers them, 4 proved equivalent (rows 15, 20, 23 and 29), 2 waived (rows 31 and 36), none open. Both proof controls fail as they must. 355 s at eight jobs | `make mutants` |
-| CI, `make lint elab test coverage formal mutants` on a clean checkout | under half an hour on 8 cores | 13 min 21 s on this machine with no other work, 156 tests passed. The run stopped once at `make formal` on a moved control line, and the same checkout ran formal and mutants after the fix (test plan, Continuous integration) | `.ci/run` |
+| Mutants, 30 rows | every mutant killed or proved equivalent, at most two waived | 17 rows killed by their own test, 7 by the test that answers them, 4 proved equivalent (rows 15, 20, 23 and 29), 2 waived (rows 31 and 36), none open. Both proof controls fail as they must. 711 s at eight jobs on a loaded machine | `make mutants` |
+| CI, `make lint elab test coverage formal mutants` on a clean checkout | under half an hour on 8 cores | 39 min 28 s on this machine while layouts, a full synthesis and a netlist simulation ran beside it, 178 tests passed. Not measured on an idle machine in this release; the last idle run took 13 min 21 s (test plan, Continuous integration) | `.ci/run` |
 | Line and branch coverage of the design, every bench on Verilator | at least 90% of lines and of branches, for the design and for each unit | 99.4% of lines (2,166 of 2,178) and 99.2% of branches (1,294 of 1,305). Lowest units `result_writer` with 98.2% of lines and `tile_tracker` with 97.5% of branches | `make coverage` |
 | Cover points of the test plan | every bin hit | 189 of 189 bins in 12 covergroups | `make coverage` |
 
