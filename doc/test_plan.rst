@@ -1278,9 +1278,11 @@ Assumptions, each made in the proof's wrapper:
 - ``outstanding``: the issue stage pushes only with room in the table and
   for its kind of entry. B responses, the tracker and the sequencer are
   free. The proof counts outcomes in 5 bits, the simulation in 32.
-- ``credit``: the advertised values are constant, and a commit that takes
-  credits names an accelerator that shows a job credit and at least the
-  tile's cells. Credit returns, flushes and accelerator traffic are free,
+- ``credit``: ``ACC_JOBS`` and ``ACC_CELLS`` are free in every cycle, every
+  accelerator is in a flush in the first cycle after reset, a commit that
+  takes credits names an accelerator that shows a job credit and at least
+  the tile's cells, and no accelerator gets commits in two cycles in a
+  row. Credit returns, flushes and accelerator traffic are free,
   including returns above the advertised values. The step uses the
   counter and clamp-room relations of the dispatcher as lemmas, asserted
   in the wrapper.
@@ -1289,8 +1291,9 @@ Assumptions, each made in the proof's wrapper:
   configuration is constant, with no stream under ``LATE_DROP`` and no
   frame closing, so no head is dropped. Credits, job slots, queue room,
   flushes, the queued flags and the drop room are free in every cycle.
-  ``now`` stays at zero, and deadlines, late times and estimates are
-  below 16, weights below 64 and tiles below 32 cells, so the 32-bit slack
+  ``now`` stays at zero, while the slack stage counts its own time from
+  its reset value, so time advances by one a cycle from zero. Deadlines,
+  late times and estimates are below 16, weights below 64 and tiles below 32 cells, so the 32-bit slack
   arithmetic folds away. Heads use models 0 to 3 only.
 - ``records`` and ``order``: the writer sends a tile outcome only for a
   write in flight and a record B only for a record taken, and frame checks,
@@ -1298,6 +1301,8 @@ Assumptions, each made in the proof's wrapper:
   requested frame moves by less than 4,096 from its previous request. The
   stream configuration is constant apart from ``RING_READ``, which either
   holds or jumps to ``RING_WRITE``, and ``now`` counts from zero at reset.
+  The queue manager's pending flags, which hold a context's return, are
+  free.
 - ``cells``: a port closes its tile (its enqueue or abort) only after the
   link of its last cell is written, and starts the next tile with a first
   cell. Every closed tile is started once, on one reader or through the

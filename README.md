@@ -312,6 +312,12 @@ and lay out every unit.
   written-flag forward (design review T15) is held by an assertion only,
   and no test reaches it. No test withdraws a result header by an
   accelerator reset in the cycle of its pick.
+- The fixes of design review P1 to P12 (the pending counts and context
+  return, the flush notice and discards, the dispatcher's take register,
+  the scheduler's local time, the APB access across reset) were checked by
+  the top-level tests written from the specification, by the unit tests,
+  checker assertions and proofs named in the review, and by reasoning
+  through the RTL. They had no review from the documents alone.
 - The register block's two timing changes (the tile limit flags and the
   counter parts) have tests but no proof of equivalence. The runs ran out
   of time.
