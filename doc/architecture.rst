@@ -582,10 +582,12 @@ for the split scheduler with every piece kept:
 The figures for the parts not kept and the sums not kept were taken with the
 plain late flag in place.
 
-With these pieces the unit run gives 192.5 ps, inside the 167 ps we aim
-at, though figures of this unit have moved by more than 100 ps between runs
-of nearly the same RTL. Its worst path starts at the local time, which feeds the subtractions of
-every stream, and ends in the lower half of ``deadline - now``.
+With these pieces the unit run gave 192.5 ps with the local time as its
+worst start, and 77.7 ps on the RTL of this release with the flush notice
+in the turn conditions, where the worst path runs from the commit's stream
+into the copy of the deficits. Figures of this unit have moved by more than
+100 ps between runs of nearly the same RTL, so neither meets the 167 ps we
+aim at by construction.
 
 The trees carry the stream number alone, which keeps the load on each
 node's select small. The tags and cells of the leaves pass beside the trees
@@ -664,8 +666,9 @@ counter still takes its credit in the commit cycle.
   the previous commit of that accelerator is at least eight cycles old, so
   the take has landed.
 
-With this structure ``make pnr-synth-dispatcher`` gives +60.7 ps and
-``make pnr-synth-egress`` +93.7 ps, short of the aim of 167 ps. The worst
+With this structure ``make pnr-synth-dispatcher`` gives +43.7 ps and
+``make pnr-synth-egress`` +144.5 ps on the RTL of this release, short of the
+aim of 167 ps. The worst
 paths of both are the egress FIFO write enables, from the engine's queue
 order register through the sink slot pick to a 128-bit row enable. A flag
 beside the sink length takes the length compare off that path.
@@ -1212,7 +1215,8 @@ Counters are 32 bits, wrapping and cleared only by reset. The events come
 from registers in the other units and arrive after the port delay, so each
 counter adds them two sources at a time in the first cycle and sums the
 parts from flops in the second. With this and the tile limit flags, ``make
-pnr-synth-regs`` gives a worst slack of 210.8 ps. The interrupt
+pnr-synth-regs`` gives a worst slack of 117.9 ps with ``rst_n`` timed, from
+``paddr`` into the counter read. The interrupt
 status is write-one-to-clear, and a set from hardware in the cycle of a
 clear wins. An unmapped address gets ``PSLVERR``, as does a write to a
 stream's locked registers while the stream is enabled.
