@@ -273,6 +273,15 @@ and lay out every unit.
   a context must land in the count before the context can return, which
   holds because a return needs the frame's record and its B, and is
   asserted, not enforced by logic.
+- The scheduler's local time takes its start from a flag of whether the
+  edge before was in reset, and that flag has no reset of its own. A reset
+  of a single cycle straight after power-up, with the flag starting high,
+  would start the count from the time base's value before the reset, and
+  the slack of every head would stay off by that value. A reset of two
+  cycles or more, and a single-cycle reset after any earlier reset, start it
+  right. The fix (the time base's reset value as an input of the unit, so
+  that no start depends on reset history) changes the scheduler's ports and
+  needs its layout again, and was not made in this release.
 - A discard report that waits while its tag is reused on the same
   accelerator is refused by its generation, but no test reaches that reuse.
 - The flush storms pick only accelerators that are not flushing and whose
