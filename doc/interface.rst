@@ -376,6 +376,7 @@ A result packet in progress when ``acc_reset`` rises ends there without
 ``tlast``, and the port takes its next beat after the reset as a header. The
 cut packet is counted once in ``FLUSH_RESULT`` and its tile ends missing,
 also when the flush that the reset causes starts after the packet has ended.
+The discarded tail of a timed-out result is counted only as Timeouts says.
 A packet that starts after ``acc_reset`` has fallen, while the flush is still
 on, is discarded whole up to its ``tlast`` and counted once.
 
