@@ -458,6 +458,14 @@ them, and the decision carried to the check stage.
    * - ``ytd_scheduler_commit``
      - winner fetch, drop scan, candidate checks, commit and counter events
 
+The local time is counted in ``ytd_scheduler_slack``, so the slack
+subtractions start at a flop. It loads its reset value from the scheduler's
+``now_reset`` input in every reset cycle. The top ties that input to zero,
+the reset value of ``now`` in the register block, and the unit testbench
+ties it to the value that its own time base loads. The value is not taken
+from ``now``, because ``now`` still shows its old value during the first
+reset cycle and ``rst_n`` may be low for a single cycle.
+
 The class is picked at the commit stage, so the deficits form a one-cycle
 loop there and every decision sees the charges of the decisions before it.
 Each deficit carries its sign flags (positive now, positive once the quantum
@@ -556,7 +564,7 @@ for the split scheduler with every piece kept:
    * - late flag from four slices for both borrows
      - one 32-bit subtraction (now used)
      - 156.9 ps
-   * - local time counted in the unit from ``now`` at reset, held twice,
+   * - local time counted in the unit from the reset value of ``now``, held twice,
        in halves with a registered carry
      - a copy loaded from ``now`` in every cycle and reset to zero
      - 79.4 ps
@@ -583,7 +591,7 @@ The figures for the parts not kept and the sums not kept were taken with the
 plain late flag in place.
 
 With these pieces the unit run gave 192.5 ps with the local time as its
-worst start, and 77.7 ps on the RTL of this release with the flush notice
+worst start, and 66.7 ps on the RTL of this release with the flush notice
 in the turn conditions, where the worst path runs from the commit's stream
 into the copy of the deficits. Figures of this unit have moved by more than
 100 ps between runs of nearly the same RTL, so neither meets the 167 ps we

@@ -42,6 +42,7 @@ module ytd_progress_formal
   ytd_scheduler u_scheduler (
       .clk       (clk),
       .rst_n     (rst_n),
+      .now_reset ('0),
       .cfg       (cfg.unit),
       .head      (head.scheduler),
       .acc_status(acc_status.scheduler),

@@ -16,6 +16,7 @@ bind ytd_scheduler ytd_scheduler_checker #(
     .frame_closed    (status.frame_closed),
     .late_drop       (late_drop),
     .now             (cfg.now),
+    .now_reset       (now_reset),
     .time_now        (u_slack.time_now),
     .drop_room       (head.drop_room),
     .commit_valid    (commit.valid),

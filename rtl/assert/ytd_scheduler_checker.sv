@@ -20,6 +20,7 @@ module ytd_scheduler_checker
     input logic  [NUM_CONTEXTS-1:0]                   frame_closed,
     input logic  [ NUM_STREAMS-1:0]                   late_drop,
     input time_t                                      now,
+    input time_t                                      now_reset,
     input time_t                                      time_now,
     input logic                                       drop_room,
 
@@ -232,6 +233,11 @@ module ytd_scheduler_checker
   a_time_copy :
   assert property (@(posedge clk) disable iff (!rst_n) time_now == now)
   else $error("local time %0h differs from now %0h", time_now, now);
+
+  // Every reset cycle, a single one too, loads the reset value of the time base
+  a_time_reset :
+  assert property (@(posedge clk) disable iff (!rst_n) !started |-> time_now == now_reset)
+  else $error("local time %0h after reset, expected %0h", time_now, now_reset);
 
   a_deficit_copy :
   assert property (@(posedge clk) disable iff (!rst_n) started |-> deficit_copy == deficit)

@@ -204,6 +204,7 @@ module ytd_top
   ytd_scheduler u_scheduler (
       .clk       (clk),
       .rst_n     (rst_n),
+      .now_reset ('0),
       .cfg       (cfg),
       .head      (head_file),
       .acc_status(acc_status),

@@ -2,8 +2,9 @@
 module ytd_scheduler
   import ytd_pkg::*;
 (
-    input logic clk,
-    input logic rst_n,
+    input logic  clk,
+    input logic  rst_n,
+    input time_t now_reset, // reset value of cfg.now
 
     ytd_cfg_if.unit             cfg,
     ytd_head_if.scheduler       head,
@@ -48,7 +49,7 @@ module ytd_scheduler
   ytd_scheduler_slack u_slack (
       .clk           (clk),
       .rst_n         (rst_n),
-      .now           (cfg.now),
+      .now_reset     (now_reset),
       .head          (head.head),
       .frame_closed  (status.frame_closed),
       .late_drop     (late_drop),

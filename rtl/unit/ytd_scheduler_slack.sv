@@ -5,7 +5,7 @@ module ytd_scheduler_slack
     input logic clk,
     input logic rst_n,
 
-    input time_t                    now,
+    input time_t                    now_reset,     // reset value of the time base
     input head_t [ NUM_STREAMS-1:0] head,
     input logic  [NUM_CONTEXTS-1:0] frame_closed,
     input logic  [ NUM_STREAMS-1:0] late_drop,
@@ -44,36 +44,29 @@ module ytd_scheduler_slack
   logic [NUM_STREAMS-1:0][REMAIN_HALF_W-1:0] snap_remain_high_less;  // less one
 
   // Local time
-  // The unit counts the time itself, from the value of now at reset, so the count equals now in
+  // The unit counts the time itself, from the time base's reset value, so the count equals now in
   // every cycle and the subtractions below start at a flop. The count is held twice, one copy for
   // the incrementer and one for the subtractions, so that neither load slows the other. It is
   // split in halves like the subtractions, with the carry into the upper half registered a cycle
   // ahead. A copy loaded from now in every cycle left 79.4 ps to spare in the unit run, and a
   // single counted copy 32.7 ps.
-  // The port shows the time base's reset value only from the second reset cycle on. After a single
-  // reset cycle it still shows the old time, so the count takes zero, the reset value of now.
+  // The reset value comes in on its own port and not from now, because now shows its reset value
+  // only from the second reset cycle on and rst_n may be low for a single cycle.
   time_t time_count;
   (* keep *) time_t time_now;
   time_t time_next;
-  time_t time_start;
-  logic  time_carry;  // lower half all ones
-  logic  reset_last;
+  logic time_carry;  // lower half all ones
 
   assign time_next = {
     time_count[TIME_W-1:REMAIN_HALF_W] + REMAIN_HALF_W'(time_carry),
     time_count[REMAIN_HALF_W-1:0] + 1'b1
   };
-  assign time_start = reset_last ? now : '0;
-
-  always_ff @(posedge clk) begin
-    reset_last <= !rst_n;
-  end
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      time_count <= time_start;
-      time_now   <= time_start;
-      time_carry <= time_start[REMAIN_HALF_W-1:0] == '1;
+      time_count <= now_reset;
+      time_now   <= now_reset;
+      time_carry <= now_reset[REMAIN_HALF_W-1:0] == '1;
     end else begin
       time_count <= time_next;
       time_now   <= time_next;

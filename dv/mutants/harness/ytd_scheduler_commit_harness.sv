@@ -28,6 +28,7 @@ module ytd_scheduler_commit_harness
   ytd_scheduler u_scheduler (
       .clk       (clk),
       .rst_n     (rst_n),
+      .now_reset ('0),
       .cfg       (cfg),
       .head      (head),
       .acc_status(acc_status),

@@ -185,11 +185,12 @@ class Bench:
     def queued(self, stream):
         return self.heads[stream] is not None or (self.refilling[stream] and bool(self.queues[stream]))
 
-    async def start(self):
-        Clock(self.dut.clk, 2, unit="ns").start()
+    async def start(self, reset_cycles=6, clock=True):
+        if clock:
+            Clock(self.dut.clk, 2, unit="ns").start()
         self.drive("rst_n", 0)
         self.apply()
-        for _ in range(6):
+        for _ in range(reset_cycles):
             await RisingEdge(self.dut.clk)
 
         # The first cycle with rst_n high can already give a turn, so the model sees it as cycle 0
@@ -397,6 +398,53 @@ async def test_single_tile(dut):
     dut._log.info(f"head loaded at cycle {loaded}, committed at cycle {commit.cycle}")
     await bench.run(100)
     expect(len(bench.commits) == 1, "a second commit without a second tile")
+
+
+# RESET
+# Flops of the local time and of the bench's time base, given random values before a reset
+LOCAL_TIME_FLOPS = ("time_count", "time_now", "time_carry")
+
+
+@cocotb.test()
+async def test_single_reset_cycle(dut):
+    """After rst_n is low for a single cycle the local time equals now in every cycle, and eight tiles with
+    200,000 cycles of budget on a LATE_DROP stream are dispatched on time. The first reset is at power-up, from
+    the simulator's random start state. Each later one follows traffic, with the bench's time base and the
+    local time flops set to random values just before it. The time base resets to zero or to a random value."""
+    rng = random.Random(cocotb.RANDOM_SEED)
+    slack = dut.u_scheduler.u_slack
+    config = Config(enable=only_accs(0), acc_cells=(4096,) * NUM_ACCS,
+                    late_drop=tuple(int(s == 2) for s in range(NUM_STREAMS)))
+
+    # Exactly one rising edge with rst_n low at power-up
+    dut.rst_n.value = 0
+    Clock(dut.clk, 2, unit="ns").start(start_high=False)
+
+    for trial in range(8):
+        if trial:
+            await RisingEdge(dut.clk)
+            dut.now.value = rng.getrandbits(32)
+            for name in LOCAL_TIME_FLOPS:
+                flop = getattr(slack, name)
+                flop.value = rng.getrandbits(len(flop))
+        now_start = 0 if trial % 2 == 0 else rng.getrandbits(32)
+        bench = Bench(dut, rng.getrandbits(32), config, now_start)
+        bench.accs[0].jobs = bench.accs[0].job_credits = 4
+        await bench.start(reset_cycles=1, clock=False)
+
+        tiles = [bench.enqueue(stream=2, cells=rng.randint(1, 8), budget=200000) for _ in range(8)]
+        for _ in range(3000):
+            local = int(slack.time_now.value)
+            expect(local == bench.now, f"power-up {trial}, cycle {bench.cycle} after reset: local time "
+                                       f"{local:#x} differs from now {bench.now:#x}")
+            if len(bench.commits) == len(tiles):
+                break
+            await bench.step()
+        late = [commit for commit, tile in bench.commits if commit.drop or commit.late]
+        expect(not late, f"power-up {trial}: late or dropped commits {late[:2]}")
+        expect(len(bench.dispatched()) == len(tiles),
+               f"power-up {trial}: {len(bench.dispatched())} of {len(tiles)} tiles dispatched in 3000 cycles")
+        await bench.run(rng.randint(0, 40))
 
 
 # ELIGIBILITY

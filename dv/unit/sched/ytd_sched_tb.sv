@@ -140,6 +140,7 @@ module ytd_sched_tb
   ytd_scheduler u_scheduler (
       .clk       (clk),
       .rst_n     (rst_n),
+      .now_reset (now_start),
       .cfg       (cfg),
       .head      (head_bus),
       .acc_status(acc_status),
