@@ -124,8 +124,16 @@ def run_one(name, part):
             slot.close()
 
 
+def start_seed(name, seed):
+    """Seed of the random start state: the bench seed, or N for a test whose name ends in _seedN.
+
+    Tests that differ only in that suffix start from different power-up states."""
+    match = re.search(r"_seed(\d+)$", name or "")
+    return int(match.group(1)) if match else seed
+
+
 def run_test(name, part, settings):
-    plusargs = ["+verilator+rand+reset+2", f"+verilator+seed+{settings['seed']}"]
+    plusargs = ["+verilator+rand+reset+2", f"+verilator+seed+{start_seed(name, settings['seed'])}"]
     if settings["coverage"]:
         # Tests of a bench run side by side, so each writes a data file of its own
         data = settings["folder"] / "coverage" / f"{name or 'all'}.dat"

@@ -43,6 +43,10 @@ class Settings:
 
 class YtdEnv(uvm_env):
 
+    # The clock starts low, so the first rising edge is the only one with rst_n low and every flop
+    # comes out of a single reset cycle from its random start value
+    power_up = False
+
     def build_phase(self):
         self.regs = RegisterAgent("regs", self)
         self.ingress = [IngressAgent(f"ingress{port}", self) for port in range(NUM_PORTS)]
@@ -68,7 +72,7 @@ class YtdEnv(uvm_env):
         self.model = FabricModel([StreamConfig(enable=False) for _ in range(NUM_STREAMS)], classes, accs,
                                  logging.getLogger("cocotb.ytd.model"), self.cycle)
         self.surface = SurfaceChecker(self.model, self.log)
-        Clock(dut.clk, CLOCK_NS, unit="ns").start()
+        Clock(dut.clk, CLOCK_NS, unit="ns").start(start_high=not self.power_up)
         logging.getLogger(f"cocotb.{dut._name}").setLevel(logging.WARNING)
 
         dut.rst_n.value = 0
@@ -84,12 +88,13 @@ class YtdEnv(uvm_env):
         for index, agent in enumerate(self.accs):
             agent.start(dut, index, self, random.Random(f"{settings.seed}:acc{index}"), settings)
         self.memory.start(dut, self, random.Random(f"{settings.seed}:memory"), settings)
-        await ClockCycles(dut.clk, 2)
+        if not self.power_up:
+            await ClockCycles(dut.clk, 2)
 
         self.ingress_monitor.start(dut, self)
         self.software.start(dut, self)
         self.invariants.start(dut, self)
-        await self.reset_fabric(classes, accs, streams)
+        await self.reset_fabric(classes, accs, streams, cycles=1 if self.power_up else 10)
 
     async def reset_fabric(self, classes, accs, streams, first_cycle=None, cycles=10, after_reset=None):
         """Resets the fabric for some cycles, mid-traffic or not, then programs it and waits for the accelerators.

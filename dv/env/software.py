@@ -35,6 +35,9 @@ class RingSoftware(uvm_component):
 
     async def run(self):
         regs = self.env.regs
+
+        # irq holds its random start value until the first clock edge, which can be the only one in reset
+        await ClockCycles(self.dut.clk, 2)
         while True:
             if self.dut.irq.value != 1:
                 await RisingEdge(self.dut.irq)
