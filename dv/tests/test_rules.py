@@ -7,12 +7,12 @@ from cocotb.triggers import ClockCycles, FallingEdge, RisingEdge
 from pyuvm import uvm_root
 
 from env.accelerator import FLUSH_START_CYCLES, Packet, packet_beats
-from env.environment import Settings, TopTest
+from env.environment import Settings, TopTest, YtdEnv
 from model.fabric import NOW_TOLERANCE
 from model.spec import (
-    ACC_STATUS, BLOCK_ID, COUNTER_INDEX, COUNTER_NAMES, INGRESS_MASK, NUM_ACCS, NUM_LEVELS, NUM_MODELS, NUM_PORTS,
-    NUM_STREAMS, RECORD_BYTES, REG_CTRL, REG_ID, REG_IRQ_ENABLE, REG_IRQ_STATUS, REG_NOW, REG_STATUS, REG_TIMEOUT,
-    AccConfig, payload_beats, reg_acc, reg_class, reg_counter, reg_estimate, reg_level, reg_stream,
+    ACC_CTRL, ACC_STATUS, BLOCK_ID, COUNTER_INDEX, COUNTER_NAMES, INGRESS_MASK, NUM_ACCS, NUM_LEVELS, NUM_MODELS,
+    NUM_PORTS, NUM_STREAMS, RECORD_BYTES, REG_CTRL, REG_ID, REG_IRQ_ENABLE, REG_IRQ_STATUS, REG_NOW, REG_STATUS,
+    REG_TIMEOUT, AccConfig, payload_beats, reg_acc, reg_class, reg_counter, reg_estimate, reg_level, reg_stream,
     unpack_acc_header,
 )
 from model.ytd_model import ADMITTED, result_packet
@@ -22,6 +22,9 @@ from test_top import plain_stream, streams_of, tile_header
 # Cycles from an event at a port to the first read that must count it (Registers, Counter timing)
 COUNT_CYCLES = 24
 RESULT_COUNT_CYCLES = 40
+
+# Cycles after the access in which a register write takes effect (Concurrent requests)
+REGISTER_EFFECT_CYCLES = 2
 
 
 def deltas(after, before, names):
@@ -841,6 +844,264 @@ class WindowRestartEveryStream(WindowRestart):
     streams = tuple(range(NUM_STREAMS))
 
 
+# POWER-UP WITH A ONE-CYCLE RESET
+class PowerUpEnv(YtdEnv):
+    power_up = True
+
+
+class PowerUpOneCycleLow(TopTest):
+    """Every flop at its random start value and rst_n low for one cycle, then eight tiles of stream 2, whose
+    LATE_DROP is set, for accelerator 0."""
+
+    settings = Settings(seed="power-up", watchdog=10_000)
+    stream = 2
+    tiles = 8
+    dispatch_cycles = 3000
+
+    def build_phase(self):
+        self.env = PowerUpEnv("env", self)
+
+    def configuration(self):
+        classes, _, _ = super().configuration()
+        accs = [AccConfig(enable=index == 0, affinity=1, jobs=4, cells=4096) for index in range(NUM_ACCS)]
+        config = plain_stream(self.stream, frame_width=64, frame_height=24, budget=200_000, late_drop=True)
+        return classes, accs, streams_of(s2=config)
+
+    async def scenario(self):
+        env = self.env
+        model = env.model
+        level = model.streams[self.stream].levels[0]
+        for number in range(self.tiles):
+            tile_x, tile_y = number % level.tiles_x, number // level.tiles_x
+            await env.send(number % NUM_PORTS, tile_header(self.stream, 0, tile_x, tile_y,
+                                                           length=env.rng.randint(200, 1500)))
+
+        # A tile dropped inside the fabric never reaches the model, so the wait for it is bounded
+        expected = {"LATE_DROP": 0, "LATE_DISPATCH": 0, "MISSING": 0, "WRITTEN": self.tiles}
+        end = env.cycle() + self.dispatch_cycles
+        while env.cycle() < end and (len(model.tiles) < self.tiles or any(tile.acc is None for tile in model.tiles)):
+            await ClockCycles(env.dut.clk, 16)
+        dispatched = sum(1 for tile in model.tiles if tile.acc is not None)
+        if dispatched < self.tiles:
+            seen = {name: await env.regs.read(reg_counter(COUNTER_INDEX[name])) for name in expected}
+            model.error(f"after a one-cycle reset at power-up: {dispatched} of {self.tiles} tiles dispatched "
+                        f"within {self.dispatch_cycles} cycles, counters {seen}")
+        await env.wait_quiet()
+
+        seen = {name: await env.regs.read(reg_counter(COUNTER_INDEX[name])) for name in expected}
+        env.log.info("after the power-up: %s, tiles ended %s", seen, [tile.final for tile in model.tiles])
+        if seen != expected:
+            model.error(f"after a one-cycle reset at power-up: counters {seen}, expected {expected}")
+        unwritten = [(tile.uid, tile.final) for tile in model.tiles if tile.final != "written"]
+        if len(model.tiles) != self.tiles or unwritten:
+            model.error(f"after a one-cycle reset at power-up: {len(model.tiles)} tiles, not written {unwritten}")
+
+
+# CREDIT RETURNS AROUND A FLUSH START
+# Cycles from the cause to the test's answer to acc_reset_req, past the last return of a sweep
+ANSWER_CYCLES = 10
+
+
+class CreditReturnAroundFlush(TopTest):
+    """Accelerator 0 idle with full counters gets a return of 1 to 3 jobs and cells in each cycle from just
+    before a flush cause to past the latest flush start, once per flush, for each of the three causes."""
+
+    settings = Settings(seed="credit-around-flush", watchdog=60_000)
+    jobs = 4
+    cells = 512
+    names = ["FLUSH_CREDIT", "CREDIT_ERROR", "FLUSH"]
+
+    # Return cycles relative to the cause, or to the setup phase of the ACC_CTRL write
+    sweeps = (("acc_reset", range(-1, 6)), ("acc_error", range(-1, 6)), ("register", range(-1, 10)))
+
+    def configuration(self):
+        classes, _, streams = super().configuration()
+        accs = [AccConfig(enable=index == 0, affinity=1, jobs=self.jobs, cells=self.cells) for index in range(NUM_ACCS)]
+        return classes, accs, streams
+
+    async def before(self, cycle):
+        """Waits for the edge before a cycle, so that a value driven now is sampled in that cycle."""
+        env = self.env
+        if env.cycle() >= cycle:
+            env.model.error(f"cycle {cycle} already passed, now {env.cycle()}")
+        while env.cycle() < cycle - 1:
+            await RisingEdge(env.dut.clk)
+
+    async def present_return(self, cycle, amount):
+        agent = self.env.accs[0]
+        await self.before(cycle)
+        agent.credit_valid.value = 1
+        agent.credit_jobs.value = amount
+        agent.credit_cells.value = amount
+        await RisingEdge(self.env.dut.clk)
+        agent.credit_valid.value = 0
+        agent.credit_jobs.value = 0
+        agent.credit_cells.value = 0
+
+    async def pulse(self, signal, cycle, length):
+        await self.before(cycle)
+        signal.value = 1
+        await ClockCycles(self.env.dut.clk, length)
+        signal.value = 0
+
+    async def write_flush(self, setup):
+        """ACC_CTRL of accelerator 0 written with ENABLE and FLUSH, the setup phase in the given cycle.
+        Returns the cycle in which the access completes."""
+        env = self.env
+        dut = env.dut
+        completion = None
+        async with env.regs.lock:
+            await self.before(setup)
+            dut.paddr.value = reg_acc(0, ACC_CTRL)
+            dut.pwrite.value = 1
+            dut.pwdata.value = 0b11
+            dut.pstrb.value = 0xF
+            dut.pprot.value = 0
+            dut.psel.value = 1
+            dut.penable.value = 0
+            await RisingEdge(dut.clk)
+            dut.penable.value = 1
+
+            # pready is sampled in the middle of the cycle
+            for _ in range(8):
+                await FallingEdge(dut.clk)
+                if dut.pready.value == 1:
+                    completion = env.cycle() + 1
+                    break
+                await RisingEdge(dut.clk)
+            else:
+                env.model.error("write of ACC_CTRL: no pready")
+            await RisingEdge(dut.clk)
+            dut.psel.value = 0
+            dut.penable.value = 0
+            dut.pwrite.value = 0
+            dut.pwdata.value = 0
+            dut.pstrb.value = 0
+        return completion
+
+    async def answer_request(self, cause, start):
+        """Pulses acc_reset once acc_reset_req is high, well after the return, then drops acc_error."""
+        env = self.env
+        agent = env.accs[0]
+        await self.before(start + ANSWER_CYCLES)
+        for _ in range(200):
+            if agent.reset_request.value == 1:
+                break
+            await RisingEdge(env.dut.clk)
+        else:
+            # The one-cycle acc_reset of the cause may already count as the handshake
+            if cause != "acc_reset":
+                env.model.error(f"{cause} at {start}: no acc_reset_req within 200 cycles")
+        if agent.reset_request.value == 1:
+            await self.pulse(agent.reset, env.cycle() + 2, 3)
+        if cause == "acc_error":
+            await ClockCycles(env.dut.clk, 4)
+            agent.error_input.value = 0
+
+    async def flush_end(self, what):
+        env = self.env
+        for _ in range(100):
+            status = await env.regs.read(reg_acc(0, ACC_STATUS))
+            if not status >> 8 & 1:
+                credits = (status & 0x1F, status >> 16 & 0x7FFF)
+                if credits != (self.jobs, self.cells):
+                    env.model.error(f"{what}: ACC_STATUS jobs {credits[0]} and cells {credits[1]} after the flush, "
+                                    f"expected {self.jobs} and {self.cells}")
+                return
+            await ClockCycles(env.dut.clk, 16)
+        env.model.error(f"{what}: flush not ended")
+
+    async def watch_request(self, first, last):
+        """acc_reset_req of accelerator 0 in each cycle from first to last, sampled in the middle of the cycle."""
+        env = self.env
+        self.request = {}
+        while env.cycle() + 1 < first:
+            await FallingEdge(env.dut.clk)
+        while env.cycle() + 1 <= last:
+            self.request[env.cycle() + 1] = int(env.accs[0].reset_request.value)
+            await FallingEdge(env.dut.clk)
+
+    def expected(self, cause, cause_cycle, returned, answer):
+        """The counter the return must move, or None where the rule allows either."""
+        if returned < cause_cycle:
+            return "CREDIT_ERROR"
+
+        # Only a flush raises acc_reset_req, and it cannot end before acc_reset is seen high. With the request
+        # high from the cycle before the return up to the test's own acc_reset, the return falls inside the flush.
+        if all(self.request.get(cycle) for cycle in range(returned - 1, answer)):
+            return "FLUSH_CREDIT"
+        # The flush ends only after the test's own acc_reset pulse for these two causes
+        latest_start = {"acc_error": cause_cycle + FLUSH_START_CYCLES,
+                        "register": cause_cycle + REGISTER_EFFECT_CYCLES + FLUSH_START_CYCLES}.get(cause)
+        if latest_start is not None and returned > latest_start:
+            return "FLUSH_CREDIT"
+        return None
+
+    async def run_case(self, cause, offset):
+        env = self.env
+        model = env.model
+        agent = env.accs[0]
+        amount = 1 + (offset + 1) % 3
+        before = {name: await env.regs.read(reg_counter(COUNTER_INDEX[name])) for name in self.names}
+        start = env.cycle() + 8
+        returned = start + offset
+        task = cocotb.start_soon(self.present_return(returned, amount))
+        watcher = cocotb.start_soon(self.watch_request(start - 2, start + ANSWER_CYCLES))
+        if cause == "acc_reset":
+            await self.pulse(agent.reset, start, 1)
+            cause_cycle = start
+        elif cause == "acc_error":
+            await self.before(start)
+            agent.error_input.value = 1
+            cause_cycle = start
+        else:
+            # The access completes within the cycles of its access phase, so the return can fall before it
+            completion = await self.write_flush(start)
+            cause_cycle = start + 1 if completion is None else completion
+        await task
+        what = f"{cause} at {cause_cycle}, return of {amount} at {returned}"
+        await self.answer_request(cause, start)
+        await watcher
+        high = [cycle for cycle, value in self.request.items() if value]
+        requested = f"acc_reset_req high in {high[0]} to {high[-1]}" if high else "acc_reset_req low"
+        await self.flush_end(what)
+        await ClockCycles(env.dut.clk, COUNT_CYCLES + 8)
+        after = {name: await env.regs.read(reg_counter(COUNTER_INDEX[name])) for name in self.names}
+        seen = {name: after[name] - before[name] for name in self.names}
+
+        want = self.expected(cause, cause_cycle, returned, start + ANSWER_CYCLES)
+        counted = {name: seen[name] for name in ("FLUSH_CREDIT", "CREDIT_ERROR")}
+        if want is not None:
+            allowed = [{name: int(name == want) for name in counted}]
+        else:
+            allowed = [{"FLUSH_CREDIT": 1, "CREDIT_ERROR": 0}, {"FLUSH_CREDIT": 0, "CREDIT_ERROR": 1}]
+        env.log.info("%s, %s: counters moved by %s, allowed %s", what, requested, seen, allowed)
+        self.outcomes.append((cause, returned - cause_cycle, counted["FLUSH_CREDIT"], counted["CREDIT_ERROR"]))
+        if counted not in allowed:
+            model.error(f"{what}: FLUSH_CREDIT +{counted['FLUSH_CREDIT']} and CREDIT_ERROR "
+                        f"+{counted['CREDIT_ERROR']}, expected {' or '.join(str(case) for case in allowed)}")
+        if seen["FLUSH"] != 1:
+            model.error(f"{what}: FLUSH +{seen['FLUSH']}, expected 1")
+
+        # A wrong count is reported above, so the final counter check takes these counts as seen
+        model.counters["FLUSH"] += 1
+        for name, value in counted.items():
+            model.counters[name] += value
+
+    async def scenario(self):
+        env = self.env
+        agent = env.accs[0]
+
+        # The test drives acc_reset, so the agent's own handshake stands aside
+        agent.in_reset = True
+        self.outcomes = []
+        for cause, offsets in self.sweeps:
+            for offset in offsets:
+                await self.run_case(cause, offset)
+        env.log.info("cause, return cycle from the cause, FLUSH_CREDIT and CREDIT_ERROR moved: %s", self.outcomes)
+        agent.in_reset = False
+
+
 # TESTS
 @cocotb.test()
 async def test_results_cut_by_flush(dut):
@@ -900,3 +1161,57 @@ async def test_one_cycle_reset_repeated(dut):
 async def test_window_restart_every_stream(dut):
     """Every stream restarts its window 0x7FFF frames past the next one, ten times over."""
     await uvm_root().run_test(WindowRestartEveryStream)
+
+
+@cocotb.test()
+async def test_credit_return_around_flush_start(dut):
+    """Credit returns from one cycle before a flush cause to past the flush start each count exactly once."""
+    await uvm_root().run_test(CreditReturnAroundFlush)
+
+
+@cocotb.test()
+async def test_power_up_one_low_cycle_seed3(dut):
+    """A one-cycle rst_n from the start state of seed 3 leaves every tile written on time."""
+    await uvm_root().run_test(PowerUpOneCycleLow)
+
+
+@cocotb.test()
+async def test_power_up_one_low_cycle_seed7(dut):
+    """A one-cycle rst_n from the start state of seed 7 leaves every tile written on time."""
+    await uvm_root().run_test(PowerUpOneCycleLow)
+
+
+@cocotb.test()
+async def test_power_up_one_low_cycle_seed13(dut):
+    """A one-cycle rst_n from the start state of seed 13 leaves every tile written on time."""
+    await uvm_root().run_test(PowerUpOneCycleLow)
+
+
+@cocotb.test()
+async def test_power_up_one_low_cycle_seed17(dut):
+    """A one-cycle rst_n from the start state of seed 17 leaves every tile written on time."""
+    await uvm_root().run_test(PowerUpOneCycleLow)
+
+
+@cocotb.test()
+async def test_power_up_one_low_cycle_seed29(dut):
+    """A one-cycle rst_n from the start state of seed 29 leaves every tile written on time."""
+    await uvm_root().run_test(PowerUpOneCycleLow)
+
+
+@cocotb.test()
+async def test_power_up_one_low_cycle_seed31(dut):
+    """A one-cycle rst_n from the start state of seed 31 leaves every tile written on time."""
+    await uvm_root().run_test(PowerUpOneCycleLow)
+
+
+@cocotb.test()
+async def test_power_up_one_low_cycle_seed47(dut):
+    """A one-cycle rst_n from the start state of seed 47 leaves every tile written on time."""
+    await uvm_root().run_test(PowerUpOneCycleLow)
+
+
+@cocotb.test()
+async def test_power_up_one_low_cycle_seed83(dut):
+    """A one-cycle rst_n from the start state of seed 83 leaves every tile written on time."""
+    await uvm_root().run_test(PowerUpOneCycleLow)
