@@ -17,7 +17,6 @@ rtl/if/ytd_cell_rd_if.sv
 rtl/if/ytd_sent_if.sv
 rtl/if/ytd_result_if.sv
 rtl/if/ytd_frame_if.sv
-rtl/if/ytd_pending_if.sv
 rtl/ram/ytd_ram_1rw.sv
 rtl/ram/ytd_ram_1r1w.sv
 rtl/unit/ytd_regs_counters.sv
@@ -31,7 +30,6 @@ rtl/unit/ytd_cell_buffer_reader.sv
 rtl/unit/ytd_cell_buffer.sv
 rtl/unit/ytd_queue_manager_accounting.sv
 rtl/unit/ytd_queue_manager_ready_lists.sv
-rtl/unit/ytd_queue_manager_pending.sv
 rtl/unit/ytd_queue_manager.sv
 rtl/unit/ytd_tile_tracker_pool.sv
 rtl/unit/ytd_tile_tracker_admit.sv

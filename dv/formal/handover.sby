@@ -18,11 +18,9 @@ prep -top ytd_handover_formal
 ../../rtl/if/ytd_head_if.sv
 ../../rtl/if/ytd_commit_if.sv
 ../../rtl/if/ytd_buffer_queue_if.sv
-../../rtl/if/ytd_pending_if.sv
 ../../rtl/ram/ytd_ram_1r1w.sv
 ../../rtl/unit/ytd_queue_manager_ready_lists.sv
 ../../rtl/unit/ytd_queue_manager_accounting.sv
-../../rtl/unit/ytd_queue_manager_pending.sv
 ../../rtl/unit/ytd_queue_manager.sv
 ../../rtl/assert/ytd_queue_manager_handover_proof_checker.sv
 ../../rtl/assert/ytd_queue_manager_handover_proof_bind.sv
@@ -37,11 +35,9 @@ ytd_grant_if.sv
 ytd_head_if.sv
 ytd_commit_if.sv
 ytd_buffer_queue_if.sv
-ytd_pending_if.sv
 ytd_ram_1r1w.sv
 ytd_queue_manager_ready_lists.sv
 ytd_queue_manager_accounting.sv
-ytd_queue_manager_pending.sv
 ytd_queue_manager.sv
 ytd_queue_manager_handover_proof_checker.sv
 ytd_queue_manager_handover_proof_bind.sv

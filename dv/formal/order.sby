@@ -16,7 +16,6 @@ chformal -remove */*after_outcomes*
 ../../rtl/if/ytd_window_if.sv
 ../../rtl/if/ytd_frame_if.sv
 ../../rtl/if/ytd_status_if.sv
-../../rtl/if/ytd_pending_if.sv
 ../../rtl/ram/ytd_ram_1r1w.sv
 ../../rtl/unit/ytd_frame_sequencer_window.sv
 ../../rtl/unit/ytd_frame_sequencer_outcome.sv
@@ -33,7 +32,6 @@ ytd_cfg_if.sv
 ytd_window_if.sv
 ytd_frame_if.sv
 ytd_status_if.sv
-ytd_pending_if.sv
 ytd_ram_1r1w.sv
 ytd_frame_sequencer_window.sv
 ytd_frame_sequencer_outcome.sv

@@ -19,7 +19,6 @@ module ytd_handover_formal
     input cell_t       [NUM_PORTS-1:0] abort_head_cell,
     input tile_cells_t [NUM_PORTS-1:0] abort_written,
     input tile_cells_t [NUM_PORTS-1:0] abort_unwritten,
-    input context_t    [NUM_PORTS-1:0] abort_context,
     input logic        [NUM_PORTS-1:0] link_pending,
 
     input logic    commit_valid,
@@ -34,7 +33,6 @@ module ytd_handover_formal
   ytd_grant_if grant ();
   ytd_head_if head ();
   ytd_commit_if commit ();
-  ytd_pending_if pending ();
   ytd_buffer_queue_if buffer_queue ();
 
   count_vec_t events;
@@ -49,7 +47,6 @@ module ytd_handover_formal
       .head        (head.queue),
       .commit      (commit.unit),
       .buffer_queue(buffer_queue.queue),
-      .pending     (pending.queue),
       .events      (events)
   );
 
@@ -114,7 +111,6 @@ module ytd_handover_formal
     assign enq[port].enq_head_cell = enq_head_cell[port];
     assign enq[port].abort_valid = abort_valid[port];
     assign enq[port].abort_class = abort_class[port];
-    assign enq[port].abort_context = abort_context[port];
     assign enq[port].abort_head_cell = abort_head_cell[port];
     assign enq[port].abort_written = abort_written[port];
     assign enq[port].abort_unwritten = abort_unwritten[port];

@@ -22,8 +22,7 @@ module ytd_records_formal
     input logic      record_done,
     input logic      record_error,
 
-    input logic [NUM_STREAMS-1:0] ring_catch_up,
-    input logic [NUM_CONTEXTS-1:0] tiles_pending  // the queue manager's, free
+    input logic [NUM_STREAMS-1:0] ring_catch_up
 );
 
   localparam int unsigned FRAME_STEP = 4096;
@@ -32,7 +31,6 @@ module ytd_records_formal
   ytd_window_if window ();
   ytd_frame_if frame ();
   ytd_status_if status ();
-  ytd_pending_if pending ();
 
   count_vec_t events;
 
@@ -42,12 +40,9 @@ module ytd_records_formal
       .cfg   (cfg.unit),
       .window(window.sequencer),
       .frame (frame.sequencer),
-      .status (status.sequencer),
-      .pending(pending.sequencer),
-      .events (events)
+      .status(status.sequencer),
+      .events(events)
   );
-
-  assign pending.tiles_pending = tiles_pending;
 
   // RESET
   logic first = 1'b1;

@@ -44,6 +44,5 @@ bind ytd_frame_sequencer ytd_frame_sequencer_checker u_checker (
     .opening            (u_window.opening),
     .opening_stream     (u_window.opening_stream),
     .opening_holding    (u_window.opening_holding),
-    .word_valid         (word_valid),
-    .tiles_pending      (pending.tiles_pending)
+    .word_valid         (word_valid)
 );

@@ -54,14 +54,12 @@ module ytd_frame_sequencer_checker
     input logic opening,
     input stream_t opening_stream,
     input logic opening_holding,
-    input logic [NUM_CONTEXTS-1:0][TILES_PER_FRAME/32-1:0] word_valid,
-    input logic [NUM_CONTEXTS-1:0] tiles_pending
+    input logic [NUM_CONTEXTS-1:0][TILES_PER_FRAME/32-1:0] word_valid
 );
 
   localparam logic [STATE_W-1:0] CTX_FREE = 3'd0;
   localparam logic [STATE_W-1:0] CTX_OPEN = 3'd1;
   localparam logic [STATE_W-1:0] CTX_CLOSING = 3'd2;
-  localparam int unsigned ADMIT_HOLD = 4;  // answer to pending flag read by the sweep's act
   localparam int unsigned SWEEP_GRACE_AGE = 4;  // cycles from the sweep's read of grace to the close
   localparam int unsigned SLOT_W = $clog2(CONTEXTS_PER_STREAM);
 
@@ -236,24 +234,5 @@ module ytd_frame_sequencer_checker
       record_valid |-> record_data[0][AXI_DATA_W-1:128] == '0 && record_addr[7:0] == '0)
   else $error("record header reserved bits or slot alignment wrong");
 
-
-  // TILES PENDING
-  // An admitted tile shows in the pending flags three cycles after its window answer, and the
-  // sweep acts on a flag read one cycle earlier, so the answered context must stay held for
-  // four cycles. Its close, record and B take far longer.
-  for (genvar c = 0; c < NUM_CONTEXTS; c++) begin : g_pending
-    assert property (@(posedge clk) disable iff (!rst_n)
-        window_resp_valid && window_resp_status == WINDOW_OK && window_resp_context == context_t'(c)
-        |=> (ctx_state[c] != CTX_FREE) [* ADMIT_HOLD])
-    else $error("context %0d returned with an admission in flight", c);
-
-    assert property (@(posedge clk) disable iff (!rst_n) tiles_pending[c] |-> ctx_state[c] != CTX_FREE)
-    else $error("context %0d returned with tiles pending", c);
-
-    assert property (@(posedge clk) disable iff (!rst_n)
-        !after_reset && $past(ctx_state[c]) != CTX_FREE && ctx_state[c] == CTX_FREE
-        |-> !$past(tiles_pending[c]) && !$past(tiles_pending[c], 2))
-    else $error("context %0d released while its tiles were pending", c);
-  end
 
 endmodule

@@ -43,10 +43,5 @@ bind ytd_queue_manager ytd_queue_manager_checker #(
     .job_count      (job_count),
     .walk_valid     (buffer_queue.walk_valid),
     .walk_ready     (buffer_queue.walk_ready),
-    .walk_head_cell (buffer_queue.walk_head_cell),
-    .grant_valid    (grant.valid),
-    .grant_context  (grant.frame_context),
-    .abort_context  (abort_context),
-    .pending_count  (pending_count),
-    .tiles_pending  (pending.tiles_pending)
+    .walk_head_cell (buffer_queue.walk_head_cell)
 );

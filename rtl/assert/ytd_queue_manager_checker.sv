@@ -50,13 +50,7 @@ module ytd_queue_manager_checker
     input logic [JOB_FILL_W-1:0] job_count,
     input logic walk_valid,
     input logic walk_ready,
-    input cell_t walk_head_cell,
-
-    input logic grant_valid,
-    input context_t grant_context,
-    input context_t [NUM_PORTS-1:0] abort_context,
-    input logic [NUM_CONTEXTS-1:0][TAG_COUNT_W-1:0] pending_count,
-    input logic [NUM_CONTEXTS-1:0] tiles_pending
+    input cell_t walk_head_cell
 );
 
   // PORT HANDSHAKES
@@ -294,63 +288,5 @@ module ytd_queue_manager_checker
   assert property (@(posedge clk) disable iff (!rst_n)
       (job_count != '0) && !walk_valid |-> abort_taken_last)
   else $error("reclaim job held back but no abort was taken in the last cycle");
-
-  // TILES PENDING PER CONTEXT
-  // A count of our own, moved by the grants and aborts in their own cycle and by the commits a
-  // cycle later. The unit's count follows it one cycle later.
-  int pending_model[NUM_CONTEXTS];
-  int pending_model_last[NUM_CONTEXTS];
-  logic commit_last;
-  context_t commit_context_last;
-
-  always_ff @(posedge clk) begin
-    commit_last <= rst_n && commit_valid;
-    commit_context_last <= head[commit_stream].frame_context;
-  end
-
-  always_ff @(posedge clk) begin
-    for (int c = 0; c < NUM_CONTEXTS; c++) begin
-      pending_model_last[c] <= pending_model[c];
-      if (!rst_n) begin
-        pending_model[c] <= 0;
-      end else begin
-        automatic int aborts = 0;
-        for (int port = 0; port < NUM_PORTS; port++) begin
-          aborts += int'(abort_grant[port] && abort_context[port] == context_t'(c));
-        end
-        pending_model[c] <= pending_model[c]
-            + int'(grant_valid && grant_context == context_t'(c))
-            - int'(commit_last && commit_context_last == context_t'(c)) - aborts;
-      end
-    end
-  end
-
-  for (genvar c = 0; c < NUM_CONTEXTS; c++) begin : g_pending
-    assert property (@(posedge clk) disable iff (!rst_n)
-        pending_model[c] >= 0 && pending_model[c] <= NUM_TAGS)
-    else $error("context %0d has %0d tiles pending", c, pending_model[c]);
-
-    // The count thus shows a grant two cycles later, which the sequencer relies on to hold a
-    // context with an admission in flight.
-    assert property (@(posedge clk) disable iff (!rst_n)
-        rst_n && $past(rst_n) |-> int'(pending_count[c]) == pending_model_last[c])
-    else $error("context %0d counts %0d tiles pending, expected %0d", c, pending_count[c],
-                pending_model_last[c]);
-
-    assert property (@(posedge clk) disable iff (!rst_n)
-        pending_count[c] <= TAG_COUNT_W'(NUM_TAGS))
-    else $error("context %0d tile count %0d out of range", c, pending_count[c]);
-
-    assert property (@(posedge clk) disable iff (!rst_n)
-        tiles_pending[c] == (pending_count[c] != '0))
-    else $error("context %0d pending flag disagrees with its count", c);
-  end
-
-  for (genvar stream = 0; stream < NUM_STREAMS; stream++) begin : g_head_pending
-    assert property (@(posedge clk) disable iff (!rst_n)
-        head[stream].valid |-> pending_count[head[stream].frame_context] != '0)
-    else $error("stream %0d head of context %0d is not counted", stream,
-                head[stream].frame_context);
-  end
 
 endmodule

@@ -13,6 +13,7 @@ bind ytd_scheduler ytd_scheduler_checker #(
     .flush_next      (acc_status.flush_next),
     .slot_free       (acc_status.slot_free),
     .acc_enable      (acc_enable),
+    .window_start    (status.window_start),
     .frame_closed    (status.frame_closed),
     .late_drop       (late_drop),
     .now             (cfg.now),

@@ -17,6 +17,7 @@ module ytd_scheduler_checker
     input logic  [    NUM_ACCS-1:0]                   flush_next,
     input logic  [    NUM_ACCS-1:0]                   slot_free,
     input logic  [    NUM_ACCS-1:0]                   acc_enable,
+    input frame_t [NUM_STREAMS-1:0]                   window_start,
     input logic  [NUM_CONTEXTS-1:0]                   frame_closed,
     input logic  [ NUM_STREAMS-1:0]                   late_drop,
     input time_t                                      now,
@@ -116,6 +117,14 @@ module ytd_scheduler_checker
   localparam int unsigned DISPATCH_GRACE = 16;  // cycles a head due for a drop may still be sent
 
   logic [NUM_STREAMS-1:0] cause;
+
+  // Frame of a head closed: its context is not open, or the frame lies outside the window
+  function automatic logic head_closed(int stream, frame_t frame);
+    frame_t offset;
+    offset = frame - window_start[stream];
+    return frame_closed[stream*CONTEXTS_PER_STREAM+int'(frame[1:0])]
+        || offset >= frame_t'(CONTEXTS_PER_STREAM);
+  endfunction
   logic [CAUSE_DEPTH-1:0][NUM_STREAMS-1:0] cause_history;
   logic [NUM_STREAMS-1:0] cause_recent;
   logic [NUM_STREAMS-1:0][AGE_W-1:0] cause_age;
@@ -124,7 +133,7 @@ module ytd_scheduler_checker
   always_comb begin
     cause_recent = '0;
     for (int stream = 0; stream < NUM_STREAMS; stream++) begin
-      cause[stream] = head[stream].valid && (frame_closed[head[stream].frame_context]
+      cause[stream] = head[stream].valid && (head_closed(stream, head[stream].frame)
           || (late_drop[stream] && ($signed(head[stream].late_time - now) < 0)));
     end
     for (int depth = 0; depth < CAUSE_DEPTH; depth++) begin

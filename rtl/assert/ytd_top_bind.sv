@@ -12,5 +12,9 @@ bind ytd_top ytd_top_checker u_top_checker (
     .pready       (pready),
     .irq          (irq),
     .head         (head_file.head),
-    .ctx_state    (u_frame_sequencer.ctx_state)
+    .head_closed  (u_scheduler.u_slack.head_closed),
+    .ctx_state    (u_frame_sequencer.ctx_state),
+    .ctx_frame    (u_frame_sequencer.ctx_frame),
+    .ctx_opening  (u_frame_sequencer.ctx_opening),
+    .opening_frame(u_frame_sequencer.opening_frame)
 );

@@ -17,7 +17,10 @@ interface ytd_status_if;
       output frame_closed
   );
 
-  modport scheduler(input frame_closed);
+  modport scheduler(
+      input window_start,
+      input frame_closed
+  );
 
   modport writer(output axi_idle);
 

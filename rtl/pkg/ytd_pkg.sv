@@ -295,7 +295,7 @@ package ytd_pkg;
     tile_cells_t cells;
     model_t model;
     class_t tile_class;
-    context_t frame_context;
+    frame_t frame;  // in context frame mod 4 of its stream
     time_t deadline;
     time_t late_time;
     time_t admit_time;

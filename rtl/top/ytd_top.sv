@@ -91,7 +91,6 @@ module ytd_top
   ytd_sent_if sent ();
   ytd_result_if result ();
   ytd_frame_if frame ();
-  ytd_pending_if pending ();
 
   count_vec_t [NUM_EVENT_SOURCES-1:0] events;
 
@@ -178,7 +177,6 @@ module ytd_top
       .head        (head_file),
       .commit      (commit),
       .buffer_queue(buffer_queue),
-      .pending     (pending),
       .events      (events[EVENT_QUEUE])
   );
 
@@ -281,9 +279,8 @@ module ytd_top
       .cfg   (cfg),
       .window(window),
       .frame (frame),
-      .status (status),
-      .pending(pending),
-      .events (events[EVENT_SEQUENCER])
+      .status(status),
+      .events(events[EVENT_SEQUENCER])
   );
 
 endmodule

@@ -9,7 +9,6 @@ module ytd_frame_sequencer
            ytd_window_if.sequencer window,
            ytd_frame_if.sequencer  frame,
            ytd_status_if.sequencer status,
-           ytd_pending_if.sequencer pending,
     output count_vec_t             events
 );
 
@@ -170,7 +169,6 @@ module ytd_frame_sequencer
       .ctx_deadline    (ctx_deadline),
       .ctx_record_index(ctx_record_index),
       .ctx_recorded    (ctx_recorded),
-      .tiles_pending   (pending.tiles_pending),
       .window_start    (window_start),
       .opening         (opening),
       .opening_stream  (opening_stream),

@@ -15,7 +15,6 @@ module ytd_frame_sequencer_sweep
     input time_t [NUM_CONTEXTS-1:0] ctx_deadline,
     input logic [NUM_CONTEXTS-1:0][RING_IDX_W-1:0] ctx_record_index,
     input logic [NUM_CONTEXTS-1:0] ctx_recorded,  // record written, waiting for the ring
-    input logic [NUM_CONTEXTS-1:0] tiles_pending,  // tiles of the frame still queued
     input frame_t [NUM_STREAMS-1:0] window_start,
     input logic opening,
     input stream_t opening_stream,
@@ -65,7 +64,6 @@ module ytd_frame_sequencer_sweep
   logic                        s2_stale;
   logic                        s3_late;
   logic                        s3_passed;
-  logic                        s3_pending;
   ring_idx_t                   s1_ring_distance;
   logic      [TIME_HIGH_W-1:0] s2_high_left;
   stream_t                     s2_stream;
@@ -117,7 +115,6 @@ module ytd_frame_sequencer_sweep
       s3_here <= '0;
       s3_late <= 1'b0;
       s3_passed <= 1'b0;
-      s3_pending <= 1'b0;
     end else begin
       sweep_pointer <= sweep_pointer + 1'b1;
 
@@ -149,9 +146,6 @@ module ytd_frame_sequencer_sweep
       end
       s3_late   <= !s2_high_left[TIME_HIGH_W-1];
       s3_passed <= s2_passed;
-      // Read a cycle ahead of the act. No grant reaches a recorded context, so a context seen
-      // with nothing pending stays so until the act.
-      s3_pending <= tiles_pending[s2_context];
 
       // A release in this cycle moves the stream's oldest frame on by one
       if (sweep_release && s3_stream == s2_stream) begin
@@ -168,7 +162,7 @@ module ytd_frame_sequencer_sweep
   // number with a new deadline. The context updates test their own state against the one-hot
   // context, without a read mux.
   assign sweep_late = s3_valid && s3_late && s3_frame_same;
-  assign sweep_passed = s3_valid && s3_passed && !s3_pending && s3_frame_same && s3_window_match;
+  assign sweep_passed = s3_valid && s3_passed && s3_frame_same && s3_window_match;
   assign sweep_release = sweep_passed && ctx_recorded[s3_context];
 
 endmodule

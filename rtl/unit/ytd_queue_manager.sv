@@ -12,7 +12,6 @@ module ytd_queue_manager
     ytd_head_if.queue         head,
     ytd_commit_if.unit        commit,
     ytd_buffer_queue_if.queue buffer_queue,
-    ytd_pending_if.queue      pending,
 
     output count_vec_t events
 );
@@ -34,7 +33,6 @@ module ytd_queue_manager
   logic [NUM_PORTS-1:0] enq_grant;
   logic [NUM_PORTS-1:0] abort_valid;
   class_t [NUM_PORTS-1:0] abort_class;
-  context_t [NUM_PORTS-1:0] abort_context;
   cell_t [NUM_PORTS-1:0] abort_head_cell;
   tile_cells_t [NUM_PORTS-1:0] abort_written;
   tile_cells_t [NUM_PORTS-1:0] abort_unwritten;
@@ -47,7 +45,6 @@ module ytd_queue_manager
     assign enq[port].enq_ready = enq_grant[port];
     assign abort_valid[port] = enq[port].abort_valid;
     assign abort_class[port] = enq[port].abort_class;
-    assign abort_context[port] = enq[port].abort_context;
     assign abort_head_cell[port] = enq[port].abort_head_cell;
     assign abort_written[port] = enq[port].abort_written;
     assign abort_unwritten[port] = enq[port].abort_unwritten;
@@ -197,7 +194,7 @@ module ytd_queue_manager
       .grant_cells        (grant.desc.cells),
       .grant_model        (grant.desc.model),
       .grant_class        (grant.desc.tile_class),
-      .grant_frame_context(grant.frame_context),
+      .grant_frame        (grant.desc.frame),
       .grant_deadline     (grant.deadline),
       .grant_late_time    (grant.late_time),
       .grant_admit_time   (grant.admit_time),
@@ -233,30 +230,17 @@ module ytd_queue_manager
       .used         (used)
   );
 
-  // TILES PENDING PER CONTEXT
-  // Observed by the bound checker only
+  // A head takes its frame from the descriptor, so the grant's context and the context of an
+  // abort are not read here
   /* verilator lint_off UNUSEDSIGNAL */
-  logic [NUM_CONTEXTS-1:0][TAG_COUNT_W-1:0] pending_count;
+  context_t grant_context;
+  context_t [NUM_PORTS-1:0] abort_context;
   /* verilator lint_on UNUSEDSIGNAL */
-  context_t [NUM_STREAMS-1:0] head_context;
 
-  for (genvar stream = 0; stream < NUM_STREAMS; stream++) begin : g_head_context
-    assign head_context[stream] = head.head[stream].frame_context;
+  assign grant_context = grant.frame_context;
+  for (genvar port = 0; port < NUM_PORTS; port++) begin : g_abort_context
+    assign abort_context[port] = enq[port].abort_context;
   end
-
-  ytd_queue_manager_pending u_pending (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .grant_valid  (grant.valid),
-      .grant_context(grant.frame_context),
-      .commit_valid (commit.valid),
-      .commit_stream(commit.stream),
-      .head_context (head_context),
-      .abort_valid  (abort_any),
-      .abort_context(abort_context[abort_port]),
-      .count        (pending_count),
-      .tiles_pending(pending.tiles_pending)
-  );
 
   // No counter of the package belongs to this unit
   assign events = '0;

@@ -12,7 +12,7 @@ module ytd_queue_manager_ready_lists
     input tile_cells_t grant_cells,
     input model_t      grant_model,
     input class_t      grant_class,
-    input context_t    grant_frame_context,
+    input frame_t      grant_frame,
     input time_t       grant_deadline,
     input time_t       grant_late_time,
     input time_t       grant_admit_time,
@@ -35,7 +35,6 @@ module ytd_queue_manager_ready_lists
     tile_cells_t cells;
     model_t model;
     class_t tile_class;
-    context_t frame_context;
     time_t deadline;
     time_t late_time;
     time_t admit_time;
@@ -47,19 +46,21 @@ module ytd_queue_manager_ready_lists
   entry_t  fetch_entry;
   entry_t  refill_entry;
   stream_t fetch_stream;
+  frame_t  fetch_frame;
+  frame_t  refill_frame;
 
   assign grant_entry = '{
           cells: grant_cells,
           model: grant_model,
           tile_class: grant_class,
-          frame_context: grant_frame_context,
           deadline: grant_deadline,
           late_time: grant_late_time,
           admit_time: grant_admit_time
       };
 
   // DESCRIPTOR COPIES
-  // Enqueue and refill each read a copy of their own, so neither waits for the other.
+  // Enqueue and refill each read a copy of their own, so neither waits for the other. The frame
+  // is kept in RAMs of its own, because with it an entry is wider than two macro columns.
   ytd_ram_1r1w #(
       .DEPTH(NUM_TAGS),
       .WIDTH(STREAM_W + ENTRY_W)
@@ -71,6 +72,19 @@ module ytd_queue_manager_ready_lists
       .read      (enq_valid),
       .read_addr (enq_tag),
       .read_data ({fetch_stream, fetch_entry})
+  );
+
+  ytd_ram_1r1w #(
+      .DEPTH(NUM_TAGS),
+      .WIDTH(FRAME_W)
+  ) u_enq_frames (
+      .clk       (clk),
+      .write     (grant_valid),
+      .write_addr(grant_tag),
+      .write_data(grant_frame),
+      .read      (enq_valid),
+      .read_addr (enq_tag),
+      .read_data (fetch_frame)
   );
 
   // ENQUEUE STAGES
@@ -85,6 +99,7 @@ module ytd_queue_manager_ready_lists
   cell_t append_head_cell;
   stream_t append_stream;
   entry_t append_entry;
+  frame_t append_frame;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -108,6 +123,7 @@ module ytd_queue_manager_ready_lists
 
   always_ff @(posedge clk) begin
     append_entry <= fetch_entry;
+    append_frame <= fetch_frame;
   end
 
   // HEAD CELLS
@@ -143,6 +159,19 @@ module ytd_queue_manager_ready_lists
       .read_data (refill_entry)
   );
 
+  ytd_ram_1r1w #(
+      .DEPTH(NUM_TAGS),
+      .WIDTH(FRAME_W)
+  ) u_refill_frames (
+      .clk       (clk),
+      .write     (grant_valid),
+      .write_addr(grant_tag),
+      .write_data(grant_frame),
+      .read      (refill_read),
+      .read_addr (refill_tag),
+      .read_data (refill_frame)
+  );
+
   // LIST STATE
   // Each stream caches its first two entries, the head and the next one behind it, so a dequeue
   // promotes the next entry and the head is valid again in the following cycle.
@@ -166,7 +195,7 @@ module ytd_queue_manager_ready_lists
           cells: append_entry.cells,
           model: append_entry.model,
           tile_class: append_entry.tile_class,
-          frame_context: append_entry.frame_context,
+          frame: append_frame,
           deadline: append_entry.deadline,
           late_time: append_entry.late_time,
           admit_time: append_entry.admit_time
@@ -274,7 +303,7 @@ module ytd_queue_manager_ready_lists
           cells: refill_entry.cells,
           model: refill_entry.model,
           tile_class: refill_entry.tile_class,
-          frame_context: refill_entry.frame_context,
+          frame: refill_frame,
           deadline: refill_entry.deadline,
           late_time: refill_entry.late_time,
           admit_time: refill_entry.admit_time

@@ -50,6 +50,7 @@ module ytd_scheduler
       .rst_n         (rst_n),
       .now           (cfg.now),
       .head          (head.head),
+      .window_start  (status.window_start),
       .frame_closed  (status.frame_closed),
       .late_drop     (late_drop),
       .taken         (taken),

@@ -5,11 +5,12 @@ module ytd_scheduler_slack
     input logic clk,
     input logic rst_n,
 
-    input time_t                    now,
-    input head_t [ NUM_STREAMS-1:0] head,
-    input logic  [NUM_CONTEXTS-1:0] frame_closed,
-    input logic  [ NUM_STREAMS-1:0] late_drop,
-    input logic  [ NUM_STREAMS-1:0] taken,         // head leaving with the commit on the bus
+    input time_t                     now,
+    input head_t  [ NUM_STREAMS-1:0] head,
+    input frame_t [ NUM_STREAMS-1:0] window_start,  // oldest frame held
+    input logic   [NUM_CONTEXTS-1:0] frame_closed,
+    input logic   [ NUM_STREAMS-1:0] late_drop,
+    input logic   [ NUM_STREAMS-1:0] taken,         // head leaving with the commit on the bus
 
     input logic                         mark_valid,
     input logic      [  NUM_MODELS-1:0] mark_affinity,
@@ -82,13 +83,23 @@ module ytd_scheduler_slack
   end
 
   // Late and closed heads
+  // A head's frame is closed when its context is not open, or when the frame lies outside the
+  // stream's window. The window test keeps a head closed once its frame has returned, also
+  // after its context has been opened again for a later frame.
+  localparam int unsigned SLOT_W = $clog2(CONTEXTS_PER_STREAM);
+
   for (genvar stream = 0; stream < NUM_STREAMS; stream++) begin : g_head_state
     time_t late_difference;
+    logic outside;
+    logic [CONTEXTS_PER_STREAM-1:0] stream_closed;
 
     assign late_difference = head[stream].late_time - time_now;
     assign head_late[stream] = late_difference[TIME_W-1];
 
-    assign head_closed[stream] = frame_closed[head[stream].frame_context];
+    assign outside = frame_t'(head[stream].frame - window_start[stream])
+        >= frame_t'(CONTEXTS_PER_STREAM);
+    assign stream_closed = frame_closed[stream*CONTEXTS_PER_STREAM+:CONTEXTS_PER_STREAM];
+    assign head_closed[stream] = stream_closed[head[stream].frame[SLOT_W-1:0]] || outside;
   end
 
   always_ff @(posedge clk) begin

@@ -60,7 +60,7 @@ class ClassAccounts:
 
 
 class Tile:
-    def __init__(self, tag, stream, tile_class, data, model=0, frame_context=0,
+    def __init__(self, tag, stream, tile_class, data, model=0, frame=0,
                  deadline=0, late_time=0, admit_time=0, written=None):
         self.tag = tag
         self.stream = stream
@@ -68,12 +68,16 @@ class Tile:
         self.data = data
         self.cells = len(data)
         self.model = model
-        self.frame_context = frame_context
+        self.frame = frame
         self.deadline = deadline
         self.late_time = late_time
         self.admit_time = admit_time
         self.written = self.cells if written is None else written
         self.cell_ids = []
+
+    @property
+    def frame_context(self):
+        return self.stream * 4 + self.frame % 4
 
     @property
     def aborted(self):
@@ -96,7 +100,7 @@ class Tile:
             "cells": self.cells,
             "model": self.model,
             "tile_class": self.tile_class,
-            "frame_context": self.frame_context,
+            "frame": self.frame,
             "deadline": self.deadline,
             "late_time": self.late_time,
             "admit_time": self.admit_time,

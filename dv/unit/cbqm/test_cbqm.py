@@ -129,13 +129,6 @@ class Bench:
         self.done_tiles = []
         self.reclaimed = []
 
-        # Tiles admitted and not yet dispatched or dropped, per context, after each cycle's events
-        self.pending = Counter()
-        self.pending_history = deque(maxlen=3)
-        self.pending_meets = Counter()
-        self.cycle_events = Counter()
-        self.commit_takes = []  # contexts of the last cycle's commit, counted a cycle late
-
     # DRIVING
     def drive(self, name, value):
         if self.written.get(name) != value:
@@ -171,7 +164,7 @@ class Bench:
 
     def clear_inputs(self):
         for name in ("wr_cell_valid", "wr_cell_first", "wr_cell_class", "wr_cell_data",
-                     "enq_valid", "enq_tag", "enq_head_cell", "abort_valid", "abort_class", "abort_context",
+                     "enq_valid", "enq_tag", "enq_head_cell", "abort_valid", "abort_class",
                      "abort_head_cell", "abort_written", "abort_unwritten",
                      "reserve_req_valid", "reserve_req_class", "reserve_req_cells",
                      "reserve_release_valid", "reserve_release_class", "reserve_release_cells",
@@ -184,12 +177,10 @@ class Bench:
             self.drive(name, 0)
 
     # TRAFFIC
-    def new_tile(self, stream, tile_class, cells, written=None, port=None, frame_context=None):
+    def new_tile(self, stream, tile_class, cells, written=None, port=None):
         data = [self.rng.getrandbits(512) for _ in range(cells)]
-        if frame_context is None:
-            frame_context = self.rng.randrange(128)
         tile = Tile(None, stream, tile_class, data, model=self.rng.randrange(16),
-                    frame_context=frame_context,
+                    frame=self.rng.getrandbits(16),
                     deadline=self.rng.getrandbits(32), late_time=self.rng.getrandbits(32),
                     admit_time=self.rng.getrandbits(32), written=written)
         tile.port = self.rng.randrange(NUM_PORTS) if port is None else port
@@ -241,9 +232,6 @@ class Bench:
 
     # PER-CYCLE DRIVE
     def apply(self):
-        for context in self.commit_takes:
-            self.pending_event(context, -1)
-        self.commit_takes = []
         self.apply_admission()
         self.apply_ports()
         self.apply_commit()
@@ -281,11 +269,10 @@ class Bench:
         self.drive("grant_valid", int(tile is not None))
         if tile is not None:
             self.drive("grant_tag_id", tile.tag)
-            self.drive("grant_desc", pack(DESC, stream=tile.stream, model=tile.model,
+            self.drive("grant_desc", pack(DESC, stream=tile.stream, frame=tile.frame, model=tile.model,
                                           tile_class=tile.tile_class,
                                           payload_len=tile.payload_len, cells=tile.cells))
             self.drive("grant_frame_context", tile.frame_context)
-            self.pending_event(tile.frame_context, 1)
             self.drive("grant_deadline", tile.deadline)
             self.drive("grant_late_time", tile.late_time)
             self.drive("grant_admit_time", tile.admit_time)
@@ -295,7 +282,7 @@ class Bench:
     def apply_ports(self):
         valid = first = tile_class = data = 0
         enq_valid = enq_tag = enq_head = 0
-        abort_valid = abort_class = abort_context = abort_head = abort_written = abort_unwritten = 0
+        abort_valid = abort_class = abort_head = abort_written = abort_unwritten = 0
         for port in self.ports:
             shift = port.index
             while port.current is None and port.tiles:
@@ -322,7 +309,6 @@ class Bench:
                 tile = port.aborts[0]
                 abort_valid |= 1 << shift
                 abort_class |= tile.tile_class << (2 * shift)
-                abort_context |= tile.frame_context << (7 * shift)
                 abort_head |= tile.head_cell << (14 * shift)
                 abort_written |= tile.written << (11 * shift)
                 abort_unwritten |= (tile.cells - tile.written) << (11 * shift)
@@ -337,7 +323,6 @@ class Bench:
         self.drive("enq_head_cell", enq_head)
         self.drive("abort_valid", abort_valid)
         self.drive("abort_class", abort_class)
-        self.drive("abort_context", abort_context)
         self.drive("abort_head_cell", abort_head)
         self.drive("abort_written", abort_written)
         self.drive("abort_unwritten", abort_unwritten)
@@ -348,7 +333,6 @@ class Bench:
         if commit is None:
             return
         tile, acc, drop = commit
-        self.commit_takes.append(tile.frame_context)
         self.drive("commit_drop", int(drop))
         self.drive("commit_late", int(drop))
         self.drive("commit_acc", acc)
@@ -385,28 +369,6 @@ class Bench:
         self.observe_ports()
         self.observe_heads()
         self.observe_readers()
-        self.observe_pending()
-
-    def pending_event(self, context, step):
-        self.pending[context] += step
-        self.cycle_events[context] += 1
-
-    def observe_pending(self):
-        # The unit shows a context's tiles two cycles after a grant or abort, and three after a commit
-        shown = self.read("tiles_pending")
-        if len(self.pending_history) >= 2:
-            expected = self.pending_history[-2]
-            if shown != expected:
-                extra = [context for context in range(128) if (shown & ~expected) >> context & 1]
-                missing = [context for context in range(128) if (expected & ~shown) >> context & 1]
-                self.error(f"tiles pending shown for contexts {extra}, missing for {missing}")
-        for context, count in self.pending.items():
-            if count < 0:
-                self.error(f"context {context} has {count} tiles pending in the bench")
-        if any(events > 1 for events in self.cycle_events.values()):
-            self.pending_meets["events on one context in a cycle"] += 1
-        self.cycle_events = Counter()
-        self.pending_history.append(sum(1 << context for context, count in self.pending.items() if count))
 
     def observe_admission(self):
         valid = self.read("reserve_resp_valid")
@@ -489,7 +451,6 @@ class Bench:
                 self.ready.push(tile)
             if port.aborts and abort_ready >> shift & 1:
                 tile = port.aborts.popleft()
-                self.pending_event(tile.frame_context, -1)
                 self.accounts.give_back(tile.tile_class, tile.cells - tile.written)
                 self.reclaim(tile)
 
@@ -1366,60 +1327,6 @@ async def test_abort_job_stage(dut):
                  "walk waits for the abort job"):
         if not seen[case]:
             bench.error(f"the traffic did not meet the case: {case}")
-    if len(bench.done_tiles) + len(bench.reclaimed) != sent:
-        bench.error(f"{len(bench.done_tiles)} tiles read back and {len(bench.reclaimed)} "
-                    f"reclaimed of {sent}")
-    bench.finish()
-
-
-@cocotb.test()
-async def test_pending_counts(dut):
-    """Tiles of three contexts admitted, dispatched, dropped and aborted at once. The unit's count of
-    each context follows the bench's two cycles behind, and every count is zero once the traffic
-    has drained."""
-    bench = await make_bench(dut)
-    bench.drop_rate = 0.3
-    for reader in bench.readers:
-        reader.drain_stall = 0.2
-    contexts = (5, 6, 77)
-    counts = dut.u_queue_manager.u_pending.count
-    history = deque(maxlen=3)
-    seen = Counter()
-    sent = 0
-    for batch in range(6):
-        for _ in range(120):
-            cells = bench.rng.randint(1, 4)
-            written = bench.rng.randrange(cells) if bench.rng.random() < 0.3 else None
-            bench.new_tile(bench.rng.randrange(6), bench.rng.randrange(NUM_CLASSES), cells, written=written,
-                           frame_context=bench.rng.choice(contexts))
-        sent += 120
-        start = bench.cycle
-        while bench.busy() or bench.ready.total():
-            if bench.cycle - start > 60000:
-                raise CheckError(f"watchdog: traffic not drained, first error: {bench.errors[:1]}")
-            await bench.step()
-            unit = [field(int(counts.value), context, TAG_COUNT_W) for context in range(128)]
-            if len(history) >= 2:
-                for context in contexts:
-                    if unit[context] != history[-2][context]:
-                        bench.error(f"context {context} counts {unit[context]} tiles, "
-                                    f"expected {history[-2][context]}")
-            history.append({context: bench.pending[context] for context in contexts})
-            if max(unit[context] for context in contexts) > 1:
-                seen["count above one"] += 1
-        if seen["count above one"] and bench.pending_meets["events on one context in a cycle"]:
-            break
-    await bench.quiesce()
-    unit = [field(int(counts.value), context, TAG_COUNT_W) for context in range(128)]
-    if any(unit) or int(bench.read("tiles_pending")):
-        bench.error(f"counts left after the traffic drained: "
-                    f"{[(context, count) for context, count in enumerate(unit) if count]}")
-    dut._log.info(f"pending count cases met: {sorted(seen.items())}, "
-                  f"{sorted(bench.pending_meets.items())}")
-    if not seen["count above one"]:
-        bench.error("the traffic never held two tiles of one context")
-    if not bench.pending_meets["events on one context in a cycle"]:
-        bench.error("the traffic never moved one context twice in a cycle")
     if len(bench.done_tiles) + len(bench.reclaimed) != sent:
         bench.error(f"{len(bench.done_tiles)} tiles read back and {len(bench.reclaimed)} "
                     f"reclaimed of {sent}")

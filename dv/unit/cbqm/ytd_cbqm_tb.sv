@@ -30,7 +30,6 @@ module ytd_cbqm_tb
     input  logic        [NUM_PORTS-1:0] abort_valid,
     output logic        [NUM_PORTS-1:0] abort_ready,
     input  class_t      [NUM_PORTS-1:0] abort_class,
-    input  context_t    [NUM_PORTS-1:0] abort_context,
     input  cell_t       [NUM_PORTS-1:0] abort_head_cell,
     input  tile_cells_t [NUM_PORTS-1:0] abort_written,
     input  tile_cells_t [NUM_PORTS-1:0] abort_unwritten,
@@ -58,9 +57,6 @@ module ytd_cbqm_tb
     output head_t [NUM_STREAMS-1:0] head,
     output logic  [NUM_STREAMS-1:0] head_queued,
     output logic                    head_drop_room,
-
-    // TILES PENDING PER CONTEXT
-    output logic [NUM_CONTEXTS-1:0] tiles_pending,
 
     // COMMITS
     input logic        commit_valid,
@@ -98,7 +94,6 @@ module ytd_cbqm_tb
   ytd_head_if head_bus ();
   ytd_commit_if commit ();
   ytd_buffer_queue_if buffer_queue ();
-  ytd_pending_if pending ();
 
   // TIME BASE
   always_ff @(posedge clk) begin
@@ -134,7 +129,6 @@ module ytd_cbqm_tb
     assign enq[port].abort_valid = abort_valid[port];
     assign abort_ready[port] = enq[port].abort_ready;
     assign enq[port].abort_class = abort_class[port];
-    assign enq[port].abort_context = abort_context[port];
     assign enq[port].abort_head_cell = abort_head_cell[port];
     assign enq[port].abort_written = abort_written[port];
     assign enq[port].abort_unwritten = abort_unwritten[port];
@@ -176,7 +170,6 @@ module ytd_cbqm_tb
   assign head = head_bus.head;
   assign head_queued = head_bus.queued;
   assign head_drop_room = head_bus.drop_room;
-  assign tiles_pending = pending.tiles_pending;
 
   assign commit.valid = commit_valid;
   assign commit.drop = commit_drop;
@@ -207,7 +200,6 @@ module ytd_cbqm_tb
       .head        (head_bus),
       .commit      (commit),
       .buffer_queue(buffer_queue),
-      .pending     (pending),
       .events      (events)
   );
 

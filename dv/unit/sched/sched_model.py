@@ -5,7 +5,9 @@ from ytd_fields import NUM_ACCS, NUM_CLASSES, NUM_STREAMS
 
 NUM_MODELS = 16
 NUM_CONTEXTS = 128
+CONTEXTS_PER_STREAM = 4
 TIME_MASK = (1 << 32) - 1
+FRAME_MASK = (1 << 16) - 1
 TIME_MIN = -(1 << 31)
 TIME_MAX = (1 << 31) - 1
 CEILING_MARGIN = 128
@@ -51,11 +53,15 @@ class Tile:
     cells: int
     model: int
     tile_class: int
-    context: int
+    frame: int
     deadline: int
     late_time: int
     head_cell: int
     admit_time: int = 0
+
+    @property
+    def context(self):
+        return self.stream * CONTEXTS_PER_STREAM + self.frame % CONTEXTS_PER_STREAM
 
     def head_fields(self):
         return {
@@ -65,7 +71,7 @@ class Tile:
             "cells": self.cells,
             "model": self.model,
             "tile_class": self.tile_class,
-            "frame_context": self.context,
+            "frame": self.frame & FRAME_MASK,
             "deadline": self.deadline & TIME_MASK,
             "late_time": self.late_time & TIME_MASK,
             "admit_time": self.admit_time & TIME_MASK,
@@ -108,9 +114,15 @@ class Snapshot:
     drop_room: bool
     accs: tuple
     backlog: frozenset = frozenset()
+    window_start: tuple = (0,) * NUM_STREAMS
+
+    def frame_closed(self, tile):
+        """Closed context, or a frame outside its stream's window, which it has left once returned."""
+        offset = (tile.frame - self.window_start[tile.stream]) & FRAME_MASK
+        return tile.context in self.closed or offset >= CONTEXTS_PER_STREAM
 
     def droppable(self, tile):
-        if tile.context in self.closed:
+        if self.frame_closed(tile):
             return True
         return bool(self.config.late_drop[tile.stream]) and is_late(self.now, tile.late_time)
 

@@ -131,6 +131,7 @@ class Bench:
         self.heads_changed = True
         self.refill_delay = (2, 4)
         self.closed = frozenset()
+        self.window_start = [0] * NUM_STREAMS
         self.drop_room = True
         self.drop_room_busy = 0.0
         self.next_uid = 0
@@ -181,6 +182,7 @@ class Bench:
         self.drive("flush_next", 0)
         self.drive("slot_free", pack_grid([int(s.slot_free) for s in statuses], 1))
         self.drive("frame_closed", pack_grid([int(c in self.closed) for c in range(NUM_CONTEXTS)], 1))
+        self.drive("window_start", pack_grid(self.window_start, 16))
 
     def queued(self, stream):
         return self.heads[stream] is not None or (self.refilling[stream] and bool(self.queues[stream]))
@@ -212,7 +214,7 @@ class Bench:
         uid = self.next_uid
         self.next_uid += 1
         tile = Tile(uid=uid, stream=stream, tag=uid % 1024, cells=cells, model=model, tile_class=tile_class,
-                    context=stream * 4 + frame % 4, deadline=deadline, late_time=late_time,
+                    frame=frame & 0xFFFF, deadline=deadline, late_time=late_time,
                     head_cell=self.rng.getrandbits(14), admit_time=self.now)
         self.queues[stream].append(tile)
         return tile
@@ -255,7 +257,7 @@ class Bench:
     def snapshot(self):
         return Snapshot(cycle=self.cycle, now=self.now, heads=tuple(self.heads),
                         queued=tuple(self.queued(stream) for stream in range(NUM_STREAMS)), config=self.config,
-                        closed=self.closed, drop_room=self.drop_room,
+                        closed=self.closed, window_start=tuple(self.window_start), drop_room=self.drop_room,
                         accs=tuple(acc.status() for acc in self.accs))
 
     def observe(self):
@@ -659,6 +661,53 @@ async def test_closed_frame_drop(dut):
     expect(not commit.drop and tile.uid == opened.uid, f"unexpected commit {commit}")
 
 
+
+@cocotb.test()
+async def test_returned_frame_heads(dut):
+    """Heads of a frame whose context has returned are dropped, also once the context is open for a later
+    frame, across the 16-bit wrap of the frame number and after a window restart. A head of an open frame in
+    the window stays. No accelerator is enabled, so only a drop can take a head."""
+    bench = await make_bench(dut, Config(enable=only_accs()))
+    await bench.run(SETTLE_CYCLES)
+
+    # Stream 5 holds frames 0xFFFE to 0x0001, stream 6 holds 0xFFFF to 0x0002
+    bench.window_start[5] = 0xFFFE
+    bench.window_start[6] = 0xFFFF
+    returned = bench.enqueue(stream=5, cells=1, frame=0xFFFF)
+    restarted = bench.enqueue(stream=6, cells=1, frame=0xFFFF)
+    await bench.run(40)
+    expect(not bench.commits, f"a head of an open frame was dropped: {bench.commits}")
+
+    # Frames 0xFFFE and 0xFFFF of stream 5 return, and context 3 opens for frame 3 in the next cycle
+    bench.window_start[5] = 0xFFFF
+    await bench.run(20)
+    expect(not bench.commits, "a head of the window's oldest frame was dropped")
+    bench.window_start[5] = 0x0000
+    bench.closed = frozenset({5 * 4 + 3})
+    await bench.step()
+    first = bench.cycle
+    bench.closed = frozenset()
+    await bench.run(40)
+    drops = [(commit.cycle - first, tile.uid) for commit, tile in bench.dropped()]
+    expect(drops == [(DROP_DECIDE_CYCLES, returned.uid)],
+           f"head of a returned frame after its context reopened: drops {drops}, expected "
+           f"{[(DROP_DECIDE_CYCLES, returned.uid)]}")
+
+    # Stream 6 returns every frame and restarts at frame 7, so context 3 holds frame 7
+    bench.window_start[6] = 0x0007
+    await bench.step()
+    first = bench.cycle
+    await bench.run(40)
+    drops = [(commit.cycle - first, tile.uid) for commit, tile in bench.dropped(since=first)]
+    expect(drops == [(DROP_DECIDE_CYCLES, restarted.uid)],
+           f"head of a frame before a restarted window: drops {drops}")
+
+    # A head of frame 1 in stream 5's window, context open, stays
+    kept = bench.enqueue(stream=5, cells=1, frame=0x0001)
+    await bench.run(60)
+    expect(bench.heads[5] is kept and len(bench.commits) == 2, f"head of an open frame taken: {bench.commits}")
+
+
 # DEFICIT-WEIGHTED ROUND ROBIN
 def class_streams(tile_class, count=4):
     return [tile_class * 8 + index for index in range(count)]
@@ -999,6 +1048,7 @@ async def test_random_stress(dut):
     bench = await make_bench(dut, config, now_start=rng.getrandbits(32))
     bench.drop_room_busy = 0.3
     bench.refill_delay = (2, 6)
+    bench.window_start = [rng.choice((0, 0xFFFD, rng.getrandbits(16))) for _ in range(NUM_STREAMS)]
     for accelerator in bench.accs:
         accelerator.return_rate = rng.uniform(0.05, 0.3)
         accelerator.send_rate = rng.uniform(0.2, 0.9)
@@ -1012,7 +1062,8 @@ async def test_random_stress(dut):
             stream = rng.randrange(NUM_STREAMS)
             cells = rng.choice([rng.randint(1, 16), rng.randint(16, 128), rng.randint(128, 1024)])
             bench.enqueue(stream=stream, cells=cells, tile_class=stream % NUM_CLASSES, model=rng.randrange(NUM_MODELS),
-                          budget=rng.randint(-2000, 20000), frame=rng.randrange(4))
+                          budget=rng.randint(-2000, 20000),
+                          frame=bench.window_start[stream] + rng.randrange(-1, 6))
         roll = rng.random()
         if roll < 0.002:
             accelerator = bench.accs[rng.randrange(1, NUM_ACCS)]
@@ -1022,6 +1073,10 @@ async def test_random_stress(dut):
                 accelerator.start_flush()
         elif roll < 0.003:
             bench.closed = frozenset(rng.sample(range(NUM_CONTEXTS), rng.randint(0, 12)))
+        elif roll < 0.0032:
+            stream = rng.randrange(NUM_STREAMS)
+            step = rng.choice((1, 1, 2, 4, rng.getrandbits(16)))
+            bench.window_start[stream] = (bench.window_start[stream] + step) & 0xFFFF
         elif roll < 0.0035:
             enable = list(bench.config.enable)
             enable[rng.randrange(1, NUM_ACCS)] ^= 1

@@ -297,15 +297,11 @@ class SequencerModel:
         stream.ring_write = (stream.ring_write + 1) & RING_MASK
 
     # CONTEXT RETURN
-    def returns(self, busy_contexts, cycle, pending=frozenset(), pending_cleared=None):
-        """pending holds the contexts whose tiles are still queued, and pending_cleared the cycle in
-        which each context's tiles were last seen gone."""
-        pending_cleared = pending_cleared or {}
+    def returns(self, busy_contexts, cycle):
         for stream in self.streams:
             for frame in list(stream.held.values()):
                 shown = frame.context in busy_contexts
-                passed = (frame.context not in pending
-                          and frame.record_index is not None
+                passed = (frame.record_index is not None
                           and signed(stream.ring_read - frame.record_index, 16) > 0
                           and frame.record_index != stream.ring_write
                           and signed(stream.ring_write - frame.record_index, 16) > 0)
@@ -313,12 +309,11 @@ class SequencerModel:
                 if not shown:
                     if not (passed and oldest):
                         self.error(f"stream {stream.index} frame {frame.number} context returned before "
-                                   "its record was passed, with tiles queued or ahead of an older frame")
+                                   "its record was passed or ahead of an older frame")
                     del stream.held[frame.number]
                     stream.last_return = cycle
                     continue
-                since = max(stream.ring_read_since, stream.last_return,
-                            pending_cleared.get(frame.context, 0))
+                since = max(stream.ring_read_since, stream.last_return)
                 if passed and oldest and cycle - since > RETURN_MARGIN + 2:
                     self.error(f"stream {stream.index} frame {frame.number} context held {cycle - since} "
                                "cycles after the read index passed it")

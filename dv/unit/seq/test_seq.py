@@ -69,9 +69,6 @@ class Bench:
         self.outcome_cycles = 0
         self.first_error = None
         self.record_limit = RECORD_LIMIT
-        self.pending = set()  # contexts with tiles queued, as the queue manager shows them
-        self.pending_shown = set()
-        self.pending_cleared = {}
 
     def drive(self, name, value):
         getattr(self.dut, name).value = value
@@ -99,7 +96,7 @@ class Bench:
         self.apply_config()
         for name in ("window_req_valid", "window_req_stream", "window_req_frame", "check_valid", "check_stream",
                      "check_frame", "done_valid", "done_context", "done_tile_index", "done_written",
-                     "record_ready", "record_done", "tiles_pending"):
+                     "record_ready", "record_done"):
             self.drive(name, 0)
         for _ in range(6):
             await RisingEdge(self.dut.clk)
@@ -153,10 +150,6 @@ class Bench:
         if self.b_queue and self.b_queue[0][0] <= self.cycle:
             b_stream = self.b_queue.popleft()[1]
         self.drive("record_done", int(b_stream is not None))
-        for context in self.pending_shown - self.pending:
-            self.pending_cleared[context] = self.cycle
-        self.pending_shown = set(self.pending)
-        self.drive("tiles_pending", sum(1 << context for context in self.pending_shown))
 
         await ReadOnly()
         self.observe(window, check, outcome, b_stream)
@@ -195,7 +188,7 @@ class Bench:
         closed_word = self.read("frame_closed")
         busy = {context for context in range(NUM_CONTEXTS) if busy_word >> context & 1}
         closed = {context for context in range(NUM_CONTEXTS) if closed_word >> context & 1}
-        model.returns(busy, self.cycle, self.pending_shown, self.pending_cleared)
+        model.returns(busy, self.cycle)
         model.closes(closed, now, self.cycle)
 
         # ANSWERS TO THE REQUESTS OF THE LAST CYCLE
@@ -767,49 +760,57 @@ def time_after(later, earlier):
     return ((later - earlier + (1 << 31)) & TIME_MASK) - (1 << 31)
 
 
-# A CONTEXT WITH TILES STILL QUEUED
+# A CONTEXT RETURN WITH TILES OF ITS FRAME STILL QUEUED
 @cocotb.test()
-async def test_release_waits_for_tiles(dut):
-    """A frame is recorded and passed by the read index while the queue manager shows tiles of its
-    context pending. The context is held for three sweep visits, and returns at the first visit
-    whose read of the flag, two cycles after the sweep reads the context, finds it clear. The flag
-    is cleared one, two and three cycles after that read."""
-    bench = await make_bench(dut, seed=71)
+async def test_return_with_tiles_queued(dut):
+    """Frames 0 to 3 of a stream each take twelve tiles, of which one result comes back, so the rest
+    stay queued. Frame 0 closes at its deadline, is recorded and passed by the read index, and its
+    context returns within the model's bound all the same. A tile of frame 4 then reopens the
+    context. From the close on, the status never shows frame 0 as open to the scheduler, whose head
+    test takes a frame as closed when its context is not open or it lies outside the window."""
+    bench = await make_bench(dut, seed=83)
     model = bench.model
-    index = 9
-    bench.configure(index, StreamConfig(enable=True, budget=20000, grace=0, expected=1, ring_log2=2,
-                                        ring_base=0x7_0000_0000))
+    index = 13
+    context = index * CONTEXTS_PER_STREAM
+    bench.configure(index, StreamConfig(enable=True, budget=600, grace=50, expected=16, ring_log2=2,
+                                        ring_base=0x5_0000_0000))
     stream = model.streams[index]
     await bench.idle(2)
-    for number, clear_offset in enumerate((1, 2, 3)):
-        context = index * CONTEXTS_PER_STREAM + number % CONTEXTS_PER_STREAM
-        # The flag rises as the queue manager shows it, three cycles after the window answer
-        await bench.step(window=(index, number))
-        frame = stream.held[number]
+
+    def frame0_closed():
+        window_start = unpack(bench.read("window_start"), 16, NUM_STREAMS)[index]
+        return bool(bench.read("frame_closed") >> context & 1) or (0 - window_start) & 0xFFFF >= 4
+
+    for frame in range(4):
+        for _ in range(12):
+            await bench.step(window=(index, frame))
+            if bench.pending_window[0] != 0:
+                raise CheckError(f"tile of frame {frame} not admitted, model {bench.pending_window[0]}")
+    await bench.step(check=(index, 0, 0, True))
+
+    closed_at = None
+    while 0 in stream.held:
         await bench.step()
-        await bench.step(check=(index, number, 0, True), done=False)
-        await bench.step(done=False)
-        bench.pending.add(context)
-        while frame.record_index is None or ((stream.ring_read - frame.record_index) & RING_MASK) == 0:
-            await bench.step()
-            if bench.cycle > 100000:
-                raise CheckError(f"frame {number} was not recorded and passed")
+        shown = frame0_closed()
+        if closed_at is None and shown:
+            closed_at = bench.cycle
+        elif closed_at is not None and not shown:
+            raise CheckError(f"cycle {bench.cycle}: frame 0 shown open again after its close in cycle {closed_at}")
+        if bench.cycle > 20000:
+            raise CheckError("frame 0 did not return its context")
+    returned = bench.cycle
+    if closed_at is None:
+        raise CheckError("frame 0 returned without being shown closed")
 
-        await bench.idle(3 * SWEEP_PERIOD)
-        if number not in stream.held:
-            raise CheckError(f"frame {number} returned its context with tiles pending")
-
-        read = sweep_read_cycle(context, bench.cycle + 10)
-        while bench.cycle + 1 < read + clear_offset:
-            await bench.step()
-        bench.pending.discard(context)
-        while number in stream.held:
-            await bench.step()
-            if bench.cycle > read + 2 * SWEEP_PERIOD:
-                raise CheckError(f"frame {number} held {bench.cycle - read} cycles after the flag cleared")
-        visit = read if clear_offset <= 2 else read + SWEEP_PERIOD
-        if bench.cycle != visit + SWEEP_ACT + 1:
-            raise CheckError(f"flag cleared {clear_offset} cycles after the sweep's read: frame {number} "
-                             f"returned in cycle {bench.cycle}, expected {visit + SWEEP_ACT + 1}")
+    await bench.step(window=(index, 4))
+    if bench.pending_window[0] != 0:
+        raise CheckError(f"tile of frame 4 not admitted after the return, model {bench.pending_window[0]}")
+    for _ in range(200):
+        await bench.step()
+        if not frame0_closed():
+            raise CheckError(f"cycle {bench.cycle}: frame 0 shown open after context {context} was reopened")
+    if bench.read("frame_closed") >> context & 1:
+        raise CheckError(f"context {context} not open for frame 4")
+    dut._log.info(f"frame 0 closed in cycle {closed_at}, returned in cycle {returned} with 11 tiles queued")
     if model.errors:
         raise ModelError(model.errors[0])

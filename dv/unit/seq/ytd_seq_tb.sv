@@ -53,9 +53,6 @@ module ytd_seq_tb
     output logic [NUM_STREAMS-1:0][CONTEXTS_PER_STREAM-1:0] context_busy,
     output logic [NUM_CONTEXTS-1:0] frame_closed,
 
-    // QUEUE MANAGER SIDE
-    input logic [NUM_CONTEXTS-1:0] tiles_pending,
-
     output count_vec_t events
 );
 
@@ -64,7 +61,6 @@ module ytd_seq_tb
   ytd_window_if window ();
   ytd_frame_if frame ();
   ytd_status_if status ();
-  ytd_pending_if pending ();
 
   // TIME BASE
   always_ff @(posedge clk) begin
@@ -134,8 +130,6 @@ module ytd_seq_tb
   assign frame_closed = status.frame_closed;
   assign status.axi_idle = 1'b1;
 
-  assign pending.tiles_pending = tiles_pending;
-
   // UNIT
   ytd_frame_sequencer u_frame_sequencer (
       .clk   (clk),
@@ -143,9 +137,8 @@ module ytd_seq_tb
       .cfg   (cfg),
       .window(window),
       .frame (frame),
-      .status (status),
-      .pending(pending),
-      .events (events)
+      .status(status),
+      .events(events)
   );
 
 endmodule
