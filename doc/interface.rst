@@ -579,9 +579,11 @@ Dropped heads
 ~~~~~~~~~~~~~
 
 A late head of a stream with ``LATE_DROP`` set, and a head whose frame is
-closing or closed, are dropped instead of dispatched. A drop needs no
-accelerator turn and no eligible accelerator. Drops go ahead of dispatches,
-in any order among themselves. They can wait while the cells of earlier drops
+closing or closed, are dropped instead of dispatched. The state is that of
+the head's own frame, however late the head is reached. A frame whose
+context has returned stays closed, also while the context holds a later
+frame. A drop needs no accelerator turn and no eligible accelerator. Drops
+go ahead of dispatches, in any order among themselves. They can wait while the cells of earlier drops
 are freed, but a head that must be dropped is not dispatched, apart from the
 16 cycles allowed in Concurrent requests. A dropped
 tile's cells are freed, its tag ends missing and it is counted in
@@ -816,8 +818,7 @@ The ring has ``2^RING_SIZE`` slots at ``RING_BASE``. ``RING_WRITE`` and
 ``i mod 2^RING_SIZE``. The ring is full when ``RING_WRITE - RING_READ``
 equals the size. When a record's B returns, ``RING_WRITE`` advances and the
 stream's ``IRQ_STATUS`` bit is set. The frame's context and surface buffer
-return to the fabric when ``RING_READ`` passes the record's index and every
-tile admitted to the frame has been dispatched or dropped. Software
+return to the fabric when ``RING_READ`` passes the record's index. Software
 keeps ``RING_WRITE - RING_READ`` between 0 and the size.
 
 Registers
@@ -1370,9 +1371,8 @@ Results and frames
    * - a write of ``RING_READ`` past a record and a tile that needs the
        record's context
      - Contexts return in frame order. Each returns within 160 cycles after
-       ``RING_READ`` has passed its record, every tile admitted to its frame
-       has been dispatched or dropped, and the older contexts of the stream
-       have returned. A tile checked before its context returns is
+       ``RING_READ`` has passed its record and the older contexts of the
+       stream have returned. A tile checked before its context returns is
        dropped as ``DROP_FRAME_AHEAD``.
    * - tiles of one frame ending in the same cycle
      - Each of them sets its bit in the frame's bitmap and is counted in
