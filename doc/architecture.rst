@@ -140,8 +140,8 @@ the contract given below.
        with the cell number returned
    * - ``ytd_enq_if``
      - each port and the queue manager
-     - a complete tile with its head cell, or a malformed tile's context,
-       written cells and unwritten count
+     - a complete tile with its head cell, or a malformed tile's written
+       cells and unwritten count
    * - ``ytd_buffer_queue_if``
      - cell buffer and queue manager
      - cell frees per quarter, pending chain links, reclaim jobs
@@ -164,10 +164,6 @@ the contract given below.
    * - ``ytd_frame_if``
      - writer and sequencer
      - frame check answered in order, tile outcome, record write and its B
-   * - ``ytd_pending_if``
-     - queue manager to sequencer
-     - a registered flag per context, set while tiles admitted to it are
-       neither dispatched nor dropped
 
 Counters are not wired one by one. Each unit drives a vector of per-counter
 increments every cycle, and the registers add the vectors of all units.
@@ -254,8 +250,9 @@ Queue manager
 Ready lists are linked lists in tag space, with a next-tag RAM of 1,024 by 10
 bits (1R1W) and a head, tail and entry count per stream. A head file in flops
 holds the first two entries of each stream with what the scheduler needs:
-tag, head cell, cells, model, class, frame context, deadline, late time and
-admission time. A dequeue promotes the entry behind the head, so the head is
+tag, head cell, cells, model, class, frame, deadline, late time and
+admission time. The frame comes from the grant's descriptor, and the
+context of the head is that of its stream for the frame mod 4. A dequeue promotes the entry behind the head, so the head is
 valid again in the next cycle. Every append to a list that is not empty
 writes the old tail's link, and an append goes straight into the head file
 only when every entry of its list is already there.
@@ -297,7 +294,9 @@ already been read. The refill reads the head cell and the descriptor from
 RAMs of its own, written at the grant (the descriptor) and in the fetch
 stage (the head cell). The enqueue's descriptor copy is a separate RAM, so
 an enqueue taken in a refill's read cycle reads its own copy and neither
-read waits.
+read waits. Each copy keeps the 16-bit frame in a RAM of its own beside the
+descriptor, because a descriptor with the frame is wider than two macro
+columns.
 
 In one cycle a stream can see a dequeue, a landing refill and an append. They
 apply in that order, each filling the first free place of the head file. The
@@ -380,27 +379,6 @@ arbiter is too late for the write of every entry. The walk is held while its
 read pointer names the place of an abort job not yet written. A drop in the
 cycle of that write goes behind the abort job, as it would have if the abort
 had been written in its own cycle.
-
-The queue manager also counts, for each frame context, the tiles admitted to
-it and not yet dispatched or dropped. A grant adds one to the count of its
-context. A commit takes one from the context of the committed head, read
-from the head file, and an abort takes one from the context that the port
-sends with it. The port keeps the context of each admitted tile (its stream
-and the low bits of its frame) in a FIFO of four, off the cell path, until its
-back end takes the tile's last cell. An admitted tile leaves in no other way. A tile that was enqueued stays in
-its ready list until a commit takes it, also while its stream is disabled,
-and a tile that was not enqueued ends with an abort, whose tag end the
-tracker takes at the same time. A count is 11 bits wide, because one context
-can hold all 1,024 tags.
-
-The counts give the sequencer one flag per context through
-``ytd_pending_if``, registered with the counts and set while the count is
-above zero. Grants and aborts are registered and then counted, so their flag
-follows two cycles later. A commit takes a further cycle: the head file's
-contexts are copied every cycle, the commit's own context is picked from the
-copy and registered, and only then counted. The commit stream, which already
-steers the head file late in its cycle, thus loads one register here, and
-the count's adder starts at flops. A late take only holds a context longer.
 
 Scheduler
 ---------
@@ -615,6 +593,21 @@ drops late tiles, and heads whose frame has closed, are dropped without
 needing an accelerator, when the queue manager signals room for a drop. The
 rules and the cycle in which each input is read are given in the interface
 specification, section Scheduling.
+
+A head's frame ``f`` counts as closed when the sequencer shows the context
+of ``f mod 4`` of its stream as not open, or when ``f - window_start`` of its
+stream, as an unsigned 16-bit value, is 4 or more. A context returns while
+heads of its frame can still be queued, and it can then be opened for frame
+``f + 4``. The window test keeps those heads closed, because the release
+that frees the context moves the window start past ``f`` in the same cycle.
+An open moves it only to a frame after the newest one opened, or to the
+frame of a restart. Both status inputs show an open that is being written,
+so the two never disagree for a cycle. The test is a pick of one of four
+flags and one 16-bit subtract per stream in the snapshot stage. The
+top-level checker asserts, for every valid head, that the scheduler sees it
+closed exactly when its context is not open for its own frame. A head can
+only look open again after 65,536 frames of its stream, or after restarts
+that bring the window back to its frame number, while it is still queued.
 
 Dispatcher
 ----------
@@ -1066,9 +1059,13 @@ The engine reads the bitmap copy for eight cycles and presents the record
 The record goes through the writer's issue stage. When its B returns, the
 ring write index advances and the stream's interrupt bit is set. The same
 sweep returns a context, and with it the surface buffer, once software has
-moved the ring read index past its record and no tile admitted to the frame
-is left to dispatch or drop (Context return, below). A full ring holds back
-that stream's records only.
+moved the ring read index past its record. A full ring holds back that
+stream's records only. Tiles of the frame can still be queued when its
+context returns. No later use of the context comes from them: a drop frees
+cells and a tag only, and a dispatched tile's result is checked by its frame
+number, so it is discarded once the frame has closed. The window start and
+the closed flags of ``ytd_status_if`` tell the scheduler that their frame
+has returned (Scheduler, above).
 
 The fetch reads the context's fields up to three cycles after they were
 found quiet, which is safe because a quiet context stays quiet, with the
@@ -1123,32 +1120,6 @@ the same cycle, which a register file with one write port cannot take.
    * - record index
      - record start
      - sweep
-
-Context return
-~~~~~~~~~~~~~~
-
-A queued head reads the state of its frame from its context, and a head of a
-frame that is not open is dropped. A context must therefore stay held while
-any tile of its frame is queued, or the heads left would read a free context,
-or one reopened for frame ``f + 4``, as open. The sweep frees a recorded
-context only when the queue manager's flag for it is clear. It reads the
-flag two cycles after it reads the context and acts in the next cycle. A
-free context counts as closed in ``frame_closed``, as does every context that
-is neither open nor being opened.
-
-The count cannot miss a tile that is still being admitted. The window
-answers OK only for an open context or one whose open is being written, the
-grant follows the answer by one cycle, and the flag follows the grant by two
-more. The sweep's act can thus miss the tile only if it frees the context
-within four cycles of the answer. A frame that was open at the answer must
-first close, be found quiet, have its record fetched in four steps, started
-and written, and see its B, which takes far longer. The sequencer's checker
-asserts that an answered context stays held for four cycles and that a
-context with its flag set is never free. The queue manager's checker keeps a
-count of its own from the grants, commits and aborts, and holds the unit's
-count to it, one cycle behind, and to the range 0 to 1,024. A grant therefore
-shows in the flag two cycles later. The top-level checker asserts that the
-context of every valid head is held.
 
 Registers
 ---------
