@@ -83,6 +83,9 @@ class Bench:
     def __init__(self, dut, reserve, limit, seed=1):
         self.dut = dut
         self.rng = random.Random(seed)
+        # The high frame bits come from a generator of their own, so that the main draws, on which
+        # some tests' schedules depend, stay as they were
+        self.frame_rng = random.Random(seed + 1)
         self.accounts = ClassAccounts(reserve, limit)
         self.recent_releases = deque(maxlen=256)
         self.accounts.on_give_back = (
@@ -180,7 +183,7 @@ class Bench:
     def new_tile(self, stream, tile_class, cells, written=None, port=None):
         data = [self.rng.getrandbits(512) for _ in range(cells)]
         tile = Tile(None, stream, tile_class, data, model=self.rng.randrange(16),
-                    frame=self.rng.getrandbits(16),
+                    frame=self.frame_rng.getrandbits(9) << 7 | self.rng.randrange(128),
                     deadline=self.rng.getrandbits(32), late_time=self.rng.getrandbits(32),
                     admit_time=self.rng.getrandbits(32), written=written)
         tile.port = self.rng.randrange(NUM_PORTS) if port is None else port
