@@ -51,6 +51,7 @@ module ytd_scheduler
       .rst_n         (rst_n),
       .now_reset     (now_reset),
       .head          (head.head),
+      .window_start  (status.window_start),
       .frame_closed  (status.frame_closed),
       .late_drop     (late_drop),
       .taken         (taken),
