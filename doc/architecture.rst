@@ -739,8 +739,8 @@ round robin form a module of their own, beside the read and compare stages. Comm
 Every other request is chosen one cycle ahead into a registered turn, so
 that no ready to another unit depends on the round robin. A turn goes only to
 a requester whose request is raised in the cycle of the choice. Timeouts come
-first, round robin over the accelerators, then flush reports, then the
-grants and the other requests, which take turns. A requester is not chosen
+first, round robin over the accelerators, then flush reports and result
+checks, then the grants and the other requests, which take turns. A requester is not chosen
 for the cycle after it was served. The round robin is two priority picks,
 one over the requesters at and above the pointer and one over all, and the
 first pick wins when it finds one. Result checks wait in a queue of two
@@ -760,12 +760,26 @@ the record and would otherwise drive the enable of all 1,024 flags. A read in
 that cycle takes the flag from the held write. Requests for one tag in back-to-back cycles therefore
 see each other's writes, and no request waits for a pending write.
 
-A flush report is not chosen while the check queue holds a check of the same
-accelerator, and the check takes the report's place in the order. Such a
-check was queued before the flush started, because the writer takes no
-header of an accelerator in a flush, so it finds the tile as it was before
-the flush, and the flush report then abandons a result being written. This
-adds at most four cycles to the wait of a flush report.
+A flush report waits while a check of its accelerator is in the check queue
+or offered by the writer and not yet accepted. The writer takes no header of
+an accelerator in a flush, so such a check had its header taken before the
+flush started. It finds the tile as it was before the flush, and the flush
+report then abandons a result being written. The accelerators of the checks
+in flight are kept in an 8-bit register, which holds the queue after the
+cycle's push and pop and the check offered in that cycle, so the block adds
+only a select to the turn. A flush turn is not chosen while its accelerator's
+bit is set, and a flush turn held through a commit is dropped when the bit
+is set, so that the check can take the next turn. A check first offered in
+the cycle of a report is not in the register. Its header was taken after the
+start of that report's flush, because a report is queued no sooner than three
+cycles after its flush starts.
+
+Flush reports and checks take turns while both wait. After a flush report is
+served, the next of the two turns goes to a check when one is queued, and
+grants still get every other cycle. A queued check therefore waits for at
+most one flush report per check ahead of it. A flush report waits for one
+check per report served before it, and for the checks of its own
+accelerator in flight, at most three.
 
 A timeout is accepted for a tile that is dispatched or sent with the wait's
 generation, because the wait starts at the handshake of the last beat while

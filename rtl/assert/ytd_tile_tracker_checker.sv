@@ -591,21 +591,27 @@ module ytd_tile_tracker_checker
   else $error("last-beat report of timed-out tag %0d changed or counted", sent_late_tag[CAS_DELAY-1]);
 
   // CHECKS BEFORE FLUSH REPORTS
-  // A check queued for an accelerator is served before any flush report of that accelerator,
-  // so that a result taken before the flush is not answered stale.
+  // A check queued for an accelerator, or offered by the writer since the cycle before, is served
+  // before any flush report of that accelerator, so that a result taken before the flush is not
+  // answered stale. A check offered for the first time in the cycle of the report is left out.
+  // Its header was taken in the cycle before, which is after the start of the report's flush,
+  // because a report is queued no sooner than three cycles after its flush starts.
   logic [1:0] queued_checks;
   logic queued_head;
   acc_t queued_acc[2];
   logic check_push;
+  logic check_offered_last;
 
   assign check_push = check_valid && check_ready;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       queued_checks <= '0;
-      queued_head   <= 1'b0;
+      queued_head <= 1'b0;
+      check_offered_last <= 1'b0;
     end else begin
       queued_checks <= queued_checks + 2'(check_push) - 2'(check_pop);
+      check_offered_last <= check_valid && !check_ready;
       if (check_pop) begin
         queued_head <= !queued_head;
       end
@@ -622,8 +628,27 @@ module ytd_tile_tracker_checker
   assert property (@(posedge clk) disable iff (!rst_n)
       report_valid && report_ready |->
       !((queued_checks != '0) && queued_acc[queued_head] == report_acc)
-      && !((queued_checks == 2'd2) && queued_acc[!queued_head] == report_acc))
-  else $error("flush report of accelerator %0d served before its queued check", report_acc);
+      && !((queued_checks == 2'd2) && queued_acc[!queued_head] == report_acc)
+      && !(check_offered_last && check_valid && check_acc == report_acc))
+  else $error("flush report of accelerator %0d served before its check", report_acc);
+
+  // A check queued when a flush report is served goes before the next flush report
+  logic check_passed;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      check_passed <= 1'b0;
+    end else if (check_pop) begin
+      check_passed <= 1'b0;
+    end else if (report_valid && report_ready && (queued_checks != '0)) begin
+      check_passed <= 1'b1;
+    end
+  end
+
+  a_check_between_reports :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      report_valid && report_ready |-> !check_passed)
+  else $error("two flush reports served while a check waited");
 
   a_abandon_one_port :
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(abandon));

@@ -169,9 +169,10 @@ module ytd_tile_tracker_state_requests
   // Commits cannot wait and always take the port. Every other requester is chosen one cycle
   // ahead into a registered turn, so that no ready and no event field waits on a round robin in
   // the cycle it is used. A turn that meets a commit is held. Timeouts go first, round robin over
-  // the accelerators, then flush reports, then the rest round robin. Grants and the rest take
-  // turns, so each gets at least one in two cycles without a commit. The requester served in a
-  // cycle is not chosen for the next one, because its next request is not known yet.
+  // the accelerators, then flush reports and result checks in turn, then the rest round robin.
+  // Grants and the rest take turns, so each gets at least one in two cycles without a commit. The
+  // requester served in a cycle is not chosen for the next one, because its next request is not
+  // known yet.
   logic [REQ_SPAN-1:0] request;
   logic [REQ_SPAN-1:0] candidate;
   logic [REQ_SPAN-1:0] normal_candidate;
@@ -184,6 +185,7 @@ module ytd_tile_tracker_state_requests
   logic any_timeout;
   logic turn_valid;
   logic [REQ_W-1:0] turn;
+  logic turn_flush;  // turn is the flush reports, in a flop of its own
   logic hold_turn;
   logic others_served;
   logic others_last;  // the last cycle without a commit served the rest, not a grant
@@ -205,25 +207,67 @@ module ytd_tile_tracker_state_requests
     end
   end
 
-  assign others_served = !commit_valid && turn_valid && request[turn];
+  // CHECKS BEFORE FLUSH REPORTS
+  // A flush report waits while a check of its accelerator is queued or offered by the writer.
+  // Such a check had its header taken before the flush started, because the writer takes no
+  // header of an accelerator in a flush, and it must find the tile as it was. The accelerators
+  // of those checks are kept in a register, so the block adds only a select to the turn. The
+  // register holds the queue after this cycle's push and pop and the check offered in this
+  // cycle. A check offered for the first time in the next cycle had its header taken after the
+  // start of every flush whose report is queued now, because a report comes three cycles after
+  // its flush starts at the earliest.
+  logic [NUM_ACCS-1:0] check_accs;
+  logic [NUM_ACCS-1:0] check_accs_next;
+  logic flush_blocked;
+  logic turn_blocked;  // the flush turn finds a check of its accelerator
+  logic check_owed;  // a flush report was served since the last check
+
+  always_comb begin
+    check_accs_next = '0;
+    if ((check_count != '0) && !check_pop) begin
+      check_accs_next[check_queue_acc[check_head]] = 1'b1;
+    end
+    if (check_count == 2'(CHECK_DEPTH)) begin
+      check_accs_next[check_queue_acc[!check_head]] = 1'b1;
+    end
+    if (check_valid) begin
+      check_accs_next[check_acc] = 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      check_accs <= '0;
+      check_owed <= 1'b0;
+      turn_blocked <= 1'b0;
+    end else begin
+      check_accs <= check_accs_next;
+      turn_blocked <= check_accs_next[flush_acc];
+      if (check_pop) begin
+        check_owed <= 1'b0;
+      end else if (flush_ready) begin
+        check_owed <= 1'b1;
+      end
+    end
+  end
+
+  // A flush turn that finds a check of its accelerator is dropped, not held, so that the check
+  // can take the next turn. The flag for the turn is registered from this cycle's report, which
+  // is still the head in any cycle in which the turn is the flush reports, because a report
+  // served in this cycle is not chosen for the next.
+  assign flush_blocked = check_accs[flush_acc];
+
+  assign others_served = !commit_valid && turn_valid && request[turn]
+      && !(turn_flush && turn_blocked);
   assign grant_pop = !commit_valid && !others_served && (grant_count != '0);
-  assign hold_turn = turn_valid && !others_served && request[turn];
-
-  // A flush report waits while a queued check names its accelerator, and the check takes the
-  // report's place in the order. Its header was taken before the flush started, so it must find
-  // the tile still held and not ended missing by the report.
-  logic check_blocks_flush;
-
-  assign check_blocks_flush = ((check_count != '0) && !check_pop
-      && (check_queue_acc[check_head] == flush_acc))
-      || ((check_count == 2'(CHECK_DEPTH)) && (check_queue_acc[!check_head] == flush_acc));
+  assign hold_turn = turn_valid && !others_served && request[turn] && !(turn_flush && turn_blocked);
 
   always_comb begin
     candidate = request;
     if (others_served) begin
       candidate[turn] = 1'b0;
     end
-    if (check_blocks_flush) begin
+    if (flush_blocked) begin
       candidate[REQ_FLUSH] = 1'b0;
     end
     normal_candidate = candidate;
@@ -273,9 +317,20 @@ module ytd_tile_tracker_state_requests
   assign grant_count_next = grant_count + 3'(grant_valid) - 3'(grant_pop);
   assign others_last_next = others_served || (others_last && !grant_pop);
 
+  // Checks and flush reports take turns while both wait, so a check is not held up by the
+  // reports of other accelerators. A check owed a turn still leaves grants their share, and the
+  // report yields to it meanwhile.
+  logic check_first;
+  logic flush_first;
+
+  assign check_first = candidate[REQ_CHECK] && flush_valid && (flush_blocked
+      || (check_owed && (grant_count_next == '0 || !others_last_next)));
+  assign flush_first = candidate[REQ_FLUSH] && !(check_owed && candidate[REQ_CHECK]);
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       turn_valid <= 1'b0;
+      turn_flush <= 1'b0;
       turn <= '0;
       pointer <= '0;
       timeout_pointer <= '0;
@@ -284,16 +339,18 @@ module ytd_tile_tracker_state_requests
       others_last <= others_last_next;
       if (!hold_turn) begin
         turn_valid <= 1'b0;
+        turn_flush <= 1'b0;
         if (any_timeout) begin
           turn_valid <= 1'b1;
           turn <= REQ_W'(REQ_TIMEOUT) + REQ_W'(timeout_choice);
           timeout_pointer <= timeout_choice + 1'b1;
-        end else if (candidate[REQ_FLUSH]) begin
-          turn_valid <= 1'b1;
-          turn <= REQ_W'(REQ_FLUSH);
-        end else if (flush_valid && check_blocks_flush && candidate[REQ_CHECK]) begin
+        end else if (check_first) begin
           turn_valid <= 1'b1;
           turn <= REQ_W'(REQ_CHECK);
+        end else if (flush_first) begin
+          turn_valid <= 1'b1;
+          turn_flush <= 1'b1;
+          turn <= REQ_W'(REQ_FLUSH);
         end else if (any_normal && (grant_count_next == '0 || !others_last_next)) begin
           turn_valid <= 1'b1;
           turn <= normal_choice;
