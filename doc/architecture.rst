@@ -889,6 +889,13 @@ except a result that the tracker refused, which counts in ``STALE_RESULT``
 alone. A result whose tag and frame checks are still open at the flush start
 is counted when they are answered, in the cycle of its decision.
 
+A port takes no beat while its ``acc_reset`` is high, and no further beat of
+a packet that the reset has cut. A cut packet that waits for its decision
+or its token goes idle after them, without the discard state in between. A
+cut packet in ``PORT_ROWS``
+holds ``res_tready`` low until the flush that the reset causes cuts it at
+its start and counts it. The next beat is therefore taken as a header.
+
 The burst buffer counts a beat in the cycle of the decision, but writes its
 RAM two cycles later, once the data stage has delivered the bytes and they
 have been registered again in front of the macro. A burst is read no sooner

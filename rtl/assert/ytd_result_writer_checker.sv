@@ -25,7 +25,11 @@ module ytd_result_writer_checker
     input logic                  m_axi_bready,
 
     // RESULT PORTS
+    input logic [NUM_ACCS-1:0] res_tvalid,
     input logic [NUM_ACCS-1:0] res_tready,
+    input logic [NUM_ACCS-1:0] res_tlast,
+    input logic [NUM_ACCS-1:0] acc_reset,
+    input logic [NUM_ACCS-1:0] header_presented,
     input logic [NUM_ACCS-1:0] timed_out,
     input logic [NUM_ACCS-1:0] header_request,
     input logic [NUM_ACCS-1:0] header_take,
@@ -193,10 +197,45 @@ module ytd_result_writer_checker
   header_take_requested :
   assert property (@(posedge clk) disable iff (!rst_n) (header_take & ~header_request) == '0);
 
-  // A result that times out takes no beat after the cycle in which its wait reached the limit
+  // A result that times out takes no beat after the cycle in which its wait reached the limit.
+  // A packet that acc_reset ends takes no further beat, so the port's next beat after the reset
+  // is taken as a header. A packet is open from a header taken without tlast to its tlast.
+  logic [NUM_ACCS-1:0] res_take;
+  logic [NUM_ACCS-1:0] packet_open;
+  logic [NUM_ACCS-1:0] packet_reset;  // acc_reset ended the open packet, no beat taken since
+
+  assign res_take = res_tvalid & res_tready;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      packet_open  <= '0;
+      packet_reset <= '0;
+    end else begin
+      for (int port = 0; port < NUM_ACCS; port++) begin
+        if (res_take[port]) begin
+          packet_open[port]  <= !res_tlast[port];
+          packet_reset[port] <= 1'b0;
+        end else if (acc_reset[port] && packet_open[port]) begin
+          packet_open[port]  <= 1'b0;
+          packet_reset[port] <= 1'b1;
+        end
+      end
+    end
+  end
+
   for (genvar port = 0; port < NUM_ACCS; port++) begin : g_port
     timeout_stops_port :
     assert property (@(posedge clk) disable iff (!rst_n) timed_out[port] |=> !res_tready[port]);
+
+    // Only a row of the packet in progress can be taken in the cycle of the reset
+    reset_takes_no_header :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        acc_reset[port] && res_take[port] |-> packet_open[port] && !header_presented[port]);
+
+    reset_then_header :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        res_take[port] && packet_reset[port] |-> header_presented[port])
+    else $error("port %0d took a beat into a packet that acc_reset had ended", port);
   end
 
 endmodule

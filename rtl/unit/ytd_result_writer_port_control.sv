@@ -39,6 +39,7 @@ module ytd_result_writer_port_control
     output port_state_e state,
     output logic checking,  // state is PORT_CHECK, in a flop of its own
     output logic abandon_pending,
+    output logic packet_cut,  // acc_reset has ended the packet
     output logic [PACKET_ID_W-1:0] packet_id,
     output tile_end_t tile_end,
     output logic kill_set,
@@ -57,7 +58,7 @@ module ytd_result_writer_port_control
   logic saw_flush;
   logic flush_take;  // a header beat discarded during a flush
 
-  assign flush_take = (state == PORT_IDLE) && tvalid && flushing;
+  assign flush_take = (state == PORT_IDLE) && tvalid && flushing && !acc_reset;
 
   // RESULT TIMEOUT
   // The wait counts the cycles in which the result in progress offers no beat while the port
@@ -95,6 +96,10 @@ module ytd_result_writer_port_control
   logic refused_packet;  // stale or late, counted at its decision
   logic abandon_match;
   logic reset_seen;  // the accelerator's reset cut the packet, so no tlast will come
+  logic reset_cut;  // the same, this cycle's reset included
+
+  assign reset_cut = reset_seen || acc_reset;
+  assign packet_cut = reset_seen;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -206,7 +211,7 @@ module ytd_result_writer_port_control
                 if (decide_frame_ok) begin
                   state <= PORT_TOKEN;
                 end else begin
-                  state <= packet_ended ? PORT_IDLE : PORT_DISCARD;
+                  state <= (packet_ended || reset_cut) ? PORT_IDLE : PORT_DISCARD;
                 end
               end
               default: state <= PORT_TOKEN;
@@ -247,14 +252,12 @@ module ytd_result_writer_port_control
               discard_after <= 1'b1;
             end
           end else if (!queue_full) begin
-            state <= discard_after ? PORT_DISCARD : PORT_IDLE;
+            state <= (discard_after && !reset_cut) ? PORT_DISCARD : PORT_IDLE;
           end
         end
 
         PORT_DISCARD: begin
-          if (take && tlast) begin
-            state <= PORT_IDLE;
-          end else if (reset_seen || acc_reset) begin
+          if ((take && tlast) || reset_cut) begin
             state <= PORT_IDLE;
           end
         end

@@ -58,6 +58,7 @@ module ytd_result_writer_row_engine
   port_state_e state;
   tile_end_t tile_end;
   logic abandon_pending;
+  logic packet_cut;
   logic [PACKET_ID_W-1:0] packet_id;
   logic checking;
 
@@ -122,29 +123,33 @@ module ytd_result_writer_row_engine
 
   // STREAM HANDSHAKE
   // An idle port holds tready high until a header beat is presented, so that the cycles in which
-  // the accelerator owes a result count as ready ones for its tiles' timers.
+  // the accelerator owes a result count as ready ones for its tiles' timers. No header and no
+  // discarded beat is taken while acc_reset is high, and no beat after it of a packet that the
+  // reset has cut. Such a packet waits in PORT_ROWS for the cut of the flush that the reset
+  // causes, which counts it. A row beat in the cycle of the reset is still taken as the packet's
+  // last, because acc_reset is kept off the row take, the unit's longest path.
   logic room;
   logic early_last;
   logic late_last;
   logic core_take;
 
   assign header_presented = (state == PORT_IDLE) && tvalid;
-  assign header_request = header_presented && !flushing;
+  assign header_request = header_presented && !flushing && !acc_reset;
 
   always_comb begin
     tready = 1'b0;
     if (rst_n) begin
       unique case (state)
-        PORT_IDLE: tready = !tvalid || header_take || flushing;
+        PORT_IDLE: tready = !tvalid || header_take || (flushing && !acc_reset);
         PORT_ROWS: tready = row_ready;
-        PORT_DISCARD: tready = 1'b1;
+        PORT_DISCARD: tready = !acc_reset;
         default: tready = 1'b0;
       endcase
     end
   end
 
   assign take = tvalid && tready;
-  assign row_ready = room && !abandon_pending;
+  assign row_ready = room && !abandon_pending && !packet_cut;
   assign row_take = (state == PORT_ROWS) && tvalid && row_ready;
   assign early_last = row_take && tlast && !packet_last_beat;
   assign late_last = row_take && !tlast && packet_last_beat;
@@ -427,6 +432,7 @@ module ytd_result_writer_row_engine
       .state            (state),
       .checking         (checking),
       .abandon_pending  (abandon_pending),
+      .packet_cut       (packet_cut),
       .packet_id        (packet_id),
       .tile_end         (tile_end),
       .kill_set         (kill_set),

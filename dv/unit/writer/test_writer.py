@@ -607,6 +607,16 @@ class WriterBench:
                         self.dut._log.info(f"tag {tile.tag}: result timed out at cycle "
                                            f"{self.cycle}, {tile.bytes_written} bytes written")
 
+            # A packet in progress ends where acc_reset rises. A row beat taken in that cycle is
+            # its last, and no header is taken in reset.
+            if self.written["acc_reset"] >> port & 1:
+                if valid and ready:
+                    if not self.in_packet[port]:
+                        self.error(f"port {port}: header taken while acc_reset is high")
+                    self.packet_beats[port] += 1
+                self.in_packet[port] = False
+                continue
+
             if not (valid and ready):
                 continue
             last = self.read(f"res{port}_tlast")
@@ -1533,4 +1543,109 @@ async def test_flush_sweep_queued_bursts(dut):
             bench.error(f"abandoned tag {victim.tag} reported written")
     bench.check_final([tile for pair in pairs for tile in pair])
     bench.check_counts("FLUSH_RESULT")
+    bench.finish()
+
+
+async def reset_port_source(bench, port):
+    """The accelerator's reset drops the packet on its port and every queued one."""
+    source = bench.sources[port]
+    source.clear()
+    source._handle_reset(True)
+    source._handle_reset(False)
+
+
+async def wait_for(bench, condition, text, limit=5000):
+    waited = 0
+    while not condition():
+        waited += 1
+        if waited > limit:
+            raise CheckError(f"watchdog: {text} not seen in {limit} cycles")
+        await bench.step()
+
+
+@cocotb.test()
+async def test_reset_cut_then_header(dut):
+    """A packet cut by acc_reset takes no further beat, and the next packet's header is taken as a
+    header: a stale packet waiting for its decision, with its frame open and closed, a stale
+    packet being discarded, and a packet discarded during a flush."""
+    bench = await make_bench(dut)
+    bench.add_stream(3, 4, [Level(150, 12, 290, 30, 0x5_0000_0000 + 4096 - 12, 0x40000, 2048)])
+    await bench.release_reset()
+    port = 1
+    bench.sources[port].set_pause_generator(held_pause(bench, port))
+    level = bench.levels[(3, 0)]
+    tiles = [bench.make_tile(3, frame, 0, x, y, acc=port) for frame in (0, 2)
+             for y in range(level.tiles_y) for x in range(level.tiles_x)]
+    closed = bench.make_tile(3, 1, 0, 0, 0, acc=port)
+    bench.closed_frames.add((3, 1))
+    variants = ["token", "check", "discard", "flush"]
+    cut = {"token": tiles[0], "check": closed, "discard": tiles[1], "flush": tiles[2]}
+    following = tiles[3:3 + len(variants)]
+    rest = tiles[3 + len(variants):]
+    await bench.send_grants()
+
+    for variant, after in zip(variants, following):
+        victim = cut[variant]
+        if variant == "flush":
+            # Discarded whole as a header taken during the flush
+            victim.fault = "flushed"
+            bench.flushing |= 1 << port
+            await bench.run(4)
+            await bench.sources[port].send(AxiStreamFrame(victim.packet(), tuser=0))
+            await wait_for(bench, lambda: bench.in_packet[port], "the flushed header")
+            await bench.run(2)
+            bench.hold[port] = True
+        else:
+            # The tracker refuses the packet. While the decision is owed the port waits in its
+            # check, otherwise it discards the rows.
+            owed = variant in ("token", "check")
+            bench.answer_delay = (150, 150) if owed else (1, 3)
+            bench.hold[port] = False
+            await bench.send_stale(victim, "generation")
+            bench.model_counts["STALE_RESULT"] += 1
+            await wait_for(bench, lambda: bench.check_ok[port] is False, "the stale check")
+            bench.answer_delay = (1, 3)
+            if owed:
+                bench.flushing |= 1 << port
+                await bench.run(3)
+            else:
+                await wait_for(bench, lambda: bench.packet_beats[port] >= 2 * victim.row_beats,
+                               "two discarded rows")
+                bench.hold[port] = True
+                await bench.run(2)
+                bench.flushing |= 1 << port
+                await bench.run(3)
+        if not bench.in_packet[port]:
+            raise CheckError(f"{variant}: the packet ended before the reset")
+
+        # One cycle of acc_reset, which drops the rest of the packet, then the flush ends
+        bench.acc_reset = 1 << port
+        await bench.step()
+        await reset_port_source(bench, port)
+        bench.hold[port] = False
+        await bench.run(2)
+        bench.acc_reset = 0
+        await bench.run(3)
+        bench.flushing = 0
+        await bench.run(4)
+
+        # The next result's header comes while a refused decision may still be owed
+        owed_now = bool(bench.tracker_checks)
+        await bench.send_result(after)
+        await wait_for(bench, lambda: bench.packet_tile[port] is after, f"tag {after.tag}'s header")
+        await wait_for(bench, lambda: not bench.in_packet[port] and bench.sources[port].idle(),
+                       f"tag {after.tag}'s tlast", limit=20000)
+        dut._log.info(f"{variant}: tag {victim.tag} cut by acc_reset, next header tag {after.tag}, "
+                      f"decision owed at that header {owed_now}")
+        if variant in ("token", "check") and not owed_now:
+            raise CheckError(f"{variant}: the stale decision came before the next header")
+
+    await start_traffic(bench, rest)
+    await bench.run_until_idle(100000)
+    for after in following:
+        if after.ends != [END_WRITTEN] or after.bytes_written != after.core_size():
+            bench.error(f"tag {after.tag} after the reset: ends {after.ends}, "
+                        f"{after.bytes_written} of {after.core_size()} bytes")
+    bench.check_final(following + rest)
+    bench.check_counts(*COUNTERS)
     bench.finish()
