@@ -74,6 +74,7 @@ class ResultDriver:
         self.driving = False
         self.stall_left = 0
         self.stalls = 0                    # planned stalls started
+        self.held = False                  # no further beat presented while set
         self.event = Event()
         self.idle_drive()
         self.task = cocotb.start_soon(self.run())
@@ -148,6 +149,7 @@ class ResultDriver:
             if self.stall_left:
                 self.stall_left -= 1
                 paused = True
+            paused = paused or self.held
             if packet is None or paused:
                 self.idle_drive()
                 continue
@@ -220,6 +222,7 @@ class AcceleratorAgent(uvm_component):
         self.cut_rng = random.Random(f"{settings.seed}:cut{index}")
         self.cuts = []                         # (tile, result rows taken) of every result cut by a reset
         self.reset_delay = (1, 4)              # cycles from acc_reset_req to acc_reset
+        self.reset_cycles = (2, 6)             # cycles acc_reset is held high in answer to acc_reset_req
         self.in_reset = False
         self.sending = None                    # job whose result is on the port
         self.discarded = []                    # tiles whose results went out during a flush
@@ -611,7 +614,7 @@ class AcceleratorAgent(uvm_component):
                 await RisingEdge(clock)
             if self.in_reset:
                 continue
-            await self.pulse_reset(self.rng.randint(2, 6))
+            await self.pulse_reset(self.rng.randint(*self.reset_cycles))
             await ClockCycles(clock, 2)
 
     async def pulse_reset(self, cycles=None):

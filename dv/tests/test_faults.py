@@ -9,7 +9,7 @@ from cocotb.triggers import ClockCycles, RisingEdge
 from cocotbext.axi import AxiStreamFrame
 from pyuvm import uvm_root
 
-from env.accelerator import FLUSH_START_CYCLES, TIMEOUT_ACT_CYCLES, Packet, packet_beats
+from env.accelerator import FLUSH_START_CYCLES, TIMEOUT_ACT_CYCLES, TIMEOUT_ACT_REAL_CYCLES, Packet, packet_beats
 from env.environment import Settings, TopTest, YtdEnv
 from env.ingress import pause_pattern
 from env.traffic import FrameTraffic, random_stream
@@ -596,11 +596,11 @@ class DirectedFaultTest(FaultTest):
         return classes, accs, streams_of(s20=plain_stream(20, frame_width=64, frame_height=24, budget=self.budget,
                                                           grace=self.grace))
 
-    async def send_tile(self, frame, tile_x, tile_y, acc, length=300, port=0):
+    async def send_tile(self, frame, tile_x, tile_y, acc, length=300, port=0, stream=20):
         env = self.env
         count = len(env.model.tiles)
-        last_row = env.model.streams[20].levels[0].tiles_y - 1
-        await env.send(port, tile_header(20, frame, tile_x, tile_y, length=length, model=acc,
+        last_row = env.model.streams[stream].levels[0].tiles_y - 1
+        await env.send(port, tile_header(stream, frame, tile_x, tile_y, length=length, model=acc,
                                          halo_bottom=0 if tile_y == last_row else 2))
         await env.wait_for(lambda: len(env.model.tiles) > count and env.model.tiles[count].acc is not None, step=4)
         return env.model.tiles[count]
@@ -1687,6 +1687,7 @@ class FlushStorm(FlushStartTest):
     stream_count = 4
     frame_count = 12
     gap = (20, 200)
+    reset_delay = (2, 30)
 
     def configuration(self):
         rng = random.Random(f"{self.settings.seed}-config")
@@ -1739,7 +1740,7 @@ class FlushStorm(FlushStartTest):
         model = env.model
         self.watch_headers()
         for agent in env.accs:
-            agent.reset_delay = (2, 30)
+            agent.reset_delay = self.reset_delay
         traffic = FrameTraffic(env, random.Random(self.settings.seed), self.streams, self.first_frames,
                                self.frame_count, self.models, list(range(4)))
         self.running = self.polling = True
@@ -2001,6 +2002,323 @@ class LiveCellsLower(LiveCreditTest):
 
 
 # TESTS
+# RESULT CHECKS THAT WAIT FOR THE TAG STATE
+class WaitingCheckTest(DirectedFaultTest):
+    """Accelerators 2 to 7 hold 16 tiles each, and one write of TIMEOUT times them all out just before the result
+    header of tile A on accelerator 1 is taken, so that A's check waits behind 96 timeouts."""
+
+    settings = Settings(seed="waiting-check", watchdog=40_000, memory_latency=(4, 30), result_latency=(4, 20))
+    budget = 8000
+    grace = 200
+    index = 1
+    holders = range(2, NUM_ACCS)
+    held = 16
+    counted = ["STALE_RESULT", "FLUSH_RESULT", "WRITTEN", "MISSING", "FLUSH", "LATE_RESULT", "TIMEOUT"]
+
+    # A's own wait for its header is this far from TIMEOUT when the write applies
+    margin = 80
+    raise_cycles = 12
+    companions = ()                    # accelerators given one fresh tile each, sent with A
+
+    def configuration(self):
+        classes, _, _ = super().configuration()
+
+        # One job credit on accelerator 1, so a second tile of model 1 waits in its ready list until the flush
+        accs = [AccConfig(affinity=1 << index, jobs=1 if index == self.index else 16, cells=4096)
+                for index in range(NUM_ACCS)]
+
+        # Stream 20 carries A and B, and stream 21 the held tiles, so that B at the head of its ready list
+        # blocks none of them
+        pair = plain_stream(20, frame_width=64, frame_height=24, budget=self.budget, grace=self.grace)
+        holders = plain_stream(21, frame_width=256, frame_height=96, budget=self.budget, grace=self.grace)
+        return classes, accs, streams_of(s20=pair, s21=holders)
+
+    async def fill_holders(self):
+        """Sends 16 small tiles to each of accelerators 2 to 7 on all four ports and waits until each holds them."""
+        env = self.env
+        places = [(tile_x, tile_y) for tile_y in range(8) for tile_x in range(16)]
+        headers = [[] for _ in range(NUM_PORTS)]
+        for number, (tile_x, tile_y) in enumerate(places[:len(self.holders) * self.held]):
+            acc = self.holders[number % len(self.holders)]
+            header = tile_header(21, 0, tile_x, tile_y, length=16, model=acc, halo_bottom=0 if tile_y == 7 else 2)
+            headers[number % NUM_PORTS].append(header)
+
+        async def port_sends(port):
+            for header in headers[port]:
+                await env.send(port, header)
+        tasks = [cocotb.start_soon(port_sends(port)) for port in range(NUM_PORTS)]
+        for task in tasks:
+            await task
+        await self.wait_until(lambda: all(len(env.accs[acc].jobs) == self.held for acc in self.holders), 3000,
+                              f"{self.held} tiles held by each of accelerators {list(self.holders)}")
+
+    async def setup_pair(self):
+        """Tile A sent to accelerator 1 and held there, tile B of the same model admitted behind it."""
+        env = self.env
+        model = env.model
+        for agent in env.accs:
+            agent.hold = lambda job: True
+        agent = env.accs[self.index]
+        await self.fill_holders()
+        await ClockCycles(env.dut.clk, 2 * self.margin)
+        tile_a = await self.send_tile(0, 0, 0, self.index, length=16)
+        await env.wait_for(lambda: any(job.tile is tile_a for job in agent.jobs), step=1)
+        count = len(model.tiles)
+        await env.send(1, tile_header(20, 0, 1, 0, length=16, model=self.index, halo_bottom=2))
+        await env.wait_for(lambda: len(model.tiles) > count and model.tiles[count].end_cycle is not None, step=1)
+        tile_b = model.tiles[count]
+        self.fresh = []
+        for number, acc in enumerate(self.companions):
+            place = len(self.holders) * self.held + number
+            self.fresh.append(await self.send_tile(0, place % 16, place // 16, acc, length=16, stream=21))
+        await ClockCycles(env.dut.clk, 40)
+        if tile_b.acc is not None:
+            model.error(f"B was dispatched at {tile_b.dispatch_cycle} with the job credit of accelerator 1 held")
+        return tile_a, tile_b
+
+    async def time_out_holders(self, tile_a):
+        """Writes a TIMEOUT that every held tile has waited past and A has not, then presents A's header."""
+        env = self.env
+        model = env.model
+        held = [job for acc in self.holders for job in env.accs[acc].jobs if job.tile not in self.fresh]
+        job_a = next(job for job in env.accs[self.index].jobs if job.tile is tile_a)
+        timeout = env.cycle() - job_a.last_beat + self.margin
+        newest = max(job.last_beat for job in held)
+        if env.cycle() - newest <= timeout + 2 * FLUSH_START_CYCLES:
+            model.error(f"held tiles sent too late: the newest at {newest}, TIMEOUT {timeout} at {env.cycle()}")
+        await env.regs.write(REG_TIMEOUT, timeout)
+        self.timeout_written = env.cycle()
+        for job in held:
+            model.tile_timeout(job.tile)
+        env.log.info("TIMEOUT %d written at %d, %d held tiles time out", timeout, self.timeout_written, len(held))
+
+        # The timeouts are raised from 9 to 26 cycles after the access, and A's check is to queue behind them
+        await ClockCycles(env.dut.clk, self.raise_cycles)
+
+    async def clear_timeout(self):
+        """Every timeout acted on, then TIMEOUT off and the held tiles flushed to free their tags."""
+        env = self.env
+        while env.cycle() < self.timeout_written + TIMEOUT_ACT_REAL_CYCLES:
+            await ClockCycles(env.dut.clk, 16)
+        await env.regs.write(REG_TIMEOUT, 0)
+        for acc in self.holders:
+            await self.register_flush(acc)
+        for acc in self.holders:
+            await env.wait_for(lambda: not env.accs[acc].flushing, step=4)
+
+    async def present_held(self, tile, stall=None, now=False, index=None):
+        """Puts the held result of a tile on its port, optionally stopped after the header beat."""
+        env = self.env
+        index = self.index if index is None else index
+        agent = env.accs[index]
+        job, item = await self.result_of(index, tile)
+        if stall is not None:
+            item.stall_beat = 1
+            item.stall_cycles = stall
+        verdict_tile, verdict = env.model.result(index, job.tag, job.generation)
+        env.surface.expect_tile(verdict_tile)
+        if verdict != "ok":
+            env.model.error(f"tile {tile.uid}: result expected {verdict}")
+        agent.sending = job
+        if now and agent.driver.idle():
+            agent.driver.present_now(item)
+        else:
+            agent.driver.send(item)
+        return job, item
+
+    async def header_taken(self, item, limit=400):
+        await self.wait_until(lambda: item.position >= 1, limit, "the result header taken")
+        return self.env.cycle()
+
+    async def ready_low_since(self, cycle):
+        """Cycles from the given one until res_tready of accelerator 1 is next high."""
+        env = self.env
+        ready = getattr(env.dut, f"res{self.index}_tready")
+        while ready.value != 1 and env.cycle() - cycle < 4000:
+            await RisingEdge(env.dut.clk)
+        return env.cycle() - cycle
+
+    async def present_fresh(self):
+        """Results of the fresh tiles on their ports, so that their checks queue ahead of A's."""
+        items = []
+        for tile, acc in zip(self.fresh, self.companions):
+            items.append((acc, *await self.present_held(tile, now=True, index=acc)))
+        await ClockCycles(self.env.dut.clk, 2)
+        return items
+
+    async def finish_fresh(self, items):
+        for acc, job, item in items:
+            await self.wait_until(lambda: item.done.is_set(), 3000, f"the result of acc {acc} taken")
+            self.env.accs[acc].sending = None
+            self.returned(self.env.accs[acc], job)
+
+    async def check_records(self, written):
+        """The tiles left unsent keep both frames open until their deadline, then their records are checked."""
+        env = self.env
+        model = env.model
+        for agent in env.accs:
+            agent.hold = None
+        for stream, count in ((20, written), (21, len(self.companions))):
+            await env.wait_for(lambda: any(number == stream for number, _ in model.records), step=16)
+            fields = next(fields for number, fields in model.records if number == stream)
+            if (fields["written"], fields["missing"]) != (count, model.streams[stream].expected_tiles() - count):
+                model.error(f"record of stream {stream} frame 0: {fields['written']} written, {fields['missing']} "
+                            f"missing, expected {count} written")
+
+
+class ResetCutsWaitingResult(WaitingCheckTest):
+    """A result cut by acc_reset while its check waits, then the next tile's result header held on the port."""
+
+    async def scenario(self):
+        env = self.env
+        model = env.model
+        dut = env.dut
+        agent = env.accs[self.index]
+        tile_a, tile_b = await self.setup_pair()
+        before = await env.counter_values(self.counted)
+
+        # 96 timeouts, then A's header
+        await self.time_out_holders(tile_a)
+        job_a, item_a = await self.present_held(tile_a, stall=20_000, now=True)
+        taken = await self.header_taken(item_a)
+
+        # A one-cycle acc_reset cuts A after its header
+        await agent.pulse_reset(1)
+        reset_cycle = env.cycle()
+        if tile_a.final != "missing":
+            model.error(f"A ends {tile_a.final} after the reset cut its result")
+
+        # B goes out after the flush and its result header is presented at once
+        await self.wait_until(lambda: not agent.flushing and any(job.tile is tile_b for job in agent.jobs), 2000,
+                              "B sent after the flush of accelerator 1")
+        job_b, item_b = await self.present_held(tile_b, now=True)
+        presented = env.cycle() + 1
+        low = await self.ready_low_since(taken)
+        env.log.info("acc %d: A (tag %d) header taken at %d, acc_reset at %d, flush ended at %s, B (tag %d) "
+                     "presented at %d, res_tready low from A's header for %d cycles", self.index, job_a.tag, taken,
+                     reset_cycle, agent.flush_end, job_b.tag, presented, low)
+        await self.wait_until(lambda: item_b.done.is_set(), 3000, "every beat of B's result taken")
+        agent.sending = None
+        self.returned(agent, job_b)
+        await self.clear_timeout()
+        await ClockCycles(dut.clk, 200)
+
+        # B checked and written, A and the held tiles missing, nothing stale
+        delta = await self.counters_delta(before)
+        env.log.info("counters moved by %s", delta)
+        held = len(self.holders) * self.held
+        expected = {"FLUSH": 1 + len(self.holders), "FLUSH_RESULT": 1, "WRITTEN": 1, "TIMEOUT": held,
+                    "MISSING": 1 + held}
+        if delta != expected:
+            model.error(f"after A's cut and B's result the counters moved by {delta}, expected {expected}")
+        await self.check_records(1)
+
+
+class FlushMeetsWaitingCheck(WaitingCheckTest):
+    """A's header is taken, and the flush of accelerator 1 starts while A's check still waits behind timeouts. The
+    rest of A goes out during the flush, before the accelerator answers acc_reset_req. Fresh results on the
+    other seven ports are checked first, so A's check can wait before it reaches the tag state."""
+
+    held = 15
+    companions = (0, 2, 3, 4, 5, 6, 7)
+
+    async def scenario(self):
+        env = self.env
+        model = env.model
+        dut = env.dut
+        agent = env.accs[self.index]
+        self.watch_bursts()
+        tile_a, tile_b = await self.setup_pair()
+        before = await env.counter_values(self.counted)
+
+        # 90 timeouts, seven fresh results, then A's header, held after it
+        await self.time_out_holders(tile_a)
+        fresh = await self.present_fresh()
+        job_a, item_a = await self.present_held(tile_a, stall=20_000, now=True)
+        taken = await self.header_taken(item_a)
+
+        # FLUSH written at once, and the rest of A sent to tlast once the flush has surely started
+        agent.finish_before_reset = True
+        agent.reset_delay = (30, 30)
+        await env.regs.write(reg_acc(self.index, ACC_CTRL), 0b11)
+        agent.start_flush(env.cycle())
+        cause = agent.flush_cause
+        await ClockCycles(dut.clk, FLUSH_START_CYCLES + 4)
+        agent.driver.stall_left = 0
+        await self.wait_until(lambda: item_a.done.is_set(), 3000, "the rest of A taken during the flush")
+        low = await self.ready_low_since(taken)
+        env.log.info("acc %d: A (tag %d) header taken at %d, FLUSH written at %d, A's tlast taken by %d, res_tready "
+                     "low from A's header for %d cycles", self.index, job_a.tag, taken, cause, env.cycle(), low)
+        agent.sending = None
+        await self.finish_fresh(fresh)
+        await self.wait_until(lambda: not agent.flushing, 2000, "the end of the flush of accelerator 1")
+        agent.finish_before_reset = False
+        if tile_a.final != "missing":
+            model.error(f"A ends {tile_a.final} after a flush met its result")
+
+        # B is sent after the flush and answered as usual
+        agent.hold = None
+        await self.wait_until(lambda: tile_b.final is not None, 3000, "B's outcome")
+        await self.clear_timeout()
+        await ClockCycles(dut.clk, 200)
+        self.check_no_burst_after(tile_a, cause + FLUSH_START_CYCLES, "the FLUSH write")
+
+        # A counted once in FLUSH_RESULT and ended missing, nothing stale
+        delta = await self.counters_delta(before)
+        env.log.info("counters moved by %s", delta)
+        held = len(self.holders) * self.held
+        expected = {"FLUSH": 1 + len(self.holders), "FLUSH_RESULT": 1, "WRITTEN": 1 + len(self.companions),
+                    "TIMEOUT": held, "MISSING": 1 + held}
+        if delta != expected:
+            model.error(f"after a flush met A's waiting check the counters moved by {delta}, expected {expected}")
+        await self.check_records(1)
+
+
+class FlushStormInResults(FlushStorm):
+    """FLUSH writes every 20 to 200 cycles with results in progress, each accelerator answering with a one-cycle
+    acc_reset."""
+
+    settings = Settings(seed="storm-in-results-1", watchdog=60_000, memory_latency=(4, 40), result_latency=(1, 20),
+                        result_pause=0.2)
+    frame_count = 10
+    reset_delay = (1, 4)
+
+    async def cause(self, index, kind):
+        """The port goes quiet before the write, so that no result beat falls in the cycles where the flush can
+        start, and a result whose header is taken stays in progress across the flush start."""
+        env = self.env
+        agent = env.accs[index]
+        driver = agent.driver
+        self.flushes_caused += 1
+        agent.frozen = True
+        driver.held = True
+        await env.wait_for(lambda: driver.valid.value != 1, step=1)
+        await env.regs.write(reg_acc(index, ACC_CTRL), 0b11)
+        agent.start_flush(env.cycle())
+
+        # A result started before the cause and not yet presented is discarded at its header, or never presented
+        job = agent.sending
+        if job is not None and not agent.packet_open and job.tile not in agent.discarded:
+            env.model.result_cut(job.tile, 0, env.surface)
+            agent.discarded.append(job.tile)
+        await ClockCycles(env.dut.clk, FLUSH_START_CYCLES + 4)
+        driver.held = False
+        agent.thaw()
+        await env.wait_for(lambda: not agent.flushing, step=4)
+        self.busy.discard(index)
+
+    async def scenario(self):
+        for agent in self.env.accs:
+            agent.reset_cycles = (1, 1)
+        await super().scenario()
+
+
+class FlushStormInResultsSecond(FlushStormInResults):
+    """The same storm on a second seed."""
+
+    settings = replace(FlushStormInResults.settings, seed="storm-in-results-2")
+
+
 @cocotb.test()
 async def test_random_faults(dut):
     """Random traffic while accelerators report errors, reset themselves and are flushed by register."""
@@ -2159,3 +2477,27 @@ async def test_live_jobs_lower(dut):
 async def test_live_cells_lower(dut):
     """ACC_CELLS lowered in traffic: counters and clamp keep the loaded value until the next flush."""
     await uvm_root().run_test(LiveCellsLower)
+
+
+@cocotb.test()
+async def test_reset_cuts_waiting_result(dut):
+    """A result cut by acc_reset while its check waits does not take the next packet's header."""
+    await uvm_root().run_test(ResetCutsWaitingResult)
+
+
+@cocotb.test()
+async def test_flush_meets_waiting_check(dut):
+    """A result whose header was taken before its flush counts once in FLUSH_RESULT, not in STALE_RESULT."""
+    await uvm_root().run_test(FlushMeetsWaitingCheck)
+
+
+@cocotb.test()
+async def test_flush_storm_in_results(dut):
+    """FLUSH writes in mid-result: no stale result, every tile written or missing once, no assertion."""
+    await uvm_root().run_test(FlushStormInResults)
+
+
+@cocotb.test()
+async def test_flush_storm_in_results_second(dut):
+    """The storm of FLUSH writes in mid-result on a second seed."""
+    await uvm_root().run_test(FlushStormInResultsSecond)
