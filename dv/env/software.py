@@ -10,8 +10,7 @@ from model.spec import (
 from model.ytd_model import CLOSED
 
 
-# A context returns within 160 cycles after RING_READ passes its record, the last tile of its frame is
-# dispatched or dropped, and the older ones return
+# A context returns within 160 cycles after RING_READ passes its record and the older ones return
 CONTEXT_RETURN_CYCLES = 160
 
 
@@ -93,15 +92,6 @@ class RingSoftware(uvm_component):
         await ClockCycles(self.dut.clk, 2 + CONTEXT_RETURN_CYCLES * max(passed, 1))
         for frame in model.release(stream, ring_read):
             surface.release(stream, frame % 4)
-
-        # A frame with a tile still coming in returns its context only after that tile is dropped
-        while model is self.env.model and model.kept(stream, ring_read):
-            await ClockCycles(self.dut.clk, 16)
-            if model.arriving(stream) & set(model.kept(stream, ring_read)):
-                continue
-            await ClockCycles(self.dut.clk, CONTEXT_RETURN_CYCLES)
-            for frame in model.release(stream, ring_read):
-                surface.release(stream, frame % 4)
         self.freeing -= 1
 
     def idle(self):

@@ -5,7 +5,7 @@ from dataclasses import dataclass, field
 
 from .spec import (
     INGRESS_MASK, NUM_ACCS, NUM_STREAMS, NUM_TAGS, AccConfig, ClassConfig, Header, StreamConfig, payload_beats,
-    signed16, signed32, tile_cells, unpack_acc_header,
+    signed32, tile_cells, unpack_acc_header,
 )
 from .ytd_model import (
     ADMITTED, WAITING, CLOSE_COMPLETE, CLOSE_DEADLINE, CLOSED, CLOSING, MALFORMED, OPEN, ClassLedger, Counters,
@@ -543,21 +543,7 @@ class FabricModel:
         return None
 
     def release(self, stream, ring_read):
-        return self.frames[stream].release(ring_read, self.arriving(stream))
-
-    def arriving(self, stream):
-        """Frames of the stream with an admitted tile whose payload has not ended.
-
-        Such a tile is queued only at its tlast and then dropped as a head, so its frame's context
-        cannot return before that. A queued head of a closed frame is already dropped in the model."""
-        return {tile.header.frame for tile in self.tiles
-                if tile.header.stream == stream and tile.outcome == ADMITTED and tile.end_cycle is None}
-
-    def kept(self, stream, ring_read):
-        """Closed frames whose record RING_READ has passed and that still hold their context."""
-        frames = self.frames[stream]
-        return [frame for frame in frames.held if frames.frames[frame].status == CLOSED
-                and signed16(ring_read - frames.frames[frame].record_index) > 0]
+        return self.frames[stream].release(ring_read)
 
     # END OF TEST
     def unresolved(self):

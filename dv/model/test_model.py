@@ -432,11 +432,18 @@ def test_late_result_cut_counts_once():
     assert model.counters["FLUSH_RESULT"] == 0 and sent.result == "late"
 
 
-def test_context_kept_while_a_tile_arrives():
-    frames = StreamFrames(0)
-    frames.open([3, 4], 2, 0)
-    frames.frames[3].status = CLOSED
-    frames.frames[3].record_index = 0
-    assert frames.release(1, busy={3}) == []
-    assert frames.held == [3, 4]
-    assert frames.release(1) == [3]
+def test_context_returns_with_a_tile_arriving():
+    model, _, config = small_fabric()
+    config.budget = 100
+    header = Header(stream=2, frame=9, tile_x=1, model=3, length=200)
+    arriving = model.ingress_header(0, header.pack(), bytes(16 * payload_beats(200)), 0)
+    model.frames[2].open([10, 11, 12], config.expected_tiles(), 0)
+    closed_by_deadline(model, [], 200)
+    assert model.release(2, 1) == [9]
+
+    # Frame 13 takes context 1 and the late tlast of frame 9 is dropped by its own frame
+    reopened = send(model, 1, Header(stream=2, frame=13, model=3, length=64), 5, 300)
+    assert reopened.outcome == ADMITTED and model.frames[2].held == [10, 11, 12, 13]
+    model.ingress_end(0, 1 + payload_beats(200), 310)
+    assert arriving.head_dropped and arriving.final == "missing"
+    assert model.frames[2].frames[13].written == set() and model.counters["MISSING"] == 1

@@ -148,17 +148,16 @@ class StreamFrames:
             self.next_frame = (frame + 1) & 0xFFFF
         self.fresh = False
 
-    def release(self, ring_read, busy=()):
+    def release(self, ring_read):
         """Software moved RING_READ: contexts whose record index it passed return, in frame order.
 
-        A frame in busy still has an admitted tile that is neither dispatched nor dropped, so it keeps
-        its context, and so do the frames after it."""
+        Tiles of the frame still queued or coming in do not hold the context. They are dropped by their
+        own frame number, also once a later frame has taken the context."""
         self.ring_read = ring_read & 0xFFFF
         released = []
         while self.held:
             state = self.frames[self.held[0]]
-            if state.status != CLOSED or signed16(self.ring_read - state.record_index) <= 0 \
-                    or state.frame in busy:
+            if state.status != CLOSED or signed16(self.ring_read - state.record_index) <= 0:
                 break
             self.held.pop(0)
             del self.frames[state.frame]
