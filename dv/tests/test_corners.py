@@ -1341,7 +1341,7 @@ class ClosedFrameHeads(TopTest):
         await env.regs.write(reg_stream(self.stream, RING_READ), index + 1)
         ring_read = env.cycle() + REGISTER_CYCLES
 
-        # The context is held while heads wait, and returns within 160 cycles after the last drop
+        # The context is back at the latest once every head is dropped
         context = 1 << (16 + frame % 4)
         dropped_by = None
         returned = False
@@ -1366,9 +1366,8 @@ class ClosedFrameHeads(TopTest):
         if returned:
             returned_at = env.cycle()
             dropped = (await self.counters(["MISSING"]))["MISSING"] - missing_before
-            if dropped != heads:
-                model.error(f"frame {frame}: context returned {returned_at - ring_read} cycles after RING_READ "
-                            f"passed the record with {dropped} of {heads} heads dropped (MISSING)")
+            env.log.info("frame %d: context returned %d cycles after RING_READ passed the record, %d of %d heads "
+                         "dropped", frame, returned_at - ring_read, dropped, heads)
 
         # Every head ends missing once, whatever the context did
         end = env.cycle() + HEAD_DROP_CYCLES
@@ -1611,6 +1610,344 @@ class ClosedFrameHeadsOneJobSix(ClosedFrameHeadsOneJob):
     later_tiles = 8
 
 
+# CONTEXT RETURN WITH HEADS OF THE FRAME QUEUED
+# A write of RING_READ takes effect within two cycles after its access completes
+WRITE_EFFECT_CYCLES = 2
+
+# Frame 4's tile follows the RING_READ write by this many cycles, past the context's return
+FRAME_AHEAD_CYCLES = 173
+
+
+class QueuedHeadsContext(TopTest):
+    """Base of the context return cases: frame 0 of stream 3 leaves 24 to 40 heads of 8 to 30 cells queued when
+    it closes at its deadline, and software moves RING_READ past its record at once."""
+
+    stream = 3
+    blocked_model = 5
+    served_model = 1
+    head_model = blocked_model
+    served_enabled = True
+    budget = 4000
+    grace = 100
+    frame_three_delay = 1000        # frame 3 closes well after the heads of frame 0 are dropped
+
+    def configuration(self):
+        rng = random.Random(self.settings.seed)
+        self.heads = []
+        for index in range(rng.randint(24, 40)):
+            cells = rng.randint(8, 30)
+            self.heads.append((index % 32, index // 32, 64 * cells - rng.randrange(64)))
+        self.head_cells = sum(tile_cells(length) for _, _, length in self.heads)
+
+        # Class 0 holds the heads and nothing else, so a cell or tag not freed refuses a later tile
+        classes = [ClassConfig(limit=self.head_cells, tag_limit=len(self.heads))]
+        classes += [ClassConfig() for _ in range(3)]
+        accs = [AccConfig(enable=self.served_enabled, affinity=1 << self.served_model, jobs=16, cells=4096)]
+        accs += [AccConfig(enable=False) for _ in range(NUM_ACCS - 1)]
+        stream = plain_stream(self.stream, frame_width=64, frame_height=64, tile_width=2, tile_height=2,
+                              bytes_per_pixel=1, max_payload=4096, budget=self.budget, grace=self.grace)
+        return classes, accs, streams_of(s3=stream)
+
+    async def counters(self, names):
+        await ClockCycles(self.env.dut.clk, COUNTER_CYCLES)
+        return {name: await read_counter(self.env, name) for name in names}
+
+    async def send_heads(self, frame, model):
+        for number, (tile_x, tile_y, length) in enumerate(self.heads):
+            await self.env.send(number % 4, tile_header(self.stream, frame, tile_x, tile_y, length=length,
+                                                        model=model))
+        await self.env.wait_ingress_idle()
+
+    async def open_frames(self):
+        """Frame 0's heads, then a tile of frame 3 that opens frames 1 to 3."""
+        env = self.env
+        heads = len(self.heads)
+        env.software.consume[self.stream] = False
+        await self.send_heads(0, self.head_model)
+        values = await self.counters(["ADMIT_TILES0", "ADMIT_CELLS0"])
+        if values != {"ADMIT_TILES0": heads, "ADMIT_CELLS0": self.head_cells}:
+            env.model.error(f"frame 0 admission: {values}, expected {heads} tiles and {self.head_cells} cells")
+        await ClockCycles(env.dut.clk, self.frame_three_delay)
+        await env.send(0, tile_header(self.stream, 3, 0, 31, length=64, tile_class=1, model=self.served_model))
+        await env.wait_ingress_idle()
+
+    async def watch_context(self, frame, effect):
+        """Polls STREAM_STATUS until frame's context is back. Returns the start of the last read that showed it
+        held and of the first that did not, or None for a context never seen back."""
+        env = self.env
+        context = 1 << (16 + frame % 4)
+        held_until = None
+        while env.cycle() < effect + HEAD_DROP_CYCLES:
+            start = env.cycle()
+            status = await env.regs.read(reg_stream(self.stream, STREAM_STATUS))
+
+            # A later frame can take the context again, so the oldest held frame tells the return too
+            if not status & context or status & 0xFFFF != frame:
+                return held_until, start
+            held_until = start
+            await ClockCycles(env.dut.clk, 4)
+        return held_until, None
+
+    async def pass_record(self, frame):
+        """Waits for the frame's deadline record and moves RING_READ past it. Returns the cycle by which the
+        write has taken effect and the task that follows the context."""
+        env = self.env
+        model = env.model
+        await env.wait_for(lambda: record_of(env, self.stream, frame) is not None, step=4)
+        record = record_of(env, self.stream, frame)
+        expected = model.streams[self.stream].expected_tiles()
+        if (record["reason"], record["written"], record["missing"]) != (1, 0, expected):
+            model.error(f"frame {frame}: record reason {record['reason']}, {record['written']} written and "
+                        f"{record['missing']} missing, expected a deadline close with all {expected} missing")
+        self.record_index = record_of_index(env, self.stream, frame)
+        await env.regs.write(reg_stream(self.stream, RING_READ), self.record_index + 1)
+        self.written_at = env.cycle()
+        effect = self.written_at + WRITE_EFFECT_CYCLES
+        return effect, cocotb.start_soon(self.watch_context(frame, effect))
+
+    def release_in_model(self):
+        env = self.env
+        for frame in env.model.release(self.stream, self.record_index + 1):
+            env.surface.release(self.stream, frame % 4)
+
+    async def check_return(self, frame, effect, watcher):
+        env = self.env
+        held_until, back = await watcher
+        if back is None:
+            env.model.error(f"frame {frame}: context still held {HEAD_DROP_CYCLES} cycles after RING_READ passed "
+                            f"its record (written at {self.written_at})")
+        elif held_until is not None and held_until > effect + CONTEXT_RETURN_CYCLES:
+            env.model.error(f"frame {frame}: STREAM_STATUS read at {held_until} shows the context held "
+                            f"{held_until - effect} cycles after RING_READ passed its record at {effect}, back by "
+                            f"{back - effect}, allowed {CONTEXT_RETURN_CYCLES}")
+        else:
+            env.log.info("frame %d: context back %s cycles after RING_READ passed its record", frame,
+                         None if back is None else back - effect)
+
+    async def heads_dropped(self, frame=0, missing_before=0):
+        """Waits until MISSING has counted every head, then checks that it counts each once."""
+        env = self.env
+        heads = len(self.heads)
+        since = env.cycle()
+        end = since + HEAD_DROP_CYCLES
+        dropped = await read_counter(env, "MISSING") - missing_before
+        while dropped < heads and env.cycle() < end:
+            await ClockCycles(env.dut.clk, 32)
+            dropped = await read_counter(env, "MISSING") - missing_before
+        await ClockCycles(env.dut.clk, 64)
+        dropped = (await self.counters(["MISSING"]))["MISSING"] - missing_before
+        if dropped != heads:
+            env.model.error(f"MISSING moved by {dropped} for {heads} heads of frame {frame}, {env.cycle() - since} "
+                            f"cycles after its record")
+        return dropped
+
+    def stop(self, text):
+        """The fabric dropped a tile that the model admitted, so no end of the test can be waited for."""
+        errors = self.env.model.errors
+        self.env.model.error(text)
+        raise AssertionError(f"{len(errors)} checks failed, first: {errors[0]}")
+
+
+class ContextReturnWithQueuedHeads(QueuedHeadsContext):
+    """Frame 0's heads of model 5 are still queued when RING_READ passes its record. Its context returns within
+    160 cycles, a frame 4 tile 173 cycles later is admitted, a late frame 0 tile is too old, and every head is
+    dropped once with its cells and tag freed."""
+
+    settings = Settings(seed="context-return", watchdog=30_000, memory_latency=(4, 30))
+
+    async def scenario(self):
+        env = self.env
+        model = env.model
+        heads = len(self.heads)
+        await self.open_frames()
+        effect, watcher = await self.pass_record(0)
+
+        # Frame 4 in context 0 and a late tile of frame 0, both of class 1
+        await ClockCycles(env.dut.clk, max(1, self.written_at + FRAME_AHEAD_CYCLES - env.cycle()))
+        self.release_in_model()
+        await env.send(1, tile_header(self.stream, 4, 1, 31, length=64, tile_class=1, model=self.served_model))
+        await env.send(2, tile_header(self.stream, 0, 2, 31, length=64, tile_class=1, model=self.served_model))
+        queued = heads - await read_counter(env, "MISSING")
+        await env.wait_ingress_idle()
+        ahead, late = tiles_of(env, stream=self.stream, frame=4)[0], tiles_of(env, stream=self.stream, frame=0)[-1]
+        env.log.info("frame 4 tile taken at %d, %d cycles after RING_READ passed the record, %d of %d heads queued",
+                     ahead.header_cycle, ahead.header_cycle - effect, queued, heads)
+        await self.check_return(0, effect, watcher)
+        names = ["ADMIT_TILES1", "DROP_FRAME_OLD", "DROP_FRAME_AHEAD", "DROP_FRAME_CLOSED"]
+        values = await self.counters(names)
+        if values["DROP_FRAME_OLD"] != 1 or values["DROP_FRAME_CLOSED"]:
+            model.error(f"frame 0 tile taken at {late.header_cycle}, after its context returned: {values}, "
+                        f"expected DROP_FRAME_OLD")
+        if values["ADMIT_TILES1"] != 2 or values["DROP_FRAME_AHEAD"]:
+            self.stop(f"frame 4 tile taken at {ahead.header_cycle}, {ahead.header_cycle - effect} cycles after "
+                      f"RING_READ passed frame 0's record with {queued} of {heads} heads queued: {values}, "
+                      f"expected it admitted")
+
+        # Every head dropped once, and class 0 takes a whole set of heads again and not one cell more
+        await self.heads_dropped()
+        before = await self.counters(["ADMIT_TILES0", "DROP_CLASS_LIMIT"])
+        await self.send_heads(4, self.blocked_model)
+        await env.send(0, tile_header(self.stream, 4, 0, 30, length=64, model=self.blocked_model))
+        await env.wait_ingress_idle()
+        after = await self.counters(["ADMIT_TILES0", "DROP_CLASS_LIMIT"])
+        delta = {name: after[name] - before[name] for name in after}
+        if delta != {"ADMIT_TILES0": heads, "DROP_CLASS_LIMIT": 1}:
+            model.error(f"class 0 after the heads of frame 0 were dropped: {delta}, expected {heads} tiles admitted "
+                        f"and one more refused at the class limit")
+        env.software.consume[self.stream] = True
+        await env.software.free(self.stream, model.frames[self.stream].ring_write)
+
+        # The model drops heads at the record, the fabric some cycles later, so frame 4's are waited for here
+        await env.wait_for(lambda: record_of(env, self.stream, 4) is not None, step=32)
+        await self.heads_dropped(4, heads)
+
+
+class ContextReopenedWithQueuedHeads(QueuedHeadsContext):
+    """Frame 0's heads of model 1 wait while accelerator 0 is disabled. Frame 4 takes context 0 again, then
+    accelerator 0 is enabled: the heads of frame 0 are dropped and never sent, and frame 4's record counts only
+    its own tiles."""
+
+    settings = Settings(seed="context-reopened", watchdog=30_000, memory_latency=(4, 30))
+    head_model = QueuedHeadsContext.served_model
+    served_enabled = False
+    frame_four = [(tile_x, 30) for tile_x in range(4)]
+
+    async def scenario(self):
+        env = self.env
+        model = env.model
+        heads = len(self.heads)
+        await self.open_frames()
+        effect, watcher = await self.pass_record(0)
+
+        # Frame 4 takes context 0 while heads of frame 0 may still be queued
+        await ClockCycles(env.dut.clk, max(1, self.written_at + FRAME_AHEAD_CYCLES - env.cycle()))
+        self.release_in_model()
+        for port, (tile_x, tile_y) in enumerate(self.frame_four):
+            await env.send(port, tile_header(self.stream, 4, tile_x, tile_y, length=100, tile_class=1,
+                                             model=self.served_model))
+        queued = heads - await read_counter(env, "MISSING")
+        await env.wait_ingress_idle()
+        first = tiles_of(env, stream=self.stream, frame=4)[0]
+        await self.check_return(0, effect, watcher)
+        values = await self.counters(["ADMIT_TILES1", "DROP_FRAME_AHEAD"])
+        if values != {"ADMIT_TILES1": 1 + len(self.frame_four), "DROP_FRAME_AHEAD": 0}:
+            self.stop(f"frame 4 tiles taken from {first.header_cycle}, {first.header_cycle - effect} cycles after "
+                      f"RING_READ passed frame 0's record with {queued} of {heads} heads queued: {values}, "
+                      f"expected all admitted")
+        model.accs[0].enable = True
+        await env.regs.write(reg_acc(0, ACC_CTRL), 1)
+        enabled = env.cycle()
+        await env.wait_accelerators([0])
+        queued_at_enable = heads - await read_counter(env, "MISSING")
+        env.log.info("frame 4 opened %d cycles after RING_READ passed the record, accelerator 0 enabled at %d "
+                     "with %d and %d of %d heads queued", first.header_cycle - effect, enabled, queued,
+                     queued_at_enable, heads)
+
+        # The heads are dropped, frame 4's own tiles are written
+        await self.heads_dropped()
+        sent = [tile for tile in tiles_of(env, stream=self.stream, frame=0) if tile.dispatch_cycle is not None]
+        if sent:
+            model.error(f"{len(sent)} heads of frame 0 sent after frame 4 took their context, first to acc "
+                        f"{sent[0].acc} at {sent[0].dispatch_cycle}")
+        await env.wait_for(lambda: record_of(env, self.stream, 4) is not None, step=32)
+        record = record_of(env, self.stream, 4)
+        level = model.streams[self.stream].levels[0]
+        own = {tile_y * level.tiles_x + tile_x for tile_x, tile_y in self.frame_four}
+        counted = [tile_y * level.tiles_x + tile_x for tile_x, tile_y, _ in self.heads
+                   if not record["bitmap"] >> (tile_y * level.tiles_x + tile_x) & 1]
+        written = [index for index in own if not record["bitmap"] >> index & 1]
+        if record["written"] != len(own) or counted or len(written) != len(own):
+            model.error(f"frame 4 record: {record['written']} written, tiles of frame 0's heads {counted[:8]} and "
+                        f"{len(written)} of its own {len(own)} tiles not missing")
+        env.software.consume[self.stream] = True
+        await env.software.free(self.stream, model.frames[self.stream].ring_write)
+
+
+# DISPATCH QUEUE OF TWO DECIDED TILES
+# ACC_STATUS is read this long after each accelerator's first header beat is presented
+QUEUE_SETTLE_CYCLES = 300
+
+
+class DispatchQueueTwoDecided(TopTest):
+    """Accelerator 0 holds acc_tready low under five tiles, so it holds the presented tile and two decided tiles
+    and no more. Once acc_tready rises every tile is sent in ready list order and written once."""
+
+    settings = Settings(seed="queue-two", watchdog=20_000, memory_latency=(4, 30))
+    acc_count = 1
+    tile_count = 5
+    stream = 0
+
+    def configuration(self):
+        rng = random.Random(self.settings.seed)
+        self.jobs = [rng.randint(6, 15) for _ in range(self.acc_count)]
+        self.lengths = [rng.randint(1, 256) for _ in range(self.tile_count)]
+
+        # A quantum above the largest tile, so the deficit never holds a decision back
+        classes = [ClassConfig(weight=64)] + [ClassConfig() for _ in range(3)]
+        accs = [AccConfig(jobs=jobs, cells=4096) for jobs in self.jobs]
+        accs += [AccConfig(enable=False) for _ in range(NUM_ACCS - self.acc_count)]
+        stream = plain_stream(self.stream, frame_width=64, frame_height=36, budget=3000, grace=100)
+        return classes, accs, streams_of(s0=stream)
+
+    async def first_presented(self, index):
+        valid = getattr(self.env.dut, f"acc{index}_tvalid")
+        while valid.value != 1:
+            await RisingEdge(self.env.dut.clk)
+        return self.env.cycle()
+
+    async def scenario(self):
+        env = self.env
+        model = env.model
+        indexes = range(self.acc_count)
+        for index in indexes:
+            env.accs[index].sink.pause = True
+        watchers = [cocotb.start_soon(self.first_presented(index)) for index in indexes]
+        grid = model.streams[self.stream].levels[0]
+        for number, length in enumerate(self.lengths):
+            await env.send(0, tile_header(self.stream, 0, number % grid.tiles_x, number // grid.tiles_x,
+                                          length=length))
+
+        # Every accelerator holds one tile presented and two decided
+        presented = [await watcher for watcher in watchers]
+        await ClockCycles(env.dut.clk, max(1, max(presented) + QUEUE_SETTLE_CYCLES - env.cycle()))
+        statuses = [await env.regs.read(reg_acc(index, ACC_STATUS)) for index in indexes]
+        for index in indexes:
+            jobs = statuses[index] & 0x1F
+            if jobs != self.jobs[index] - 3:
+                model.error(f"acc {index}: ACC_STATUS {statuses[index]:#x} at {env.cycle()}, "
+                            f"{env.cycle() - presented[index]} cycles after its first header beat was presented "
+                            f"with acc_tready low: {jobs} job credits, expected ACC_JOBS {self.jobs[index]} - 3")
+        for index in indexes:
+            env.accs[index].sink.pause = False
+        await env.wait_quiet()
+
+        # Each accelerator took its tiles in ready list order, and the first three are the ones it held
+        tiles = tiles_of(env, stream=self.stream)
+        for index in indexes:
+            taken = sorted((tile for tile in tiles if tile.acc == index), key=lambda tile: tile.dispatch_cycle)
+            order = [tile.uid for tile in taken]
+            if order != sorted(order):
+                model.error(f"acc {index}: tiles sent in the order {order}, not in ready list order")
+            cells = statuses[index] >> 16 & 0x7FFF
+            expected = 4096 - sum(tile.cells for tile in taken[:3])
+            if cells != expected:
+                model.error(f"acc {index}: {cells} cell credits with acc_tready low, expected {expected} after the "
+                            f"three tiles {[tile.uid for tile in taken[:3]]}")
+        finals = [tile.final for tile in tiles]
+        if len(tiles) != self.tile_count or finals != ["written"] * self.tile_count:
+            model.error(f"tiles once acc_tready rose: {finals}, expected all {self.tile_count} written")
+        for tile in tiles:
+            check_readback(env, tile, f"tile {tile.uid}")
+
+
+class DispatchQueueThreeAccelerators(DispatchQueueTwoDecided):
+    """The same on three accelerators with eleven tiles, two of which stay in the ready list."""
+
+    settings = Settings(seed="queue-two-three", watchdog=20_000, memory_latency=(4, 30))
+    acc_count = 3
+    tile_count = 11
+
+
 @cocotb.test()
 async def test_result_edge_meetings(dut):
     """A flush and a stale result each meet a result packet at its header beat and at its tlast."""
@@ -1693,3 +2030,27 @@ async def test_closed_frame_heads_one_job_four(dut):
 async def test_closed_frame_heads_one_job_six(dut):
     """The same with six streams of small tiles."""
     await uvm_root().run_test(ClosedFrameHeadsOneJobSix)
+
+
+@cocotb.test()
+async def test_context_return_with_queued_heads(dut):
+    """A frame's context returns within 160 cycles after RING_READ passes its record while its heads are queued."""
+    await uvm_root().run_test(ContextReturnWithQueuedHeads)
+
+
+@cocotb.test()
+async def test_context_reopened_with_queued_heads(dut):
+    """Heads of frame 0 are dropped and never sent after frame 4 has taken their context."""
+    await uvm_root().run_test(ContextReopenedWithQueuedHeads)
+
+
+@cocotb.test()
+async def test_dispatch_queue_two_decided(dut):
+    """An accelerator with acc_tready low holds the presented tile and two decided tiles."""
+    await uvm_root().run_test(DispatchQueueTwoDecided)
+
+
+@cocotb.test()
+async def test_dispatch_queue_three_accelerators(dut):
+    """The same on three accelerators at once."""
+    await uvm_root().run_test(DispatchQueueThreeAccelerators)
