@@ -81,6 +81,14 @@ module ytd_queue_manager
   logic [JOB_PTR_W-1:0] abort_place;
   job_t abort_job_held;
 
+  // The pointer and count are summed without the abort, and the abort picks the sum plus one,
+  // because the arbiter leaves no time for a carry behind it.
+  logic [JOB_PTR_W-1:0] write_kept;
+  logic [JOB_FILL_W-1:0] count_kept;
+
+  assign write_kept = job_write + JOB_PTR_W'(drop_push);
+  assign count_kept = job_count + JOB_FILL_W'(drop_push) - JOB_FILL_W'(job_pop);
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       job_read  <= '0;
@@ -90,11 +98,10 @@ module ytd_queue_manager
       abort_place <= '0;
     end else begin
       job_read <= job_read + JOB_PTR_W'(job_pop);
-      job_write <= job_write + JOB_PTR_W'(drop_push) + JOB_PTR_W'(abort_push);
-      job_count <= job_count + JOB_FILL_W'(drop_push) + JOB_FILL_W'(abort_push)
-          - JOB_FILL_W'(job_pop);
+      job_write <= abort_push ? write_kept + 1'b1 : write_kept;
+      job_count <= abort_push ? count_kept + 1'b1 : count_kept;
       abort_held <= abort_push;
-      abort_place <= job_write + JOB_PTR_W'(drop_push);
+      abort_place <= write_kept;
     end
   end
 
@@ -117,6 +124,7 @@ module ytd_queue_manager
   // A port is served only once the chain link of its last taken cell is written.
   logic [NUM_PORTS-1:0] enq_request;
   logic [NUM_PORTS-1:0] abort_request;
+  logic [NUM_PORTS-1:0] abort_writes;  // the abort has written cells
   port_t enq_last;
   port_t abort_last;
   port_t candidate;
@@ -125,11 +133,15 @@ module ytd_queue_manager
   logic abort_any;
   port_t abort_port;
 
+  for (genvar port = 0; port < NUM_PORTS; port++) begin : g_abort_writes
+    assign abort_writes[port] = abort_written[port] != '0;
+  end
+
   always_comb begin
     enq_request   = enq_valid & ~buffer_queue.link_pending;
     abort_request = abort_valid & ~buffer_queue.link_pending;
     for (int port = 0; port < NUM_PORTS; port++) begin
-      if ((abort_written[port] != '0) && !abort_room) begin
+      if (abort_writes[port] && !abort_room) begin
         abort_request[port] = 1'b0;
       end
     end
@@ -171,7 +183,8 @@ module ytd_queue_manager
     end
   end
 
-  assign abort_push = abort_any && (abort_written[abort_port] != '0);
+  // Taken from the grants, so that no written count is picked in front of the push
+  assign abort_push = (abort_grant & abort_writes) != '0;
   assign abort_job = '{
           head_cell: abort_head_cell[abort_port],
           cells: abort_written[abort_port],
