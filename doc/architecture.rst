@@ -943,9 +943,14 @@ and stream registers and their updates:
 Window check
 ~~~~~~~~~~~~
 
-The window check answers in the cycle after the request. Every stream checks
-the request frame against its own state in parallel, and the request's
-stream picks one answer. We use equality compares of the high frame bits
+The window check answers in the cycle after the request. The request's
+stream picks its registered state before the check, so that the late request
+frame drives few loads. Each stream forms the parts of its state that do not
+depend on the request ahead of the pick (its next frame's high bits plus one
+and minus one, whether it holds frames and how many). The pick leaves out
+the lowest stream bit, the two streams that remain are checked in parallel,
+and the lowest bit then picks one answer. The pending open is checked beside
+them for its own stream. We use equality compares of the high frame bits
 against the stream's next frame, that value plus one and minus one, and a
 comparator tree for the sign, because a subtract of the late request frame
 did not fit in front of the opens. The window start enters only through the

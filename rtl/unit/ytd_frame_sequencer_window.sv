@@ -224,32 +224,60 @@ module ytd_frame_sequencer_window
     return view;
   endfunction
 
-  // Every stream checks the request against its registered state, and the pending open is
-  // checked once more for its own stream. The request's stream then picks one view. Equality
-  // compares stand in for a subtract of the late request frame, which was too slow in front of
-  // the opens.
-  window_view_t [NUM_STREAMS-1:0] stream_view;
+  // The request's stream and its neighbour, with the lowest stream bit left out, pick their
+  // registered state, and only their two views and that of the pending open see the late request
+  // frame. The lowest bit then picks one view. The parts of the state that do not depend on the
+  // request are formed per stream ahead of the pick, and kept, because synthesis otherwise moves
+  // their adds behind it. Equality compares stand in for a subtract of the request frame, which
+  // was too slow in front of the opens.
+  typedef struct packed {
+    frame_t next;
+    frame_highs_t next_high;
+    logic holding;
+    logic [SLOT_W-1:0] held;
+    logic started;
+  } stream_state_t;
+
+  (* keep *) stream_state_t [NUM_STREAMS-1:0] stream_state;
+  stream_state_t [1:0] pair_state;  // the request's stream and its neighbour, by the lowest bit
+  logic [SLOT_W-1:0] w_next_low;
+  window_view_t [1:0] pair_view;
+  window_view_t picked_view;
   window_view_t opening_view;
   logic [SLOT_W-1:0] opening_start_seen;
   window_view_t w_view;
   logic [NUM_STREAMS-1:0] stream_open;
   logic w_pending;  // the request's stream has an open pending
 
-  for (genvar s = 0; s < NUM_STREAMS; s++) begin : g_stream_view
-    assign stream_view[s] = window_view(
-        w_frame,
-        next_frame[s],
-        {
-          next_frame[s][FRAME_W-1:SLOT_W] - 1'b1,
-          next_frame[s][FRAME_W-1:SLOT_W] + 1'b1,
-          next_frame[s][FRAME_W-1:SLOT_W]
-        },
-        window_start[s] != next_frame[s],
-        next_frame[s][SLOT_W-1:0] - window_start[s][SLOT_W-1:0],
-        started[s]
-    );
+  for (genvar s = 0; s < NUM_STREAMS; s++) begin : g_stream_state
+    assign stream_state[s] = '{
+            next: next_frame[s],
+            next_high: {
+              next_frame[s][FRAME_W-1:SLOT_W] - 1'b1,
+              next_frame[s][FRAME_W-1:SLOT_W] + 1'b1,
+              next_frame[s][FRAME_W-1:SLOT_W]
+            },
+            holding: window_start[s] != next_frame[s],
+            held: next_frame[s][SLOT_W-1:0] - window_start[s][SLOT_W-1:0],
+            started: started[s]
+        };
     assign stream_open[s] = req_valid && (w_stream == stream_t'(s));
   end
+
+  for (genvar half = 0; half < 2; half++) begin : g_pair
+    assign pair_state[half] = stream_state[{w_stream[STREAM_W-1:1], 1'(half)}];
+    assign pair_view[half] = window_view(
+        w_frame,
+        pair_state[half].next,
+        pair_state[half].next_high,
+        pair_state[half].holding,
+        pair_state[half].held,
+        pair_state[half].started
+    );
+  end
+
+  assign w_next_low = pair_state[w_stream[0]].next[SLOT_W-1:0];
+  assign picked_view = pair_view[w_stream[0]];
 
   // A pending open leaves its stream holding at least the frame that it opens. A stream that held
   // frames keeps its window start, which a release may move in the meantime.
@@ -264,7 +292,7 @@ module ytd_frame_sequencer_window
       1'b1
   );
   assign w_pending = opening && (opening_stream == w_stream);
-  assign w_view = w_pending ? opening_view : stream_view[w_stream];
+  assign w_view = w_pending ? opening_view : picked_view;
 
   assign w_open_mask = w_view.open_mask;
   assign w_skipped = w_view.skip;
@@ -338,7 +366,7 @@ module ytd_frame_sequencer_window
       opening_mask <= req_valid ? w_open_mask : '0;
       opening_holding <= w_view.holding;
       opening_restart <= w_view.restart;
-      opening_next_low <= next_frame[w_stream][SLOT_W-1:0];
+      opening_next_low <= w_next_low;
       opening_part <= w_deadline_part;
       opening_part_carry <= w_deadline_part_carry;
     end
