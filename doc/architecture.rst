@@ -647,9 +647,13 @@ The credit counters for jobs and cells are decremented at commit and
 incremented by the credit-return port. A return that would take a counter
 above the advertised value is clamped and counted. During a flush the
 counters read zero, returns are ignored and the limits follow ``ACC_JOBS``
-and ``ACC_CELLS``. The counters load the limits in the cycle after the flush
-ends, and the job clamp, the cell room and the limits keep those values until
-the next flush, so a write while the accelerator runs moves no bound.
+and ``ACC_CELLS``. A return is registered before it is added, so one taken in
+the notice cycle (``flush_next``) would land in the first cycle of the flush,
+when the counters clear. It is therefore taken as falling at the flush start,
+ignored and counted in ``FLUSH_CREDIT``. The counters load the limits in the
+cycle after the flush ends, and the job clamp, the cell room and the limits
+keep those values until the next flush, so a write while the accelerator runs
+moves no bound.
 
 The commit bus arrives late in the cycle, so its cells never enter an adder
 directly. They are decoded by accelerator into a take register, and the cell

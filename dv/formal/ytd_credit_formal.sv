@@ -77,6 +77,23 @@ module ytd_credit_formal
   assign acc_status.flushing = flushing;
   assign acc_status.flush_next = flush_next;
 
+  // As in the tracker, a flush starts only in the cycle after its notice, and no notice is given
+  // during a flush.
+  logic [NUM_ACCS-1:0] flushing_before;
+  logic [NUM_ACCS-1:0] notice_before;
+
+  always_ff @(posedge clk) begin
+    flushing_before <= flushing;
+    notice_before   <= flush_next;
+  end
+
+  always_comb begin
+    if (rst_n && !after_reset) begin
+      assume ((flushing & ~flushing_before & ~notice_before) == '0);
+      assume ((flush_next & flushing) == '0);
+    end
+  end
+
   // COMMITS
   // As in the scheduler, a commit is checked against the counters it reads, and an accelerator has
   // at most one decision in flight, so it never gets commits in two cycles in a row.
@@ -124,6 +141,16 @@ module ytd_credit_formal
         && u_dispatcher.cell_taken[acc] <= u_dispatcher.cell_credits[acc]
         && u_dispatcher.cell_room[acc] + added
         == u_dispatcher.cell_limit[acc] - u_dispatcher.cell_credits[acc]));
+
+    // The checker's copy of the returns in flight and of their clamps
+    p_return_copy :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        u_dispatcher.u_credit_proof_checker.effect_valid[acc] == u_dispatcher.return_valid[acc]
+        && u_dispatcher.u_credit_proof_checker.clamp_due[acc] == u_dispatcher.credit_clamp[acc]
+        && (!u_dispatcher.return_valid[acc]
+        || (u_dispatcher.u_credit_proof_checker.effect_jobs[acc] == u_dispatcher.return_jobs[acc]
+        && u_dispatcher.u_credit_proof_checker.effect_cells[acc]
+        == u_dispatcher.return_cells[acc])));
 
     p_zero_in_flush :
     assert property (@(posedge clk) disable iff (!rst_n)

@@ -9,6 +9,7 @@ bind ytd_dispatcher ytd_dispatcher_checker u_checker (
     .push_pending (push_pending),
     .read_tag     (read_header.tag_id.tag),
     .flushing     (flushing),
+    .flush_next   (acc_status.flush_next),
     .flushing_last(flushing_last),
     .return_valid (return_valid),
     .cell_added   (cell_added),

@@ -13,6 +13,7 @@ module ytd_dispatcher_checker
     input tag_t        read_tag,
 
     input logic [NUM_ACCS-1:0]                   flushing,
+    input logic [NUM_ACCS-1:0]                   flush_next,
     input logic [NUM_ACCS-1:0]                   flushing_last,
     input logic [NUM_ACCS-1:0]                   return_valid,
     input logic [NUM_ACCS-1:0][CELL_COUNT_W-1:0] cell_added,
@@ -59,6 +60,17 @@ module ytd_dispatcher_checker
   // CREDIT BOUNDS
   // The limits are the advertised values loaded at the end of the last flush.
   for (genvar acc = 0; acc < NUM_ACCS; acc++) begin : g_acc
+    // A return registered outside a flush and its notice is added in the next cycle, so the
+    // tracker must start every flush from a notice.
+    a_flush_after_notice :
+    assert property (@(posedge clk) disable iff (!rst_n) $rose(flushing[acc]) |-> $past(
+        flush_next[acc]
+    ));
+
+    a_return_outside_flush :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        return_valid[acc] |-> !flushing[acc] && !flushing_last[acc]);
+
     a_limits_held :
     assert property (@(posedge clk) disable iff (!rst_n)
         !flushing[acc] |=> $stable(job_limit[acc]) && $stable(cell_limit[acc]));

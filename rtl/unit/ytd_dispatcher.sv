@@ -48,6 +48,7 @@ module ytd_dispatcher
   // CREDITS
   logic [NUM_ACCS-1:0] flushing;
   logic [NUM_ACCS-1:0] flushing_last;
+  logic [NUM_ACCS-1:0] flush_view;  // in a flush or in its notice cycle
   logic [NUM_ACCS-1:0] return_valid;
   logic [NUM_ACCS-1:0][JOB_COUNT_W-1:0] return_jobs;
   logic [NUM_ACCS-1:0][CELL_COUNT_W-1:0] return_cells;
@@ -167,13 +168,16 @@ module ytd_dispatcher
   end
 
   // CREDIT RETURNS
-  // Returns are registered first, and one seen during a flush is dropped there.
-  assign flushing = acc_status.flushing;
+  // Returns are registered first. A return in the notice cycle would be added in the first cycle of
+  // the flush, when the counters clear, so it is taken as falling at the start and is dropped and
+  // counted with the returns seen during the flush.
+  assign flushing   = acc_status.flushing;
+  assign flush_view = acc_status.flushing | acc_status.flush_next;
 
   always_comb begin
     for (int acc = 0; acc < NUM_ACCS; acc++) begin
       take_credit[acc]  = commit_take && commit.acc == acc_t'(acc);
-      flush_return[acc] = credit_valid[acc] && flushing[acc];
+      flush_return[acc] = credit_valid[acc] && flush_view[acc];
     end
   end
 
@@ -182,7 +186,7 @@ module ytd_dispatcher
       return_valid  <= '0;
       flushing_last <= '1;
     end else begin
-      return_valid  <= credit_valid & ~flushing;
+      return_valid  <= credit_valid & ~flush_view;
       flushing_last <= flushing;
     end
   end
