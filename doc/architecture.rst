@@ -619,14 +619,31 @@ specification, section Scheduling.
 Dispatcher
 ----------
 
-Each of the eight egress engines has a two-entry job queue, so the next tile
-is decided while the current one is sent. An engine sends the header beat
-(the ingress header fields, tag and generation, clipped core size) and then
-the payload in 128-bit beats with ``tkeep`` on the last one. It reads cells
-through its slot into an egress FIFO, and starts a cell only when the FIFO
-has room for all four words. Once ``acc_tvalid`` is raised it stays raised
-until the handshake, except while that accelerator's ``acc_reset`` is high,
-when the rest of the tile is discarded.
+Each of the eight egress engines has a three-entry job queue. It holds the
+tile being sent and the two decided tiles whose header beat has not been
+presented, which is as many as the scheduler may decide. An engine sends the
+header beat (the ingress header fields, tag and generation, clipped core
+size) and then the payload in 128-bit beats with ``tkeep`` on the last one.
+It reads cells through its slot into an egress FIFO, and starts a cell only
+when the FIFO has room for all four words. Once ``acc_tvalid`` is raised it
+stays raised until the handshake, except while that accelerator's
+``acc_reset`` is high, when the rest of the tile is discarded.
+
+The jobs take the entries in turn, and cell read starts and word arrivals
+follow that order through two pointers. Beats are loaded from the oldest job,
+and from the next one once the oldest has its last beat loaded and the last
+word of its last cell read. The oldest job then leaves its entry in the cycle
+after its last handshake, so at most one entry holds a job whose header beat
+was presented and the two others hold decided jobs. The state of the oldest
+job is registered before it selects the loader's entry, to keep it off the
+load path, so a header beat can follow the last beat of the previous tile one
+cycle late. A discarded oldest job stops the loader until it leaves its entry,
+when its discard is reported and its words have arrived.
+
+The dispatch queue room that the scheduler reads (``queue_room``) is set while
+fewer than two jobs, counting the one being pushed, have no header beat
+loaded. A discarded job is counted until it leaves its entry, so after a flush
+the queue can stay full until the cell reads of its discarded jobs are done.
 
 A header beat is loaded into the output register one cycle before it is
 presented, so each engine takes the tracker's flush notice (``flush_next``)
@@ -670,12 +687,15 @@ counter still takes its credit in the commit cycle.
   the previous commit of that accelerator is at least eight cycles old, so
   the take has landed.
 
-With this structure ``make pnr-synth-dispatcher`` gives +43.7 ps and
-``make pnr-synth-egress`` +144.5 ps on the RTL of this release, short of the
-aim of 167 ps. The worst
-paths of both are the egress FIFO write enables, from the engine's queue
-order register through the sink slot pick to a 128-bit row enable. A flag
-beside the sink length takes the length compare off that path.
+With this structure ``make pnr-synth-dispatcher`` gives +132.8 ps, short of
+the aim of 167 ps, and ``make pnr-synth-egress`` +350.7 ps. The worst path of
+the dispatcher runs from an engine's payload length register through the
+last-beat decision and the FIFO pop into the FIFO count. That of the engine
+alone runs from the oldest pointer through the load decision into the
+payload length register. The sink pointer and a flag beside the sink length
+keep the egress FIFO write enables off the queue order. The push entry is
+kept one-hot, because each entry enable fans out to a whole job, and every
+entry is read through a one-hot select of its pointer.
 
 Tile tracker
 ------------

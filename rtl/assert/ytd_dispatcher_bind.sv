@@ -19,5 +19,7 @@ bind ytd_dispatcher ytd_dispatcher_checker u_checker (
     .cell_credits (cell_credits),
     .job_limit    (job_limit),
     .cell_limit   (cell_limit),
-    .queue_room   (queue_room)
+    .queue_room   (queue_room),
+    .push_valid   (push_valid),
+    .jobs_waiting (jobs_waiting)
 );

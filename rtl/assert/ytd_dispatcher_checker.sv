@@ -23,7 +23,9 @@ module ytd_dispatcher_checker
     input logic [NUM_ACCS-1:0][CELL_COUNT_W-1:0] cell_credits,
     input logic [NUM_ACCS-1:0][ JOB_COUNT_W-1:0] job_limit,
     input logic [NUM_ACCS-1:0][CELL_COUNT_W-1:0] cell_limit,
-    input logic [NUM_ACCS-1:0]                   queue_room
+    input logic [NUM_ACCS-1:0]                   queue_room,
+    input logic [NUM_ACCS-1:0]                   push_valid,
+    input logic [NUM_ACCS-1:0][1:0]              jobs_waiting
 );
 
   // The cell counter lags the take by one cycle. The count that the specification states is the
@@ -70,6 +72,16 @@ module ytd_dispatcher_checker
     a_return_outside_flush :
     assert property (@(posedge clk) disable iff (!rst_n)
         return_valid[acc] |-> !flushing[acc] && !flushing_last[acc]);
+
+    // DISPATCH QUEUE
+    // The job being pushed is counted with the engine's jobs whose header beat is not presented.
+    a_decided_bound :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        32'(jobs_waiting[acc]) + 32'(push_valid[acc]) <= 2);
+
+    a_queue_room :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        queue_room[acc] == (32'(jobs_waiting[acc]) + 32'(push_valid[acc]) < 2));
 
     a_limits_held :
     assert property (@(posedge clk) disable iff (!rst_n)

@@ -1,12 +1,26 @@
 // Checker of every egress engine.
 bind ytd_egress_engine ytd_egress_engine_checker #(
-    .FIFO_DEPTH(FIFO_DEPTH)
+    .FIFO_DEPTH(FIFO_DEPTH),
+    .JOBS      (JOBS),
+    .SLOT_W    (SLOT_W)
 ) u_checker (
     .clk            (clk),
     .rst_n          (rst_n),
     .push_valid     (push_valid),
     .jobs_held      (jobs_held),
+    .jobs_waiting   (jobs_waiting),
     .job_free       (job_free),
+    .job_valid      (job_valid),
+    .job_opened     (job_opened),
+    .job_started    (job_started),
+    .job_read       (job_read),
+    .job_finished   (job_finished),
+    .oldest         (oldest),
+    .push_select    (push_select),
+    .start_slot     (start_slot),
+    .sink_slot      (sink_slot),
+    .load_beat      (load_beat),
+    .load_header    (load_header),
     .start_valid    (start_valid),
     .start_ready    (start_ready),
     .start_head_cell(start_head_cell),

@@ -3,14 +3,28 @@ module ytd_egress_engine_checker
   import ytd_pkg::*;
 #(
     parameter  int unsigned FIFO_DEPTH   = 16,
+    parameter  int unsigned JOBS         = 3,
+    parameter  int unsigned SLOT_W       = 2,
     localparam int unsigned FIFO_COUNT_W = $clog2(FIFO_DEPTH) + 1
 ) (
     input logic clk,
     input logic rst_n,
 
-    input logic       push_valid,
-    input logic [1:0] jobs_held,
-    input logic       job_free,
+    input logic              push_valid,
+    input logic [       1:0] jobs_held,
+    input logic [       1:0] jobs_waiting,
+    input logic              job_free,
+    input logic [  JOBS-1:0] job_valid,
+    input logic [  JOBS-1:0] job_opened,
+    input logic [  JOBS-1:0] job_started,
+    input logic [  JOBS-1:0] job_read,
+    input logic [  JOBS-1:0] job_finished,
+    input logic [SLOT_W-1:0] oldest,
+    input logic [  JOBS-1:0] push_select,
+    input logic [SLOT_W-1:0] start_slot,
+    input logic [SLOT_W-1:0] sink_slot,
+    input logic              load_beat,
+    input logic              load_header,
 
     input logic        start_valid,
     input logic        start_ready,
@@ -89,11 +103,91 @@ module ytd_egress_engine_checker
   assert property (@(posedge clk) disable iff (!rst_n) tvalid && !tlast |-> tkeep == '1);
 
   // JOB QUEUE
-  a_queue_overflow :
-  assert property (@(posedge clk) disable iff (!rst_n) push_valid |-> jobs_held < 2'd2 || job_free);
+  // Slot order from the oldest job, and the first job that still needs a cell read start or words,
+  // found by search
+  logic [JOBS-1:0][SLOT_W-1:0] order;
+  logic [JOBS-1:0] ring_valid;
+  logic [JOBS-1:0] others_opened;
+  logic start_any;
+  logic [SLOT_W-1:0] start_first;
+  logic sink_any;
+  logic [SLOT_W-1:0] sink_first;
 
-  a_queue_bound :
-  assert property (@(posedge clk) disable iff (!rst_n) jobs_held <= 2'd2);
+  always_comb begin
+    logic [SLOT_W-1:0] slot;
+    slot = oldest;
+    for (int step = 0; step < JOBS; step++) begin
+      order[step] = slot;
+      slot = (slot == SLOT_W'(JOBS - 1)) ? '0 : slot + SLOT_W'(1);
+    end
+    start_any = 1'b0;
+    start_first = '0;
+    sink_any = 1'b0;
+    sink_first = '0;
+    for (int step = JOBS - 1; step >= 0; step--) begin
+      ring_valid[step] = 32'(step) < 32'(jobs_held);
+      if (job_valid[order[step]] && !job_started[order[step]]) begin
+        start_any   = 1'b1;
+        start_first = order[step];
+      end
+      if (job_valid[order[step]] && job_started[order[step]] && !job_read[order[step]]) begin
+        sink_any   = 1'b1;
+        sink_first = order[step];
+      end
+    end
+    others_opened = job_valid & job_opened;
+    others_opened[oldest] = 1'b0;
+  end
+
+  a_slot_range :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      32'(oldest) < JOBS && 32'(start_slot) < JOBS
+      && 32'(sink_slot) < JOBS);
+
+  for (genvar step = 0; step < JOBS; step++) begin : g_ring
+    a_ring :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        job_valid[order[step]] == ring_valid[step]);
+  end
+
+  a_push_at_end :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      push_select == JOBS'(1) << (jobs_held == 2'(JOBS) ? oldest : order[jobs_held]));
+
+  a_start_pointer :
+  assert property (@(posedge clk) disable iff (!rst_n) start_any |-> start_slot == start_first);
+
+  a_sink_pointer :
+  assert property (@(posedge clk) disable iff (!rst_n) sink_any |-> sink_slot == sink_first);
+
+  a_queue_overflow :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      push_valid |-> 32'(jobs_held) < JOBS || job_free);
+
+  // Besides the oldest job only the next one can have its header beat presented, and only once the
+  // oldest is finished and read, so that it leaves its slot in this cycle.
+  a_presented_oldest :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      others_opened == '0 || (others_opened == JOBS'(1) << order[1] && job_finished[oldest]
+      && job_read[oldest]));
+
+  // Jobs pushed, less header beats loaded and unpresented jobs that left, counted apart
+  logic [2:0] waiting_count;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      waiting_count <= '0;
+    end else begin
+      waiting_count <= waiting_count + 3'(push_valid) - 3'(load_beat && load_header)
+          - 3'(job_free && !job_opened[oldest]);
+    end
+  end
+
+  a_waiting_count :
+  assert property (@(posedge clk) disable iff (!rst_n) 3'(jobs_waiting) == waiting_count);
+
+  a_waiting_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) waiting_count <= 3'd2);
 
   // CELL READS
   a_start_held :

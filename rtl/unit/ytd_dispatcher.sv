@@ -42,7 +42,7 @@ module ytd_dispatcher
 
   // ENGINES
   logic [NUM_ACCS-1:0] push_valid;
-  logic [NUM_ACCS-1:0][1:0] jobs_held;
+  logic [NUM_ACCS-1:0][1:0] jobs_waiting;  // decided, header beat not presented
   logic [NUM_ACCS-1:0] queue_room;
 
   // CREDITS
@@ -121,7 +121,7 @@ module ytd_dispatcher
   always_comb begin
     for (int acc = 0; acc < NUM_ACCS; acc++) begin
       push_valid[acc] = push_pending && push_acc == acc_t'(acc);
-      queue_room[acc] = (jobs_held[acc] + 2'(push_valid[acc])) < 2'd2;
+      queue_room[acc] = (jobs_waiting[acc] + 2'(push_valid[acc])) < 2'd2;
     end
   end
 
@@ -137,7 +137,7 @@ module ytd_dispatcher
         .push_head_cell (push_head_cell),
         .push_cells     (push_cells),
         .push_class     (push_class),
-        .jobs_held      (jobs_held[acc]),
+        .jobs_waiting   (jobs_waiting[acc]),
         .start_valid    (cell_rd[acc].start_valid),
         .start_ready    (cell_rd[acc].start_ready),
         .start_head_cell(cell_rd[acc].start_head_cell),

@@ -15,7 +15,7 @@ module ytd_egress_engine
     input  cell_t             push_head_cell,
     input  tile_cells_t       push_cells,
     input  class_t            push_class,
-    output logic        [1:0] jobs_held,
+    output logic        [1:0] jobs_waiting,
 
     // CELL READS
     output logic                            start_valid,
@@ -50,8 +50,25 @@ module ytd_egress_engine
     output gen_t discard_gen
 );
 
-  localparam int unsigned JOBS = 2;
+  localparam int unsigned JOBS = 3;
+  localparam int unsigned SLOT_W = 2;
   localparam int unsigned BEAT_BYTES = STREAM_DATA_W / 8;
+
+  typedef logic [SLOT_W-1:0] slot_t;
+
+  function automatic slot_t next_slot(slot_t slot);
+    return (slot == slot_t'(JOBS - 1)) ? '0 : slot + slot_t'(1);
+  endfunction
+
+  // Slots are read through one-hot selects, so the unused pointer code reads zero and not an
+  // undefined entry.
+  function automatic logic [JOBS-1:0] one_hot(slot_t slot);
+    logic [JOBS-1:0] select;
+    for (int index = 0; index < JOBS; index++) begin
+      select[index] = slot == slot_t'(index);
+    end
+    return select;
+  endfunction
 
   // JOB QUEUE
   logic [JOBS-1:0] job_valid;
@@ -65,24 +82,34 @@ module ytd_egress_engine
   logic [JOBS-1:0] job_loaded;  // last beat in the output register
   logic [JOBS-1:0] job_finished;  // last beat accepted, or discard reported
   logic [JOBS-1:0] job_discard;
-  logic oldest;
-  logic push_slot;
+  slot_t oldest;
+  logic [JOBS-1:0] push_select;  // one-hot slot of the next push
+  logic [1:0] jobs_held;
   logic job_free;
+  logic oldest_done;  // last beat loaded and every word read
   logic reset_last;
   logic flush_view;
   logic [JOBS-1:0] discard_now;
+  logic [JOBS-1:0] at_oldest;
+  logic [JOBS-1:0] at_start;
+  logic [JOBS-1:0] at_sink;
+  logic [JOBS-1:0] at_load;
+  logic [JOBS-1:0] at_out;
+  logic [JOBS-1:0] at_discard;
+
 
   // ROLE SELECTS
   logic start_found;
-  logic start_slot;
+  slot_t start_slot;
   logic sink_found;
-  logic sink_slot;
+  slot_t sink_slot;
   logic load_found;
-  logic load_slot;
+  slot_t load_slot;
   logic discard_found;
-  logic discard_slot;
+  slot_t discard_slot;
 
   // WORD SINK
+  logic [LEN_W-1:0] sink_length;  // payload length of the sink's job
   logic sink_first;
   logic [LEN_W-1:0] sink_left;
   logic [LEN_W-1:0] sink_bytes;
@@ -100,6 +127,7 @@ module ytd_egress_engine
 
   // BEAT LOADER AND OUTPUT REGISTER
   logic load_header;
+  acc_header_t load_header_word;
   logic [LEN_W-1:0] load_left;
   logic load_last;
   logic load_open;
@@ -108,54 +136,70 @@ module ytd_egress_engine
   logic [STREAM_DATA_W-1:0] out_data;
   logic [STREAM_KEEP_W-1:0] out_keep;
   logic out_last;
-  logic out_slot;
+  tag_id_t out_tag_id;
+  tag_id_t discard_tag_id;
+  slot_t out_slot;
   logic handshake;
   logic [STREAM_KEEP_W-1:0] last_keep;
 
   // QUEUE ORDER
-  // Entry oldest is ahead of entry !oldest in every role, so each role takes
-  // the first entry that still needs it.
+  // Jobs take the slots in turn, from oldest up to push_select. Cell reads start and end in that
+  // order, so start_slot and sink_slot are pointers that step on. Beats are loaded from the oldest
+  // job, and from the next one once the oldest has its last beat loaded and every word read. The
+  // oldest then leaves its slot in the cycle after its last handshake, and the other two slots
+  // hold the decided jobs whose header beat was not presented, which is as many as the scheduler
+  // may decide. That state of the oldest is registered to keep it off the load path, so the next
+  // header beat can come one cycle late.
+  assign at_oldest = one_hot(oldest);
+  assign at_start = one_hot(start_slot);
+  assign at_sink = one_hot(sink_slot);
+  assign at_load = one_hot(load_slot);
+  assign at_out = one_hot(out_slot);
+  assign at_discard = one_hot(discard_slot);
+
+  assign start_found = |(job_valid & ~job_started & at_start);
+  assign sink_found = |(job_valid & job_started & ~job_read & at_sink);
+  assign load_slot = oldest_done ? next_slot(oldest) : oldest;
+  assign load_found = |(job_valid & ~job_loaded & ~job_discard & ~job_finished & at_load);
+
+  // A flush or a reset can mark any held job as discarded, so the reports take the first from the
+  // oldest.
   always_comb begin
-    start_found = 1'b0;
-    start_slot = oldest;
-    sink_found = 1'b0;
-    sink_slot = oldest;
-    load_found = 1'b0;
-    load_slot = oldest;
     discard_found = 1'b0;
-    discard_slot = oldest;
+    discard_slot  = oldest;
     for (int step = JOBS - 1; step >= 0; step--) begin
-      automatic logic slot = oldest ^ step[0];
-      if (job_valid[slot] && !job_started[slot]) begin
-        start_found = 1'b1;
-        start_slot  = slot;
+      automatic slot_t slot = oldest;
+      for (int turn = 0; turn < step; turn++) begin
+        slot = next_slot(slot);
       end
-      if (job_valid[slot] && job_started[slot] && !job_read[slot]) begin
-        sink_found = 1'b1;
-        sink_slot  = slot;
-      end
-      if (job_valid[slot] && !job_loaded[slot] && !job_discard[slot] && !job_finished[slot]) begin
-        load_found = 1'b1;
-        load_slot  = slot;
-      end
-      if (job_valid[slot] && job_discard[slot] && !job_finished[slot]) begin
+      if (|(job_valid & job_discard & ~job_finished & one_hot(slot))) begin
         discard_found = 1'b1;
         discard_slot  = slot;
       end
     end
   end
 
-  assign push_slot = (job_valid[oldest] && !job_valid[!oldest]) ? !oldest : oldest;
-  assign job_free  = job_valid[oldest] && job_finished[oldest] && job_read[oldest];
-  assign jobs_held = {1'b0, job_valid[0]} + {1'b0, job_valid[1]};
+  assign job_free = |(job_valid & job_finished & job_read & at_oldest);
+
+  always_comb begin
+    jobs_held = '0;
+    jobs_waiting = '0;
+    for (int slot = 0; slot < JOBS; slot++) begin
+      jobs_held = jobs_held + 2'(job_valid[slot]);
+      jobs_waiting = jobs_waiting + 2'(job_valid[slot] && !job_opened[slot]);
+    end
+  end
 
   // JOB STORAGE
+  // The push slot is kept one-hot because each slot enable fans out to the whole job.
   always_ff @(posedge clk) begin
-    if (push_valid) begin
-      job_header[push_slot] <= push_header;
-      job_head_cell[push_slot] <= push_head_cell;
-      job_cells[push_slot] <= push_cells;
-      job_class[push_slot] <= push_class;
+    for (int slot = 0; slot < JOBS; slot++) begin
+      if (push_valid && push_select[slot]) begin
+        job_header[slot] <= push_header;
+        job_head_cell[slot] <= push_head_cell;
+        job_cells[slot] <= push_cells;
+        job_class[slot] <= push_class;
+      end
     end
   end
 
@@ -178,14 +222,20 @@ module ytd_egress_engine
       job_loaded <= '0;
       job_finished <= '0;
       job_discard <= '0;
-      oldest <= 1'b0;
+      oldest <= '0;
+      push_select <= JOBS'(1);
+      start_slot <= '0;
+      sink_slot <= '0;
       reset_last <= 1'b0;
+      oldest_done <= 1'b0;
     end else begin
       reset_last <= acc_reset;
+      oldest_done <= |(job_valid & job_loaded & job_read & ~job_discard & at_oldest) && !job_free
+          && !acc_reset;
 
       if (job_free) begin
         job_valid[oldest] <= 1'b0;
-        oldest <= !oldest;
+        oldest <= next_slot(oldest);
       end
 
       if (load_beat && load_header) begin
@@ -193,9 +243,11 @@ module ytd_egress_engine
       end
       if (start_valid && start_ready) begin
         job_started[start_slot] <= 1'b1;
+        start_slot <= next_slot(start_slot);
       end
       if (word_valid && sink_found && word_last) begin
         job_read[sink_slot] <= 1'b1;
+        sink_slot <= next_slot(sink_slot);
       end
       if (load_beat && load_last) begin
         job_loaded[load_slot] <= 1'b1;
@@ -210,32 +262,64 @@ module ytd_egress_engine
       job_discard <= job_discard | discard_now;
 
       if (push_valid) begin
-        job_valid[push_slot] <= 1'b1;
-        job_opened[push_slot] <= 1'b0;
-        job_started[push_slot] <= 1'b0;
-        job_read[push_slot] <= 1'b0;
-        job_loaded[push_slot] <= 1'b0;
-        job_finished[push_slot] <= 1'b0;
-        // A push lands one cycle after its commit, so a reset in the commit
-        // cycle also discards it.
-        job_discard[push_slot] <= acc_reset || reset_last || flush_view;
+        push_select <= {push_select[JOBS-2:0], push_select[JOBS-1]};
+      end
+      for (int slot = 0; slot < JOBS; slot++) begin
+        if (push_valid && push_select[slot]) begin
+          job_valid[slot] <= 1'b1;
+          job_opened[slot] <= 1'b0;
+          job_started[slot] <= 1'b0;
+          job_read[slot] <= 1'b0;
+          job_loaded[slot] <= 1'b0;
+          job_finished[slot] <= 1'b0;
+          // A push lands one cycle after its commit, so a reset in the commit
+          // cycle also discards it.
+          job_discard[slot] <= acc_reset || reset_last || flush_view;
+        end
       end
     end
   end
 
   // CELL READ START
   assign start_valid = start_found;
-  assign start_head_cell = job_head_cell[start_slot];
-  assign start_cells = job_cells[start_slot];
-  assign start_class = job_class[start_slot];
+  // SLOT READS
+  always_comb begin
+    start_head_cell = '0;
+    start_cells = '0;
+    start_class = '0;
+    sink_length = '0;
+    load_header_word = '0;
+    out_tag_id = '0;
+    discard_tag_id = '0;
+    for (int slot = 0; slot < JOBS; slot++) begin
+      if (at_start[slot]) begin
+        start_head_cell = job_head_cell[slot];
+        start_cells = job_cells[slot];
+        start_class = job_class[slot];
+      end
+      if (at_sink[slot]) begin
+        sink_length = job_header[slot].payload_len;
+      end
+      if (at_load[slot]) begin
+        load_header_word = job_header[slot];
+      end
+      if (at_out[slot]) begin
+        out_tag_id = job_header[slot].tag_id;
+      end
+      if (at_discard[slot]) begin
+        discard_tag_id = job_header[slot].tag_id;
+      end
+    end
+  end
 
   // WORD SINK
   // Words past the payload and words of a discarded tile are dropped. Past the first word the keep
   // decision reads a flag kept beside the length, because the write enable fans out to every FIFO
   // word.
-  assign sink_bytes = sink_first ? job_header[sink_slot].payload_len : sink_left;
-  assign sink_keep = sink_first ? job_header[sink_slot].payload_len != '0 : sink_more;
-  assign fifo_push = word_valid && sink_found && sink_keep && !job_discard[sink_slot] && !acc_reset;
+  assign sink_bytes = sink_first ? sink_length : sink_left;
+  assign sink_keep = sink_first ? sink_length != '0 : sink_more;
+  assign fifo_push = word_valid && sink_found && sink_keep && !(|(job_discard & at_sink))
+      && !acc_reset;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -310,7 +394,7 @@ module ytd_egress_engine
     end else if (load_beat) begin
       if (load_header) begin
         load_header <= 1'b0;
-        load_left   <= job_header[load_slot].payload_len;
+        load_left   <= load_header_word.payload_len;
       end else if (load_last) begin
         load_header <= 1'b1;
       end else begin
@@ -336,7 +420,7 @@ module ytd_egress_engine
     if (load_beat) begin
       out_slot <= load_slot;
       if (load_header) begin
-        out_data <= STREAM_DATA_W'(job_header[load_slot]);
+        out_data <= STREAM_DATA_W'(load_header_word);
         out_keep <= '1;
         out_last <= 1'b0;
       end else begin
@@ -375,12 +459,12 @@ module ytd_egress_engine
 
   always_ff @(posedge clk) begin
     if (handshake && out_last) begin
-      sent_tag <= job_header[out_slot].tag_id.tag;
-      sent_gen <= job_header[out_slot].tag_id.gen;
+      sent_tag <= out_tag_id.tag;
+      sent_gen <= out_tag_id.gen;
     end
     if (discard_found && !discard_valid) begin
-      discard_tag <= job_header[discard_slot].tag_id.tag;
-      discard_gen <= job_header[discard_slot].tag_id.gen;
+      discard_tag <= discard_tag_id.tag;
+      discard_gen <= discard_tag_id.gen;
     end
   end
 
