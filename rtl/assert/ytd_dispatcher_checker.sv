@@ -63,11 +63,10 @@ module ytd_dispatcher_checker
   // The limits are the advertised values loaded at the end of the last flush.
   for (genvar acc = 0; acc < NUM_ACCS; acc++) begin : g_acc
     // A return registered outside a flush and its notice is added in the next cycle, so the
-    // tracker must start every flush from a notice.
+    // tracker must start every flush from a notice, other than the one of the fabric's reset.
     a_flush_after_notice :
-    assert property (@(posedge clk) disable iff (!rst_n) $rose(flushing[acc]) |-> $past(
-        flush_next[acc]
-    ));
+    assert property (@(posedge clk) disable iff (!rst_n)
+        $rose(flushing[acc]) && $past(rst_n) |-> $past(flush_next[acc]));
 
     a_return_outside_flush :
     assert property (@(posedge clk) disable iff (!rst_n)
