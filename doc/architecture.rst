@@ -620,14 +620,31 @@ that bring the window back to its frame number, while it is still queued.
 Dispatcher
 ----------
 
-Each of the eight egress engines has a two-entry job queue, so the next tile
-is decided while the current one is sent. An engine sends the header beat
-(the ingress header fields, tag and generation, clipped core size) and then
-the payload in 128-bit beats with ``tkeep`` on the last one. It reads cells
-through its slot into an egress FIFO, and starts a cell only when the FIFO
-has room for all four words. Once ``acc_tvalid`` is raised it stays raised
-until the handshake, except while that accelerator's ``acc_reset`` is high,
-when the rest of the tile is discarded.
+Each of the eight egress engines has a three-entry job queue. It holds the
+tile being sent and the two decided tiles whose header beat has not been
+presented, which is as many as the scheduler may decide. An engine sends the
+header beat (the ingress header fields, tag and generation, clipped core
+size) and then the payload in 128-bit beats with ``tkeep`` on the last one.
+It reads cells through its slot into an egress FIFO, and starts a cell only
+when the FIFO has room for all four words. Once ``acc_tvalid`` is raised it
+stays raised until the handshake, except while that accelerator's
+``acc_reset`` is high, when the rest of the tile is discarded.
+
+The jobs take the entries in turn, and cell read starts and word arrivals
+follow that order through two pointers. Beats are loaded from the oldest job,
+and from the next one once the oldest has its last beat loaded and the last
+word of its last cell read. The oldest job then leaves its entry in the cycle
+after its last handshake, so at most one entry holds a job whose header beat
+was presented and the two others hold decided jobs. The state of the oldest
+job is registered before it selects the loader's entry, to keep it off the
+load path, so a header beat can follow the last beat of the previous tile one
+cycle late. A discarded oldest job stops the loader until it leaves its entry,
+when its discard is reported and its words have arrived.
+
+The dispatch queue room that the scheduler reads (``queue_room``) is set while
+fewer than two jobs, counting the one being pushed, have no header beat
+loaded. A discarded job is counted until it leaves its entry, so after a flush
+the queue can stay full until the cell reads of its discarded jobs are done.
 
 A header beat is loaded into the output register one cycle before it is
 presented, so each engine takes the tracker's flush notice (``flush_next``)
@@ -648,9 +665,13 @@ The credit counters for jobs and cells are decremented at commit and
 incremented by the credit-return port. A return that would take a counter
 above the advertised value is clamped and counted. During a flush the
 counters read zero, returns are ignored and the limits follow ``ACC_JOBS``
-and ``ACC_CELLS``. The counters load the limits in the cycle after the flush
-ends, and the job clamp, the cell room and the limits keep those values until
-the next flush, so a write while the accelerator runs moves no bound.
+and ``ACC_CELLS``. A return is registered before it is added, so one taken in
+the notice cycle (``flush_next``) would land in the first cycle of the flush,
+when the counters clear. It is therefore taken as falling at the flush start,
+ignored and counted in ``FLUSH_CREDIT``. The counters load the limits in the
+cycle after the flush ends, and the job clamp, the cell room and the limits
+keep those values until the next flush, so a write while the accelerator runs
+moves no bound.
 
 The commit bus arrives late in the cycle, so its cells never enter an adder
 directly. They are decoded by accelerator into a take register, and the cell
@@ -667,12 +688,15 @@ counter still takes its credit in the commit cycle.
   the previous commit of that accelerator is at least eight cycles old, so
   the take has landed.
 
-With this structure ``make pnr-synth-dispatcher`` gives +43.7 ps and
-``make pnr-synth-egress`` +144.5 ps on the RTL of this release, short of the
-aim of 167 ps. The worst
-paths of both are the egress FIFO write enables, from the engine's queue
-order register through the sink slot pick to a 128-bit row enable. A flag
-beside the sink length takes the length compare off that path.
+With this structure ``make pnr-synth-dispatcher`` gives +132.8 ps, short of
+the aim of 167 ps, and ``make pnr-synth-egress`` +350.7 ps. The worst path of
+the dispatcher runs from an engine's payload length register through the
+last-beat decision and the FIFO pop into the FIFO count. That of the engine
+alone runs from the oldest pointer through the load decision into the
+payload length register. The sink pointer and a flag beside the sink length
+keep the egress FIFO write enables off the queue order. The push entry is
+kept one-hot, because each entry enable fans out to a whole job, and every
+entry is read through a one-hot select of its pointer.
 
 Tile tracker
 ------------

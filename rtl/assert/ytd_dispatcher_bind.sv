@@ -9,6 +9,7 @@ bind ytd_dispatcher ytd_dispatcher_checker u_checker (
     .push_pending (push_pending),
     .read_tag     (read_header.tag_id.tag),
     .flushing     (flushing),
+    .flush_next   (acc_status.flush_next),
     .flushing_last(flushing_last),
     .return_valid (return_valid),
     .cell_added   (cell_added),
@@ -18,5 +19,7 @@ bind ytd_dispatcher ytd_dispatcher_checker u_checker (
     .cell_credits (cell_credits),
     .job_limit    (job_limit),
     .cell_limit   (cell_limit),
-    .queue_room   (queue_room)
+    .queue_room   (queue_room),
+    .push_valid   (push_valid),
+    .jobs_waiting (jobs_waiting)
 );

@@ -13,6 +13,7 @@ module ytd_dispatcher_checker
     input tag_t        read_tag,
 
     input logic [NUM_ACCS-1:0]                   flushing,
+    input logic [NUM_ACCS-1:0]                   flush_next,
     input logic [NUM_ACCS-1:0]                   flushing_last,
     input logic [NUM_ACCS-1:0]                   return_valid,
     input logic [NUM_ACCS-1:0][CELL_COUNT_W-1:0] cell_added,
@@ -22,7 +23,9 @@ module ytd_dispatcher_checker
     input logic [NUM_ACCS-1:0][CELL_COUNT_W-1:0] cell_credits,
     input logic [NUM_ACCS-1:0][ JOB_COUNT_W-1:0] job_limit,
     input logic [NUM_ACCS-1:0][CELL_COUNT_W-1:0] cell_limit,
-    input logic [NUM_ACCS-1:0]                   queue_room
+    input logic [NUM_ACCS-1:0]                   queue_room,
+    input logic [NUM_ACCS-1:0]                   push_valid,
+    input logic [NUM_ACCS-1:0][1:0]              jobs_waiting
 );
 
   // The cell counter lags the take by one cycle. The count that the specification states is the
@@ -59,6 +62,26 @@ module ytd_dispatcher_checker
   // CREDIT BOUNDS
   // The limits are the advertised values loaded at the end of the last flush.
   for (genvar acc = 0; acc < NUM_ACCS; acc++) begin : g_acc
+    // A return registered outside a flush and its notice is added in the next cycle, so the
+    // tracker must start every flush from a notice, other than the one of the fabric's reset.
+    a_flush_after_notice :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        $rose(flushing[acc]) && $past(rst_n) |-> $past(flush_next[acc]));
+
+    a_return_outside_flush :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        return_valid[acc] |-> !flushing[acc] && !flushing_last[acc]);
+
+    // DISPATCH QUEUE
+    // The job being pushed is counted with the engine's jobs whose header beat is not presented.
+    a_decided_bound :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        32'(jobs_waiting[acc]) + 32'(push_valid[acc]) <= 2);
+
+    a_queue_room :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        queue_room[acc] == (32'(jobs_waiting[acc]) + 32'(push_valid[acc]) < 2));
+
     a_limits_held :
     assert property (@(posedge clk) disable iff (!rst_n)
         !flushing[acc] |=> $stable(job_limit[acc]) && $stable(cell_limit[acc]));

@@ -42,12 +42,13 @@ module ytd_dispatcher
 
   // ENGINES
   logic [NUM_ACCS-1:0] push_valid;
-  logic [NUM_ACCS-1:0][1:0] jobs_held;
+  logic [NUM_ACCS-1:0][1:0] jobs_waiting;  // decided, header beat not presented
   logic [NUM_ACCS-1:0] queue_room;
 
   // CREDITS
   logic [NUM_ACCS-1:0] flushing;
   logic [NUM_ACCS-1:0] flushing_last;
+  logic [NUM_ACCS-1:0] flush_view;  // in a flush or in its notice cycle
   logic [NUM_ACCS-1:0] return_valid;
   logic [NUM_ACCS-1:0][JOB_COUNT_W-1:0] return_jobs;
   logic [NUM_ACCS-1:0][CELL_COUNT_W-1:0] return_cells;
@@ -120,7 +121,7 @@ module ytd_dispatcher
   always_comb begin
     for (int acc = 0; acc < NUM_ACCS; acc++) begin
       push_valid[acc] = push_pending && push_acc == acc_t'(acc);
-      queue_room[acc] = (jobs_held[acc] + 2'(push_valid[acc])) < 2'd2;
+      queue_room[acc] = (jobs_waiting[acc] + 2'(push_valid[acc])) < 2'd2;
     end
   end
 
@@ -136,7 +137,7 @@ module ytd_dispatcher
         .push_head_cell (push_head_cell),
         .push_cells     (push_cells),
         .push_class     (push_class),
-        .jobs_held      (jobs_held[acc]),
+        .jobs_waiting   (jobs_waiting[acc]),
         .start_valid    (cell_rd[acc].start_valid),
         .start_ready    (cell_rd[acc].start_ready),
         .start_head_cell(cell_rd[acc].start_head_cell),
@@ -167,13 +168,16 @@ module ytd_dispatcher
   end
 
   // CREDIT RETURNS
-  // Returns are registered first, and one seen during a flush is dropped there.
-  assign flushing = acc_status.flushing;
+  // Returns are registered first. A return in the notice cycle would be added in the first cycle of
+  // the flush, when the counters clear, so it is taken as falling at the start and is dropped and
+  // counted with the returns seen during the flush.
+  assign flushing   = acc_status.flushing;
+  assign flush_view = acc_status.flushing | acc_status.flush_next;
 
   always_comb begin
     for (int acc = 0; acc < NUM_ACCS; acc++) begin
       take_credit[acc]  = commit_take && commit.acc == acc_t'(acc);
-      flush_return[acc] = credit_valid[acc] && flushing[acc];
+      flush_return[acc] = credit_valid[acc] && flush_view[acc];
     end
   end
 
@@ -182,7 +186,7 @@ module ytd_dispatcher
       return_valid  <= '0;
       flushing_last <= '1;
     end else begin
-      return_valid  <= credit_valid & ~flushing;
+      return_valid  <= credit_valid & ~flush_view;
       flushing_last <= flushing;
     end
   end
