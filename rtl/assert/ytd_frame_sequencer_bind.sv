@@ -7,7 +7,6 @@ bind ytd_frame_sequencer ytd_frame_sequencer_checker u_checker (
     .window_req_frame   (window.req_frame),
     .window_resp_valid  (window.resp_valid),
     .window_resp_status (window.resp_status),
-    .window_resp_context(window.resp_context),
     .check_valid        (frame.check_valid),
     .check_resp_valid   (frame.check_resp_valid),
     .check_resp_ok      (frame.check_resp_ok),

@@ -13,7 +13,6 @@ module ytd_frame_sequencer_checker
     input frame_t         window_req_frame,
     input logic           window_resp_valid,
     input logic     [2:0] window_resp_status,
-    input context_t       window_resp_context,
 
     input logic     check_valid,
     input logic     check_resp_valid,
@@ -87,19 +86,13 @@ module ytd_frame_sequencer_checker
   assert property (@(posedge clk) disable iff (!rst_n)
       window_resp_valid && window_resp_status == WINDOW_OK |=>
       ctx_state[$past(
-      window_resp_context
+      {window_req_stream, window_req_frame[SLOT_W-1:0]}, 2
   )] != CTX_FREE && ctx_frame[$past(
-      window_resp_context
+      {window_req_stream, window_req_frame[SLOT_W-1:0]}, 2
   )] == $past(
       window_req_frame, 2
   ))
   else $error("window admitted a frame that its context does not hold");
-
-  assert property (@(posedge clk) disable iff (!rst_n)
-      window_resp_valid && !after_reset |-> window_resp_context == $past(
-      {window_req_stream, window_req_frame[SLOT_W-1:0]}
-  ))
-  else $error("window answered with another context");
 
   for (genvar slot = 0; slot < CONTEXTS_PER_STREAM; slot++) begin : g_open_slot
     assert property (@(posedge clk) disable iff (!rst_n)

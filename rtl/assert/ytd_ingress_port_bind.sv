@@ -6,8 +6,6 @@ bind ytd_ingress_port ytd_ingress_port_checker u_checker (
     .request_valid  (request_valid),
     .request_desc   (request_desc),
     .resp_valid     (admit.resp_valid),
-    .resp_status    (admit.resp_status),
-    .resp_tag       (admit.resp_tag_id.tag),
     .cell_valid     (cell_wr.cell_valid),
     .cell_first     (cell_wr.cell_first),
     .cell_data      (cell_wr.cell_data),
@@ -19,7 +17,6 @@ bind ytd_ingress_port ytd_ingress_port_checker u_checker (
     .abort_valid    (abort_valid),
     .abort_ready    (enq.abort_ready),
     .abort_head_cell(head_cell),
-    .abort_context  (back_context),
     .abort_written  (cells_taken),
     .abort_unwritten(cells_left),
     .end_valid      (end_valid),
@@ -28,8 +25,5 @@ bind ytd_ingress_port ytd_ingress_port_checker u_checker (
     .stage_push     (stage_push),
     .stage_pop      (stage_pop),
     .stage_count    (stage_count),
-    .context_push   (context_push),
-    .context_pop    (context_pop),
-    .context_count  (context_count),
     .events         (events)
 );

@@ -10,8 +10,6 @@ module ytd_ingress_port_checker
     input logic  request_valid,
     input desc_t request_desc,
     input logic  resp_valid,
-    input admit_status_e resp_status,
-    input tag_t resp_tag,
 
     input logic                   cell_valid,
     input logic                   cell_first,
@@ -25,7 +23,6 @@ module ytd_ingress_port_checker
     input logic        abort_valid,
     input logic        abort_ready,
     input cell_t       abort_head_cell,
-    input context_t    abort_context,
     input tile_cells_t abort_written,
     input tile_cells_t abort_unwritten,
     input logic        end_valid,
@@ -36,9 +33,6 @@ module ytd_ingress_port_checker
     input logic       stage_pop,
     input logic [1:0] stage_count,
 
-    input logic context_push,
-    input logic context_pop,
-    input logic [2:0] context_count,
 
     input count_vec_t events
 );
@@ -100,8 +94,6 @@ module ytd_ingress_port_checker
       abort_written
   ) && $stable(
       abort_unwritten
-  ) && $stable(
-      abort_context
   ));
 
   a_end_held :
@@ -115,28 +107,6 @@ module ytd_ingress_port_checker
 
   a_enq_alone :
   assert property (@(posedge clk) disable iff (!rst_n) !(enq_valid && (abort_valid || end_valid)));
-
-  // The context of an aborted tile is that of its admission, the stream and the low frame bits
-  context_t admitted_context[NUM_TAGS];
-
-  always_ff @(posedge clk) begin
-    if (resp_valid && resp_status == ADMIT_OK) begin
-      admitted_context[resp_tag] <= {
-        request_desc.stream, request_desc.frame[$clog2(CONTEXTS_PER_STREAM)-1:0]
-      };
-    end
-  end
-
-  a_abort_context :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      abort_valid |-> abort_context == admitted_context[end_tag]);
-
-  // CONTEXTS OF ADMITTED TILES
-  a_context_overflow :
-  assert property (@(posedge clk) disable iff (!rst_n) context_push |-> context_count < 3'd4);
-
-  a_context_underflow :
-  assert property (@(posedge clk) disable iff (!rst_n) context_pop |-> context_count != '0);
 
   // STAGING FIFO
   a_stage_overflow :

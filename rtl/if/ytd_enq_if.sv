@@ -12,7 +12,6 @@ interface ytd_enq_if;
   logic abort_valid;
   logic abort_ready;
   class_t abort_class;
-  context_t abort_context;
   cell_t abort_head_cell;
   tile_cells_t abort_written;
   tile_cells_t abort_unwritten;
@@ -25,7 +24,6 @@ interface ytd_enq_if;
       output abort_valid,
       input abort_ready,
       output abort_class,
-      output abort_context,
       output abort_head_cell,
       output abort_written,
       output abort_unwritten
@@ -39,7 +37,6 @@ interface ytd_enq_if;
       input abort_valid,
       output abort_ready,
       input abort_class,
-      input abort_context,
       input abort_head_cell,
       input abort_written,
       input abort_unwritten

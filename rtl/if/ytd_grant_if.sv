@@ -5,7 +5,6 @@ interface ytd_grant_if;
   logic valid;
   tag_id_t tag_id;
   desc_t desc;
-  context_t frame_context;
   time_t deadline;
   time_t late_time;
   time_t admit_time;
@@ -14,7 +13,6 @@ interface ytd_grant_if;
       output valid,
       output tag_id,
       output desc,
-      output frame_context,
       output deadline,
       output late_time,
       output admit_time
@@ -24,7 +22,6 @@ interface ytd_grant_if;
       input valid,
       input tag_id,
       input desc,
-      input frame_context,
       input deadline,
       input late_time,
       input admit_time

@@ -9,7 +9,6 @@ interface ytd_window_if;
 
   logic resp_valid;
   window_status_e resp_status;
-  context_t resp_context;
   time_t resp_deadline;
 
   modport tracker(
@@ -18,7 +17,6 @@ interface ytd_window_if;
       output req_frame,
       input resp_valid,
       input resp_status,
-      input resp_context,
       input resp_deadline
   );
 
@@ -28,7 +26,6 @@ interface ytd_window_if;
       input req_frame,
       output resp_valid,
       output resp_status,
-      output resp_context,
       output resp_deadline
   );
 endinterface

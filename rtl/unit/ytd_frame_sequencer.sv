@@ -85,7 +85,6 @@ module ytd_frame_sequencer
       .req_frame         (window.req_frame),
       .resp_valid        (window.resp_valid),
       .resp_status       (window.resp_status),
-      .resp_context      (window.resp_context),
       .resp_deadline     (window.resp_deadline),
       .started           (started),
       .next_frame        (next_frame),

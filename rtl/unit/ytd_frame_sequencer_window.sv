@@ -17,7 +17,6 @@ module ytd_frame_sequencer_window
     input  frame_t         req_frame,
     output logic           resp_valid,
     output window_status_e resp_status,
-    output context_t       resp_context,
     output time_t          resp_deadline,
 
     // STREAM AND CONTEXT STATE
@@ -312,7 +311,6 @@ module ytd_frame_sequencer_window
       resp_old <= 1'b0;
       resp_ahead <= 1'b0;
       resp_closed <= 1'b0;
-      resp_context <= '0;
       resp_fresh <= 1'b0;
       resp_held_deadline <= '0;
     end else begin
@@ -320,7 +318,6 @@ module ytd_frame_sequencer_window
       resp_old <= w_view.old;
       resp_ahead <= w_view.ahead;
       resp_closed <= w_view.held && !ctx_open[w_context] && !w_opening;
-      resp_context <= w_context;
       resp_fresh <= w_view.fresh;
       resp_held_deadline <= w_opening ? opening_deadline : ctx_deadline[w_context];
     end

@@ -33,9 +33,6 @@ module ytd_ingress_port
   localparam int unsigned WORD_W = $clog2(WORDS_PER_CELL);
   localparam int unsigned BEAT_COUNT_W = LEN_W - 4 + 1;
   localparam int unsigned ORIGIN_SPLIT = 3;
-  localparam int unsigned SLOT_W = $clog2(CONTEXTS_PER_STREAM);
-  localparam int unsigned CONTEXT_DEPTH = 4;
-  localparam int unsigned CONTEXT_PTR_W = $clog2(CONTEXT_DEPTH);
 
   typedef enum logic [2:0] {
     FRONT_HEADER,
@@ -138,7 +135,6 @@ module ytd_ingress_port
   tile_cells_t cells_left;
   tag_t back_tag;
   class_t back_class;
-  context_t back_context;
   logic enq_valid;
   logic abort_valid;
   logic end_valid;
@@ -445,48 +441,11 @@ module ytd_ingress_port
     end
   end
 
-  // CONTEXTS OF ADMITTED TILES
-  // The context of each admitted tile waits here until the back end takes the tile's last cell, so
-  // that the cells carry none. That leaves at most four tiles: two in the staging FIFO, one in the
-  // build register and one admitted behind them.
-  context_t tile_contexts[CONTEXT_DEPTH];
-  logic [CONTEXT_PTR_W-1:0] context_write;
-  logic [CONTEXT_PTR_W-1:0] context_read;
-  /* verilator lint_off UNUSEDSIGNAL */  // observed by the bound checker only
-  logic [CONTEXT_PTR_W:0] context_count;
-  /* verilator lint_on UNUSEDSIGNAL */
-  logic context_push;
-  logic context_pop;
-
-  assign context_push = front_state == FRONT_ADMIT && admit.resp_valid
-      && admit.resp_status == ADMIT_OK;
-  assign context_pop = cell_take && stage_head.finish;
-
-  always_ff @(posedge clk) begin
-    if (context_push) begin
-      tile_contexts[context_write] <= {request_desc.stream, request_desc.frame[SLOT_W-1:0]};
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      context_write <= '0;
-      context_read  <= '0;
-      context_count <= '0;
-    end else begin
-      context_write <= context_write + CONTEXT_PTR_W'(context_push);
-      context_read  <= context_read + CONTEXT_PTR_W'(context_pop);
-      context_count <= context_count + (CONTEXT_PTR_W + 1)'(context_push)
-          - (CONTEXT_PTR_W + 1)'(context_pop);
-    end
-  end
-
   // TILE BOOKKEEPING
   always_ff @(posedge clk) begin
     if (cell_take) begin
       back_tag   <= stage_head.tag;
       back_class <= stage_head.tile_class;
-      back_context <= tile_contexts[context_read];
       if (stage_head.first) begin
         head_cell   <= cell_wr.cell_id;
         cells_taken <= TILE_CELLS_W'(1);
@@ -504,7 +463,6 @@ module ytd_ingress_port
   assign enq.enq_head_cell = head_cell;
   assign enq.abort_valid = abort_valid;
   assign enq.abort_class = back_class;
-  assign enq.abort_context = back_context;
   assign enq.abort_head_cell = head_cell;
   assign enq.abort_written = cells_taken;
   assign enq.abort_unwritten = cells_left;

@@ -243,18 +243,6 @@ module ytd_queue_manager
       .used         (used)
   );
 
-  // A head takes its frame from the descriptor, so the grant's context and the context of an
-  // abort are not read here
-  /* verilator lint_off UNUSEDSIGNAL */
-  context_t grant_context;
-  context_t [NUM_PORTS-1:0] abort_context;
-  /* verilator lint_on UNUSEDSIGNAL */
-
-  assign grant_context = grant.frame_context;
-  for (genvar port = 0; port < NUM_PORTS; port++) begin : g_abort_context
-    assign abort_context[port] = enq[port].abort_context;
-  end
-
   // No counter of the package belongs to this unit
   assign events = '0;
 

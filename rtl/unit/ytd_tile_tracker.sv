@@ -105,12 +105,10 @@ module ytd_tile_tracker
       .window_req_frame    (window.req_frame),
       .window_resp_valid   (window.resp_valid),
       .window_resp_status  (window.resp_status),
-      .window_resp_context (window.resp_context),
       .window_resp_deadline(window.resp_deadline),
       .grant_valid         (grant.valid),
       .grant_tag_id        (grant.tag_id),
       .grant_desc          (grant.desc),
-      .grant_frame_context (grant.frame_context),
       .grant_deadline      (grant.deadline),
       .grant_late_time     (grant.late_time),
       .grant_admit_time    (grant.admit_time)

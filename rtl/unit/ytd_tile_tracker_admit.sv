@@ -45,14 +45,12 @@ module ytd_tile_tracker_admit
     output frame_t         window_req_frame,
     input  logic           window_resp_valid,
     input  window_status_e window_resp_status,
-    input  context_t       window_resp_context,
     input  time_t          window_resp_deadline,
 
     // GRANT
     output logic     grant_valid,
     output tag_id_t  grant_tag_id,
     output desc_t    grant_desc,
-    output context_t grant_frame_context,
     output time_t    grant_deadline,
     output time_t    grant_late_time,
     output time_t    grant_admit_time
@@ -96,7 +94,6 @@ module ytd_tile_tracker_admit
   tag_id_t o_tag;
   logic o_tag_taken;
   admit_status_e o_status;
-  context_t o_context;
   time_t o_deadline;
   logic o_late_borrow;  // from the low half of the late time
   logic [LATE_SPLIT-1:0] o_late_low;
@@ -331,7 +328,6 @@ module ytd_tile_tracker_admit
       o_tag <= h_tag;
       o_tag_taken <= h_tag_taken;
       o_status <= h_status;
-      o_context <= window_resp_context;
       o_deadline <= window_resp_deadline;
       o_late_borrow <= late_low[LATE_SPLIT];
       o_late_low <= late_low[LATE_SPLIT-1:0];
@@ -358,7 +354,6 @@ module ytd_tile_tracker_admit
   assign grant_valid = o_valid && o_ok;
   assign grant_tag_id = o_tag;
   assign grant_desc = o_desc;
-  assign grant_frame_context = o_context;
   assign grant_deadline = o_deadline;
   assign late_high = o_deadline[TIME_W-1:LATE_SPLIT] - o_estimate_high;
   assign late_high_borrow = o_deadline[TIME_W-1:LATE_SPLIT] - o_estimate_high_next;

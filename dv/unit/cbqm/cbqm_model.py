@@ -76,10 +76,6 @@ class Tile:
         self.cell_ids = []
 
     @property
-    def frame_context(self):
-        return self.stream * 4 + self.frame % 4
-
-    @property
     def aborted(self):
         return self.written < self.cells
 

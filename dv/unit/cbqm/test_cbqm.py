@@ -171,7 +171,7 @@ class Bench:
                      "abort_head_cell", "abort_written", "abort_unwritten",
                      "reserve_req_valid", "reserve_req_class", "reserve_req_cells",
                      "reserve_release_valid", "reserve_release_class", "reserve_release_cells",
-                     "grant_valid", "grant_tag_id", "grant_desc", "grant_frame_context",
+                     "grant_valid", "grant_tag_id", "grant_desc",
                      "grant_deadline", "grant_late_time", "grant_admit_time",
                      "commit_valid", "commit_drop", "commit_late", "commit_acc", "commit_stream",
                      "commit_tag", "commit_head_cell", "commit_cells", "commit_class",
@@ -275,7 +275,6 @@ class Bench:
             self.drive("grant_desc", pack(DESC, stream=tile.stream, frame=tile.frame, model=tile.model,
                                           tile_class=tile.tile_class,
                                           payload_len=tile.payload_len, cells=tile.cells))
-            self.drive("grant_frame_context", tile.frame_context)
             self.drive("grant_deadline", tile.deadline)
             self.drive("grant_late_time", tile.late_time)
             self.drive("grant_admit_time", tile.admit_time)

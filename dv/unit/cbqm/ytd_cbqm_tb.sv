@@ -48,7 +48,6 @@ module ytd_cbqm_tb
     input logic     grant_valid,
     input tag_id_t  grant_tag_id,
     input desc_t    grant_desc,
-    input context_t grant_frame_context,
     input time_t    grant_deadline,
     input time_t    grant_late_time,
     input time_t    grant_admit_time,
@@ -161,7 +160,6 @@ module ytd_cbqm_tb
   assign grant.valid = grant_valid;
   assign grant.tag_id = grant_tag_id;
   assign grant.desc = grant_desc;
-  assign grant.frame_context = grant_frame_context;
   assign grant.deadline = grant_deadline;
   assign grant.late_time = grant_late_time;
   assign grant.admit_time = grant_admit_time;

@@ -193,14 +193,12 @@ class Bench:
 
         # ANSWERS TO THE REQUESTS OF THE LAST CYCLE
         if self.pending_window is not None:
-            expected_status, context, deadline = self.pending_window
+            expected_status, _, deadline = self.pending_window
             if not self.read("window_resp_valid"):
                 raise CheckError("window request not answered in the next cycle")
             status = self.read("window_resp_status")
             if status != expected_status:
                 raise CheckError(f"window answer {status}, expected {expected_status}")
-            if self.read("window_resp_context") != context:
-                raise CheckError(f"window answer context {self.read('window_resp_context')}, expected {context}")
             if deadline is not None and self.read("window_resp_deadline") != deadline:
                 raise CheckError(f"window answer deadline {self.read('window_resp_deadline'):#x}, "
                                  f"expected {deadline:#x}")

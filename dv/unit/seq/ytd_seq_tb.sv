@@ -22,7 +22,6 @@ module ytd_seq_tb
     input  frame_t         window_req_frame,
     output logic           window_resp_valid,
     output logic     [2:0] window_resp_status,
-    output context_t       window_resp_context,
     output time_t          window_resp_deadline,
 
     // RESULT FRAME CHECK
@@ -99,7 +98,6 @@ module ytd_seq_tb
   assign window.req_frame = window_req_frame;
   assign window_resp_valid = window.resp_valid;
   assign window_resp_status = window.resp_status;
-  assign window_resp_context = window.resp_context;
   assign window_resp_deadline = window.resp_deadline;
 
   // WRITER SIDE

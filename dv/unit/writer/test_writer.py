@@ -247,7 +247,7 @@ class WriterBench:
         Clock(dut.clk, 2, unit="ns").start()
         self.drive("rst_n", 0)
         for name in ("global_cfg", "stream_cfg", "level_cfg", "flushing", "acc_reset", "grant_valid",
-                     "grant_tag_id", "grant_desc", "grant_frame_context", "grant_deadline",
+                     "grant_tag_id", "grant_desc", "grant_deadline",
                      "grant_late_time", "grant_admit_time", "result_check_ready",
                      "result_check_resp_valid", "result_check_resp_ok", "result_end_ready",
                      "result_abandon", "result_abandon_tag_id", "frame_check_ready", "frame_check_resp_valid",
@@ -407,7 +407,6 @@ class WriterBench:
         if tile is not None:
             self.drive("grant_tag_id", tile.tag_id)
             self.drive("grant_desc", pack(DESC, **tile.desc()))
-            self.drive("grant_frame_context", tile.context)
 
         # Tracker answers, in order
         answer = None
