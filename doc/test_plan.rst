@@ -141,10 +141,6 @@ writer alone (``test_writer.py``), and the frame sequencer alone
        a run of refill requests from higher streams, its tag is given to a
        stream 9 tile and linked to a second one within 24 cycles, and
        stream 3 still presents only its own tiles and every tile ends once
-   * - ``test_cbqm.py::test_pending_counts``
-     - the count of tiles pending per context against the bench's own, with
-       counts above one and two events on one context in a cycle. Every
-       cbqm test also checks the pending flags cycle by cycle
    * - ``test_writer.py::test_surfaces_random_geometry``
      - every pixel size with random geometry and halos, every byte of every
        surface against the model
@@ -191,6 +187,11 @@ writer alone (``test_writer.py``), and the frame sequencer alone
    * - ``test_writer.py::test_flush_sweep_queued_bursts``
      - a flush and abandon swept over the first 52 cycles of a result whose
        bursts wait behind a held AW, and the result never ends written
+   * - ``test_writer.py::test_reset_cut_then_header``
+     - a packet cut by ``acc_reset`` takes no further beat, and the next
+       packet's header is taken as a header: a stale packet waiting for its
+       decision with its frame open and closed, a stale packet being
+       discarded, and a packet discarded during a flush
    * - ``test_seq.py::test_records_under_outcome_stream``
      - a tile outcome in every cycle does not hold records back, each record
        reaches the writer 11 cycles after it starts
@@ -204,10 +205,12 @@ writer alone (``test_writer.py``), and the frame sequencer alone
        request before, around the next frame, half the frame range away and
        across the frame number wrap, each answer checked against the model
        and each status answered at least 20 times
-   * - ``test_seq.py::test_release_waits_for_tiles``
-     - a context whose record ``RING_READ`` has passed stays held across
-       three sweep visits while tiles of its frame are pending, and returns
-       at the first visit whose pending flag reads clear
+   * - ``test_seq.py::test_return_with_tiles_queued``
+     - frames 0 to 3 each keep eleven of twelve tiles queued, frame 0 closes
+       at its deadline, is recorded and passed by ``RING_READ``, and its
+       context returns within the model's bound all the same. A frame 4
+       tile then reopens the context, and the status never shows frame 0
+       open to the scheduler from its close on
 
 The queue manager's checker backs the ready list tests in every bench that
 holds the unit. It keeps a flag per tag from its append to its dequeue, and
@@ -1024,6 +1027,17 @@ the commit cycle and the late flag of two cycles before.
      - the late policy, and a head that turns late while it waits (R11)
    * - ``test_closed_frame_drop``
      - a head of a closed frame is dropped whatever the late policy (S4)
+   * - ``test_returned_frame_heads``
+     - heads of a frame whose context has returned are dropped, also once
+       the context holds a later frame, across the 16-bit frame wrap and
+       after a window restart, while a head of an open frame stays
+   * - ``test_single_reset_cycle``
+     - eight resets of a single cycle, the first at power-up from the
+       simulator's random start state and the others after traffic with
+       the bench's time base and the local time set to random values just
+       before. The local time equals ``now`` in every cycle after each, and
+       eight tiles on a ``LATE_DROP`` stream with 200,000 cycles of budget
+       are dispatched on time
    * - ``test_drop_read_cycle``
      - a head that is to be dropped for one to six cycles only, by a closed
        frame or by ``LATE_DROP`` set while it is late, at two phases each.
@@ -1301,8 +1315,6 @@ Assumptions, each made in the proof's wrapper:
   requested frame moves by less than 4,096 from its previous request. The
   stream configuration is constant apart from ``RING_READ``, which either
   holds or jumps to ``RING_WRITE``, and ``now`` counts from zero at reset.
-  The queue manager's pending flags, which hold a context's return, are
-  free.
 - ``cells``: a port closes its tile (its enqueue or abort) only after the
   link of its last cell is written, and starts the next tile with a first
   cell. Every closed tile is started once, on one reader or through the
