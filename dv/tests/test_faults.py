@@ -27,9 +27,10 @@ LOST_PER_FLUSH = 3
 # A flush whose cause is this close to a tile's last B may count the tile in CAS_LOST
 CAS_LOST_CYCLES = 4
 
-# A decision whose turn follows a flush end commits 10 cycles after the turn, and the turn comes after the counters
-# load, so no header of such a decision is presented earlier than this after the end as the testbench sees it
-DECISION_CYCLES = 10
+# First header a flush can let through, counted from its end. A decision in flight at the start fails its checks
+# even when the flush is over by then, so only a turn after the end dispatches. That turn needs the job credits,
+# which load one cycle past the end, and its commit is on the bus 10 cycles later, decided in the cycle before.
+HEADER_AFTER_END_CYCLES = 1 + 10
 
 
 class FaultEnv(YtdEnv):
@@ -1518,8 +1519,8 @@ class FrameDoneMeetsLaterClose(DirectedFaultTest):
 
 # FLUSH START
 class FlushStartTest(FaultTest):
-    """Fault tests that also fail on a header beat first presented between a flush start and the first decision
-    that can follow the flush end."""
+    """Fault tests that also fail on a header beat first presented between a flush start and the first header of
+    a decision whose turn follows the flush end."""
 
     def watch_headers(self):
         env = self.env
@@ -1533,13 +1534,14 @@ class FlushStartTest(FaultTest):
             cause = agent.flush_cause
             if cause is None or cycle <= cause + FLUSH_START_CYCLES + 2:
                 return
-            if agent.flushing or cycle < agent.flush_end + DECISION_CYCLES:
+            if agent.flushing or cycle < agent.flush_end + HEADER_AFTER_END_CYCLES:
                 fields = unpack_acc_header(word)
+                end = "not ended" if agent.flushing else f"ended {agent.flush_end}"
                 env.model.error(f"acc {acc}: header of stream {fields['stream']} frame {fields['frame']:#x} tile "
                                 f"({fields['tile_x']},{fields['tile_y']}) tag {fields['tag']} presented at {cycle}, "
                                 f"after the flush caused at {cause} had started (by {cause + FLUSH_START_CYCLES + 2})"
-                                f" and before a decision after its end "
-                                f"({'not ended' if agent.flushing else agent.flush_end})")
+                                f" and before a decision whose turn follows its end can present one ({end}, first "
+                                f"header allowed {HEADER_AFTER_END_CYCLES} cycles after the end)")
 
         env.invariants.presented = checked
 
