@@ -164,13 +164,18 @@ class YtdEnv(uvm_env):
             self.model.set_stream(index, config)
             self.surface.add_stream(index, config)
 
-    async def wait_accelerators(self, indexes, limit=2000):
-        """Waits for the end of each accelerator's flush and checks its credits loaded."""
+    async def wait_accelerators(self, indexes, limit=2000, loaded=True):
+        """Waits for the end of each accelerator's flush and, with loaded set, for its credits loaded.
+
+        Tiles queued for an accelerator can take its credits at the first turn after the flush, before a poll
+        sees them loaded, so callers with tiles waiting clear loaded. The invariant checker still judges the
+        credits of every read."""
         for _ in range(limit // 16):
             pending = []
             for index in indexes:
                 status = await self.regs.read(reg_acc(index, ACC_STATUS))
-                if status >> 8 & 1 or (status & 0x1F, status >> 16 & 0x7FFF) != self.model.credit_limits(index):
+                credits = (status & 0x1F, status >> 16 & 0x7FFF)
+                if status >> 8 & 1 or loaded and credits != self.model.credit_limits(index):
                     pending.append((index, status))
             if not pending:
                 return

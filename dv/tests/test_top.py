@@ -409,7 +409,7 @@ class ReviewS4TagsHeldByBlockedClass(TopTest):
         for index in range(4, NUM_ACCS):
             model.accs[index].enable = True
             await env.regs.write(reg_acc(index, ACC_CTRL), 1)
-        await env.wait_accelerators(list(range(4, NUM_ACCS)))
+        await env.wait_accelerators(list(range(4, NUM_ACCS)), loaded=False)
 
 
 # FRAMES
