@@ -635,11 +635,21 @@ follow that order through two pointers. Beats are loaded from the oldest job,
 and from the next one once the oldest has its last beat loaded and the last
 word of its last cell read. The oldest job then leaves its entry in the cycle
 after its last handshake, so at most one entry holds a job whose header beat
-was presented and the two others hold decided jobs. The state of the oldest
-job is registered before it selects the loader's entry, to keep it off the
-load path, so a header beat can follow the last beat of the previous tile one
-cycle late. A discarded oldest job stops the loader until it leaves its entry,
-when its discard is reported and its words have arrived.
+was presented and the two others hold decided jobs. The flag that moves the
+loader to the next job is a register, which keeps the job state off the load
+path. It is loaded from the next state of the job that will be oldest, so it
+rises in the cycle the last beat enters the output register. With
+``acc_tready`` high, the next header beat then follows the last beat of the
+previous tile with no idle cycle when the words of that tile have arrived.
+A discarded oldest job stops the loader until it leaves its entry, when its
+discard is reported and its words have arrived.
+
+The engine checker asserts that the flag equals the state it stands for, and
+that the next header beat is loaded in the cycle the last beat is taken when
+no flush is near. It also asserts that during a flush every held job without
+a loaded header beat is discarded, and that a discarded job leaves its entry
+within 12 cycles in which it waits on nothing outside the engine (cell read
+starts and words, report handshakes and the tile in progress ahead of it).
 
 The dispatch queue room that the scheduler reads (``queue_room``) is set while
 fewer than two jobs, counting the one being pushed, have no header beat
@@ -688,12 +698,10 @@ counter still takes its credit in the commit cycle.
   the previous commit of that accelerator is at least eight cycles old, so
   the take has landed.
 
-With this structure ``make pnr-synth-dispatcher`` gives +132.8 ps, short of
-the aim of 167 ps, and ``make pnr-synth-egress`` +350.7 ps. The worst path of
-the dispatcher runs from an engine's payload length register through the
-last-beat decision and the FIFO pop into the FIFO count. That of the engine
-alone runs from the oldest pointer through the load decision into the
-payload length register. The sink pointer and a flag beside the sink length
+With this structure ``make pnr-synth-dispatcher`` gives +164.4 ps, short of
+the aim of 167 ps, and ``make pnr-synth-egress`` +322.2 ps. In both the worst
+path runs from an engine's sink pointer through the word sink decision into
+the write enable of an egress FIFO word. The sink pointer and a flag beside the sink length
 keep the egress FIFO write enables off the queue order. The push entry is
 kept one-hot, because each entry enable fans out to a whole job, and every
 entry is read through a one-hot select of its pointer.

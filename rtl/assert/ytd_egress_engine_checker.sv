@@ -18,7 +18,10 @@ module ytd_egress_engine_checker
     input logic [  JOBS-1:0] job_opened,
     input logic [  JOBS-1:0] job_started,
     input logic [  JOBS-1:0] job_read,
+    input logic [  JOBS-1:0] job_loaded,
     input logic [  JOBS-1:0] job_finished,
+    input logic [  JOBS-1:0] job_discard,
+    input logic              oldest_done,
     input logic [SLOT_W-1:0] oldest,
     input logic [  JOBS-1:0] push_select,
     input logic [SLOT_W-1:0] start_slot,
@@ -46,6 +49,7 @@ module ytd_egress_engine_checker
     input logic                     tlast,
     input logic                     acc_reset,
     input logic                     flushing,
+    input logic                     flush_view,
 
     input logic sent_valid,
     input logic sent_ready,
@@ -171,6 +175,19 @@ module ytd_egress_engine_checker
       others_opened == '0 || (others_opened == JOBS'(1) << order[1] && job_finished[oldest]
       && job_read[oldest]));
 
+  // The registered flag equals the state of the oldest job that it stands for
+  a_oldest_done :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      oldest_done == (job_valid[oldest] && job_loaded[oldest] && job_read[oldest]
+      && !job_discard[oldest]));
+
+  // With the words of a tile arrived, the header beat of the next tile is loaded in the cycle its
+  // last beat is taken.
+  a_no_gap :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      tvalid && tready && tlast && job_read[oldest] && job_valid[order[1]] && !job_discard[order[1]]
+      && !flush_view |-> load_beat && load_header);
+
   // Jobs pushed, less header beats loaded and unpresented jobs that left, counted apart
   logic [2:0] waiting_count;
 
@@ -188,6 +205,48 @@ module ytd_egress_engine_checker
 
   a_waiting_bound :
   assert property (@(posedge clk) disable iff (!rst_n) waiting_count <= 3'd2);
+
+  // DISCARDED JOBS
+  // In a flush every held job whose header beat is not loaded is discarded.
+  a_flush_discards :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      flushing |-> (job_valid & ~job_opened & ~job_discard) == '0);
+
+  // A discarded job waits only on the cell buffer, the tracker, the accelerator and the tile in
+  // progress ahead of it. Cycles without any of these waits are counted per slot, and the engine's
+  // own steps (a report of two cycles and a free of one for each job) must end the job within the
+  // bound.
+  localparam int unsigned LEAVE_LIMIT = 4 * JOBS;
+  localparam int unsigned LEAVE_W = 5;
+
+  logic outside_wait;
+  logic [JOBS-1:0][LEAVE_W-1:0] leave_wait;
+
+  assign outside_wait = (start_valid && !start_ready) || sink_found
+      || (discard_valid && !discard_ready) || (sent_valid && !sent_ready) || (tvalid && !tready)
+      || (job_valid[oldest] && !job_discard[oldest] && !job_finished[oldest]);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      leave_wait <= '0;
+    end else begin
+      for (int slot = 0; slot < JOBS; slot++) begin
+        if (!job_valid[slot] || !job_discard[slot]) begin
+          leave_wait[slot] <= '0;
+        end else if (!outside_wait && leave_wait[slot] != '1) begin
+          leave_wait[slot] <= leave_wait[slot] + 1'b1;
+        end
+      end
+    end
+  end
+
+  for (genvar slot = 0; slot < JOBS; slot++) begin : g_leave
+    a_discard_leaves :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        leave_wait[slot] <= LEAVE_W'(LEAVE_LIMIT))
+    else $error("discarded job in slot %0d held %0d cycles with nothing outside to wait on", slot,
+                leave_wait[slot]);
+  end
 
   // CELL READS
   a_start_held :

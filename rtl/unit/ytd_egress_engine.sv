@@ -87,10 +87,14 @@ module ytd_egress_engine
   logic [1:0] jobs_held;
   logic job_free;
   logic oldest_done;  // last beat loaded and every word read
+  logic [JOBS-1:0] read_next;
+  logic [JOBS-1:0] done_keep;
+  logic done_next;
   logic reset_last;
   logic flush_view;
   logic [JOBS-1:0] discard_now;
   logic [JOBS-1:0] at_oldest;
+  logic [JOBS-1:0] at_after;
   logic [JOBS-1:0] at_start;
   logic [JOBS-1:0] at_sink;
   logic [JOBS-1:0] at_load;
@@ -148,9 +152,9 @@ module ytd_egress_engine
   // job, and from the next one once the oldest has its last beat loaded and every word read. The
   // oldest then leaves its slot in the cycle after its last handshake, and the other two slots
   // hold the decided jobs whose header beat was not presented, which is as many as the scheduler
-  // may decide. That state of the oldest is registered to keep it off the load path, so the next
-  // header beat can come one cycle late.
+  // may decide.
   assign at_oldest = one_hot(oldest);
+  assign at_after = one_hot(next_slot(oldest));
   assign at_start = one_hot(start_slot);
   assign at_sink = one_hot(sink_slot);
   assign at_load = one_hot(load_slot);
@@ -189,6 +193,15 @@ module ytd_egress_engine
       jobs_waiting = jobs_waiting + 2'(job_valid[slot] && !job_opened[slot]);
     end
   end
+
+  // OLDEST DONE
+  // The flag is registered from the next state of the job that will be oldest, so it rises in the
+  // cycle the last beat enters the output register and the next header beat can follow with no
+  // gap. The load decision enters only at the last gate to keep it short.
+  assign read_next = job_read | ({JOBS{word_valid && sink_found && word_last}} & at_sink);
+  assign done_keep = job_valid & read_next & ~job_discard & ~discard_now
+      & (job_free ? at_after : at_oldest);
+  assign done_next = |(done_keep & job_loaded) || (load_beat && load_last && |(done_keep & at_load));
 
   // JOB STORAGE
   // The push slot is kept one-hot because each slot enable fans out to the whole job.
@@ -230,8 +243,7 @@ module ytd_egress_engine
       oldest_done <= 1'b0;
     end else begin
       reset_last <= acc_reset;
-      oldest_done <= |(job_valid & job_loaded & job_read & ~job_discard & at_oldest) && !job_free
-          && !acc_reset;
+      oldest_done <= done_next;
 
       if (job_free) begin
         job_valid[oldest] <= 1'b0;
