@@ -720,8 +720,15 @@ three-input sum, and a take only picks which bits of the class count flip.
 The tag rule reads a register copy of the class sizes of ``CLASS_TAGS``, so
 a write reaches it one cycle later.
 
-Each accelerator has a table of 16 job slots, taken at commit and freed when
-the tile's result has been received or the tile ends missing.
+Each accelerator has a table of 16 job slots. A slot is taken at commit and
+freed one cycle after the tile's tag ends, written or missing. The scheduler's
+turn condition asks for a free slot, so it counts every tile the accelerator
+holds. This includes a tile whose result is still being written after a flush
+and a tile whose flush report has not been served yet. Both keep their slot
+until the tag state ends them, also when the flush itself has ended. The
+tracker's checker counts the held tiles of each accelerator from the tag
+state writes, apart from the slot tables, and asserts that no commit is on
+the bus for an accelerator that holds 16.
 
 The timer keeps a wait flag, start time and generation per job slot. Each
 accelerator's port time counts the cycles in which its result port was

@@ -1,6 +1,7 @@
 // Assertions on the tile tracker's handshakes, tag ownership and queues.
 module ytd_tile_tracker_checker
   import ytd_pkg::*;
+  import ytd_tile_tracker_state_pkg::*;
 #(
     // Requester slots of the tag state port, sized as in its round robin
     parameter int unsigned STATE_TURN_W = $clog2(3 + NUM_PORTS + 3 * NUM_ACCS)
@@ -91,13 +92,17 @@ module ytd_tile_tracker_checker
 
     // TAG STATE PORT
     input logic       cas_valid,
+    input event_e     cas_kind,
     input tag_t       cas_tag,
     input tag_state_e cas_state,
     input gen_t       cas_gen,
+    input acc_t       cas_acc,
+    input acc_t       cas_record_acc,
     input logic       state_write,
     input tag_t       state_write_tag,
     input tag_state_e state_write_state,
     input gen_t       state_write_gen,
+    input acc_t       state_write_acc,
     input logic       count_cas_lost,
     input logic                         state_turn_valid,
     input logic [   STATE_TURN_W-1:0]   state_turn,
@@ -226,6 +231,49 @@ module ytd_tile_tracker_checker
   a_commit_has_slot :
   assert property (@(posedge clk) disable iff (!rst_n)
       commit_valid && !commit_drop |-> slot_free[commit_acc]);
+
+  // HELD TILES
+  // Counted from the tag state rather than the slot tables, so that a slot freed early is seen.
+  // A commit is counted from the bus until its tag state write. A timed-out tile keeps its tag
+  // until its result or a flush frees it, so it is counted as held.
+  localparam int unsigned HELD_W = JOB_SLOT_W + 2;
+
+  logic [NUM_ACCS-1:0][HELD_W-1:0] commits_open;
+  logic [NUM_ACCS-1:0][HELD_W-1:0] tags_held;
+  logic old_held;
+  logic new_held;
+
+  assign old_held = cas_state inside {TAG_DISPATCHED, TAG_SENT, TAG_WRITING, TAG_TIMED_OUT};
+  assign new_held = state_write_state inside {TAG_DISPATCHED, TAG_SENT, TAG_WRITING, TAG_TIMED_OUT};
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      commits_open <= '0;
+      tags_held <= '0;
+    end else begin
+      for (int acc = 0; acc < NUM_ACCS; acc++) begin
+        commits_open[acc] <= commits_open[acc]
+            + HELD_W'(commit_valid && !commit_drop && commit_acc == acc_t'(acc))
+            - HELD_W'(cas_valid && cas_kind == EVENT_COMMIT && cas_acc == acc_t'(acc));
+        tags_held[acc] <= tags_held[acc]
+            + HELD_W'(state_write && new_held && !old_held && state_write_acc == acc_t'(acc))
+            - HELD_W'(state_write && old_held && !new_held && cas_record_acc == acc_t'(acc));
+      end
+    end
+  end
+
+  a_commit_below_held_limit :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      commit_valid && !commit_drop
+      |-> commits_open[commit_acc] + tags_held[commit_acc] < HELD_W'(NUM_SLOTS))
+  else $error("commit for acc %0d with %0d tiles held and %0d commits open", commit_acc,
+              tags_held[commit_acc], commits_open[commit_acc]);
+
+  for (genvar acc = 0; acc < NUM_ACCS; acc++) begin : g_held
+    a_held_bounded :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        commits_open[acc] + tags_held[acc] <= HELD_W'(NUM_SLOTS));
+  end
 
   for (genvar acc = 0; acc < NUM_ACCS; acc++) begin : g_acc
     a_sent_held :
