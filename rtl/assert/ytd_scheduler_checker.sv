@@ -289,4 +289,28 @@ module ytd_scheduler_checker
     else $error("class %0d tree gives a runner-up without a distinct winner", class_index);
   end
 
+  // FLUSH AND DISPATCH
+  // A dispatch commits ten cycles after its turn, and the turn needs no flush or notice, so any
+  // flush cycle less than ten cycles before the commit fell inside its decision.
+  logic [NUM_ACCS-1:0][3:0] since_flush;  // cycles since the last flush or notice, up to 15
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      since_flush <= '0;
+    end else begin
+      for (int acc = 0; acc < NUM_ACCS; acc++) begin
+        if (flushing[acc] || flush_next[acc]) begin
+          since_flush[acc] <= '0;
+        end else if (since_flush[acc] != '1) begin
+          since_flush[acc] <= since_flush[acc] + 1'b1;
+        end
+      end
+    end
+  end
+
+  a_no_dispatch_across_flush :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      commit_valid && !commit_drop |-> since_flush[commit_acc] >= 4'd10)
+  else $error("dispatch to accelerator %0d decided across its flush", commit_acc);
+
 endmodule

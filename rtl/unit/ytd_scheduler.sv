@@ -105,6 +105,28 @@ module ytd_scheduler
 
   assign select = (ready != '0);
 
+  // FLUSH SINCE THE TURN
+  // A flush that starts and ends while the decision is in the pipeline leaves the turn conditions
+  // open again by the check, so the check also reads whether a flush began since the turn.
+  logic [NUM_ACCS-1:0] flush_since_turn;
+  logic [NUM_ACCS-1:0] check_open;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      flush_since_turn <= '0;
+    end else begin
+      for (int acc = 0; acc < NUM_ACCS; acc++) begin
+        if (select && (select_acc == acc_t'(acc))) begin
+          flush_since_turn[acc] <= 1'b0;
+        end else if (acc_status.flushing[acc] || acc_status.flush_next[acc]) begin
+          flush_since_turn[acc] <= 1'b1;
+        end
+      end
+    end
+  end
+
+  assign check_open = turn_open & ~flush_since_turn;
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       pointer <= '0;
@@ -287,7 +309,7 @@ module ytd_scheduler
       .head          (head.head),
       .drop_room     (head.drop_room),
       .cell_credits  (acc_status.cell_credits),
-      .turn_open     (turn_open),
+      .turn_open     (check_open),
       .taken         (taken),
       .drop_flag     (drop_flag),
       .snap_late     (snap_late),

@@ -348,7 +348,8 @@ class LegalSet:
             elif tile.cells > credits:
                 kind = "held for cell credits"
                 reason = f"class {index}: {describe(tile)} needs more than the {credits} cell credits"
-            elif not ending.can_turn(acc):
+            elif not ending.can_turn(acc) or any(self.history[turn + step].accs[acc].flushing
+                                                 for step in range(1, END_CYCLE)):
                 kind = "turn lost"
                 reason = f"class {index}: accelerator {acc} can no longer take a turn"
             elif commit is not None and commit.drop:
