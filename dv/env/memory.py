@@ -38,13 +38,15 @@ class DelayedResponses:
                 await self.event.wait()
             entry = self.queue[0]
             due, response = entry
-            while self.env.cycle() < due:
+            while self.env.cycle() < due or self.channel.full():
                 await RisingEdge(self.env.dut.clk)
-            # A reset clears the queue while a response waits for its time
+
+            # The response is handed over only if no reset cleared the queue while it waited. A send blocked on
+            # a full channel would resume at the reset's clear and offer the old B after the reset.
             if not self.queue or self.queue[0] is not entry:
                 continue
             self.queue.popleft()
-            await self.channel.send(response)
+            self.channel.send_nowait(response)
 
     def idle(self):
         return not self.queue and self.channel.empty()
@@ -94,7 +96,7 @@ class MemoryAgent(uvm_component):
                 checker.b(int(dut.m_axi_bresp.value), cycle)
 
     def forget(self):
-        self.responses.queue.clear()
+        self.responses.clear()
 
     def read(self, address, length):
         return bytes(self.ram.read(address, length))

@@ -554,6 +554,10 @@ class FirstCycleAfterReset(FaultTest):
                                                                       length=env.rng.randint(1, 2048)))
         await self.frames(self.next_frame + 1, 1)
 
+        # The tile cut by the reset never reaches the accelerator agent, and tiles queued behind it are never
+        # presented, so both are ended at the flush once nothing else moves
+        await self.settle_lost()
+
     async def accelerator_reset(self):
         env = self.env
         agent = env.accs[self.target]
