@@ -634,6 +634,8 @@ class AcceleratorAgent(uvm_component):
             model.tile_missing(job.tile)
         for tile in self.discarded:
             model.tile_missing(tile)
+        if self.accounting:
+            self.env.invariants.accelerator_reset(self.index)
         self.forget()
         if cycles is None:
             return

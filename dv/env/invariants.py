@@ -34,6 +34,7 @@ class TileEntry:
     written_cycle: int = None
     reported_missing: bool = False
     recorded: bool = False
+    cut: bool = False                                  # packet cut by its accelerator's reset
 
 
 @dataclass
@@ -144,7 +145,17 @@ class InvariantChecker(uvm_component):
     def tile_ended(self, uid):
         tile = self.model.tiles[uid]
         entry = self.tiles[uid]
-        return entry.written_cycle is not None or tile.final == "missing"
+        return entry.written_cycle is not None or tile.final == "missing" or entry.cut
+
+    def accelerator_reset(self, acc):
+        """A held tile whose packet the accelerator had not taken whole is cut by its reset and ends missing
+        (interface specification, Flush and accelerator reset)."""
+        if not hasattr(self, "env"):
+            return
+        self.follow_model()
+        for uid in self.held[acc]:
+            if self.model.tiles[uid].acc is None:
+                self.tiles[uid].cut = True
 
     def dispatch(self, acc, word, cycle):
         self.follow_model()
