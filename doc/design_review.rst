@@ -89,6 +89,11 @@ against a copy of the RTL with the fault planted (a deliberate test bug),
 where it failed. For V1, V3 and V8 an existing checker assertion stopped
 that run before the test's own check.
 
+Cases Q1 to Q6 were found the same way in the next round, and Q7 and Q8 by
+the top-level tests written for them. Q3 replaces the fix of P1, because
+holding a context for its queued heads broke the specification's bound on
+the context return.
+
 Cases P1 to P8 were found by running the top level against the interface
 specification. Each top-level test in the last column was written from the
 specification alone and failed on the RTL before its fix. P9 to P11 are
@@ -1300,18 +1305,13 @@ Yvetot-TDF test plan.
        frame of the stream is recorded with no tile written. A context
        reopened for frame f + 4 would take them as its own.
      - hang, wrong result
-     - The queue manager counts, per context, the tiles admitted and not yet
-       dispatched or dropped (a grant adds one, a commit or a malformed
-       tile's abort takes one). The sequencer returns a context only once
-       its count is zero, so a head's context is held as long as the head
-       exists and a free context also counts as closed. The specification
-       says so in Completion records and Concurrent requests.
+     - A head carries its frame number, and the scheduler takes it as closed
+       when its context is not open or its frame lies outside the stream's
+       window (Q3). A returned frame is before the window, so its heads are
+       dropped whatever the context holds later.
      - ``test_corners.py::test_closed_frame_heads``, ``_one_cell``,
        ``_large``, ``_one_job``, ``_one_job_four`` and ``_one_job_six``,
-       ``test_cbqm.py::test_pending_counts``,
-       ``test_seq.py::test_release_waits_for_tiles``, checker assertions
-       that every valid head's context is held and that a context never
-       returns with tiles pending
+       and the tests of Q3
    * - P2
      - Tile A of accelerator 0 is being sent and B waits in its dispatch
        queue when ``ACC_CTRL.FLUSH`` is written. The egress engine discarded
@@ -1406,21 +1406,17 @@ Yvetot-TDF test plan.
        two cycles in any test.
    * - P10
      - A grant for a context in flight while the context returns would be
-       lost from its count.
+       lost from a count of tiles pending per context.
      - hang
-     - The window answers OK only for an open or opening context, and a
-       context needs its record and its B before it can return, far more
-       than the four cycles from the answer to the count.
-     - sequencer checker assertion that an answered context is not returned
-       for four cycles
+     - No such count remains (Q3).
+     - none needed
    * - P11
      - The ingress port keeps the context of each admitted tile until its
        last cell, for the abort of a malformed tile. More than four tiles in
        the port's pipeline would overwrite one.
      - wrong count
-     - A FIFO of four entries, bounded by the port's admission pipeline.
-     - ingress checker assertions on the FIFO's bound and on the abort's
-       context
+     - No abort carries a context any more (Q3), so the FIFO is gone.
+     - none needed
    * - P12
      - Unit synthesis read the layout SDC, whose false path from ``rst_n``
        the layout flow takes back before the clock tree, and never took it
@@ -1429,3 +1425,100 @@ Yvetot-TDF test plan.
      - The unit synthesis script takes the exception back after reading the
        SDC and writes the worst path from ``rst_n``.
      - ``make pnr-synth-UNIT`` (``reset_path.rpt``)
+   * - Q1
+     - A result header is taken on a port while its check waits, and
+       ``acc_reset`` cuts the packet. When the stale decision comes, the port
+       goes on to discard the cut packet and takes the next packet's header
+       beat as part of it, then a row beat as a header. That tile is never
+       checked and keeps its job slot, and a row whose bits matched a live
+       tag would be written as that tile's result.
+     - wrong result, lost tile
+     - A packet that ``acc_reset`` has ended goes idle at its decision, a
+       port in discard takes no beat while ``acc_reset`` is high, and no
+       header is taken during it.
+     - ``test_faults.py::test_reset_cuts_waiting_result``,
+       ``test_writer.py::test_reset_cut_then_header``, writer checker
+       assertions that the next beat after a cut is a header and that no
+       header is taken during ``acc_reset``
+   * - Q2
+     - A result header is taken before its accelerator's flush starts, and
+       its check waits in the writer's check stage while the tracker serves
+       the flush reports, which end the tile missing first. The result is
+       counted in ``STALE_RESULT``. A flush turn chosen a cycle ahead, or
+       held through a commit, was served without looking at a check queued
+       meanwhile.
+     - wrong count
+     - A register of the accelerators with a check in flight (the tracker's
+       check queue and the check the writer offers) holds their flush
+       reports back, both at the turn choice and on a held turn. After each
+       flush report a waiting check goes first.
+     - ``test_faults.py::test_flush_storm_in_results`` and ``_second``,
+       tracker assertions that every check in flight goes before its
+       accelerator's flush reports and that no two reports pass a waiting
+       check
+   * - Q3
+     - A context is held until every queued head of its frame is dropped
+       (P1), so it returns hundreds of cycles after ``RING_READ`` passed its
+       record, with no bound, and tiles of frame f + 4 are dropped as
+       ``DROP_FRAME_AHEAD``.
+     - broken bound
+     - Heads carry their frame (P1), the per-context counts and the hold
+       are gone, and the specification's rule of Completion records and
+       Concurrent requests is as it stood.
+     - ``test_corners.py::test_context_return_with_queued_heads`` and
+       ``test_context_reopened_with_queued_heads``,
+       ``test_sched.py::test_returned_frame_heads``,
+       ``test_seq.py::test_return_with_tiles_queued``, top checker assertion
+       that the scheduler sees a head closed exactly when its context is not
+       open for the head's own frame
+   * - Q4
+     - After a single reset cycle at power-up the scheduler's local time
+       started from the time base's value before the reset when an unreset
+       flag powered up high, and every head's slack stayed off by it.
+     - wrong result
+     - The local time loads the time base's reset value from a port, tied
+       to zero at the top. A reading of every unit found no other register
+       whose value after one reset cycle depends on its value before it.
+     - ``test_rules.py::test_power_up_one_low_cycle_seed3``, ``_seed7``,
+       ``_seed13``, ``_seed17``, ``_seed29``, ``_seed31``, ``_seed47`` and
+       ``_seed83`` (eight power-up states, of which 3, 17, 29 and 83 failed
+       before the fix), ``test_sched.py::test_single_reset_cycle``,
+       scheduler checker assertion on the local time after reset
+   * - Q5
+     - A credit return in the flush notice cycle, between a cause and the
+       flush start, was registered but neither added nor counted in
+       ``FLUSH_CREDIT``.
+     - wrong count
+     - A return in the notice cycle falls at the flush start and is counted
+       in ``FLUSH_CREDIT``.
+     - ``test_rules.py::test_credit_return_around_flush_start``, credit
+       proof that every return is counted exactly once
+   * - Q6
+     - The egress engine had two job places and the tile being sent held
+       one, so an accelerator with one decided tile behind it took no turn.
+     - specification not met
+     - Three job places, and the queue room counts the decided tiles whose
+       header beat has not been presented. The next header beat follows the
+       last beat of the tile before with no idle cycle.
+     - ``test_corners.py::test_dispatch_queue_two_decided`` and
+       ``test_dispatch_queue_three_accelerators``, engine assertions on the
+       decided jobs, the queue room and the flush discard, and the three
+       deadline tests
+   * - Q7
+     - A flush that starts and ends within the ten cycles of a decision left
+       the turn conditions open again at the check, so the decision
+       committed after the flush and its tile was sent, although the flush
+       started after its turn.
+     - specification not met
+     - A flag per accelerator records a flush or its notice since the turn,
+       and the check reads it.
+     - ``test_faults.py::test_flush_storm_in_results_second`` (the header
+       check and the assertion), scheduler checker assertion that no
+       dispatch has a flush cycle in the ten cycles before it
+   * - Q8
+     - Three reset assertions of the bound checkers read the past of the
+       first sampled edge, which a simulation from a random start state
+       fills at random, and fired at time zero on some seeds.
+     - testbench fault
+     - A checker flag with a known initial value gates them.
+     - every bench, from its random start state

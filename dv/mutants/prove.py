@@ -17,7 +17,7 @@ MACRO_STUBS = ROOT / "syn" / "ram_macros.sv"  # RAM macros of the synthesis view
 # Mutants that simulation kills, checked the same ways as the survivors, to show that each kind
 # of check can fail
 CONTROLS = {
-    "25": ("equivalence: ytd_egress_engine", "different"),
+    "42": ("equivalence: ytd_egress_engine", "different"),
     "12": ("induction: ytd_scheduler_commit_harness commit.drop commit.valid commit.drop", "not proved"),
 }
 
