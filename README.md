@@ -50,11 +50,14 @@ C register header is `sw/include/ytd_regs.h`.
   class through four 32-way min-trees that also give a runner-up for
   decisions in flight, the class chosen at commit by deficit-weighted round
   robin with bounded deficits, the per-stream late policy, and drops of
-  heads whose frame has closed.
-- Eight egress engines with job queues and job and cell credit counters that
-  never exceed the advertised values, with limits loaded at the end of each
-  flush. A flush is announced a cycle ahead, so no decision is committed and
-  no tile is first presented during it.
+  heads whose frame has closed, judged by each head's own frame number, so
+  a frame's context can return while its heads are still queued.
+- Eight egress engines, each with three job places (the tile being sent
+  and two decided tiles) and job and cell credit counters that never exceed
+  the advertised values, with limits loaded at the end of each flush. A
+  flush is announced a cycle ahead, so no decision is committed and no tile
+  is first presented during it, and a decision whose accelerator met a
+  flush since its turn commits nothing.
 - A tile tracker with 1,024 tags and generations, compare-and-set tag state,
   16 job slots per accelerator, the accelerator flush with its reset
   handshake, and tile timeouts with a wait timer per job slot. A timed-out
@@ -67,9 +70,8 @@ C register header is `sw/include/ytd_regs.h`.
 - A frame sequencer with 128 contexts, frame windows with wrap and restart,
   1,024-bit tile bitmaps, close on completion or deadline plus grace,
   completion records in frame order and per-stream rings. A context returns
-  only once every tile admitted to its frame has been dispatched or dropped,
-  counted per context in the queue manager. Records read a
-  copy of the bitmaps of their own, so tile outcomes never hold them back.
+  when `RING_READ` passes its record. Records read a copy of the bitmaps of
+  their own, so tile outcomes never hold them back.
 - APB4 registers for the whole configuration map and every counter. An
   access held across the fabric's reset completes as one that starts in the
   first cycle after it.
@@ -257,31 +259,11 @@ and lay out every unit.
 - A decision in flight takes the runner-up of its class when an earlier
   commit took the winner. A third decision on the same class in the
   pipeline loses its turn.
-- An accelerator that is being sent a tile and has one decided tile
-  waiting for its header beat takes no turn, although the specification's
-  dispatch queue then holds one tile and has room (Accelerator turns). The
-  egress engine has two job places, and the tile in progress holds one of
-  them until its last beat. `test_flush_queued_tiles` met it while reading
-  the decisions from `ACC_STATUS`, and no test checks the turn rule alone.
 - The specification gives no bound on how soon a head of a closed frame is
   dropped, because drops wait for the reclaim walkers, and no figure for the
   cycles from a commit to its header beat. The closed-head tests take their
   own figures (2,000 cycles for the drops, 38 cycles for a header after the
   close), and the test plan says so.
-- The count of tiles pending per context has no formal proof. A checker
-  holds it to its own count in every simulation. An admission answered for
-  a context must land in the count before the context can return, which
-  holds because a return needs the frame's record and its B, and is
-  asserted, not enforced by logic.
-- The scheduler's local time takes its start from a flag of whether the
-  edge before was in reset, and that flag has no reset of its own. A reset
-  of a single cycle straight after power-up, with the flag starting high,
-  would start the count from the time base's value before the reset, and
-  the slack of every head would stay off by that value. A reset of two
-  cycles or more, and a single-cycle reset after any earlier reset, start it
-  right. The fix (the time base's reset value as an input of the unit, so
-  that no start depends on reset history) changes the scheduler's ports and
-  needs its layout again, and was not made in this release.
 - A discard report that waits while its tag is reused on the same
   accelerator is refused by its generation, but no test reaches that reuse.
 - The flush storms pick only accelerators that are not flushing and whose
@@ -321,12 +303,27 @@ and lay out every unit.
   written-flag forward (design review T15) is held by an assertion only,
   and no test reaches it. No test withdraws a result header by an
   accelerator reset in the cycle of its pick.
-- The fixes of design review P1 to P12 (the pending counts and context
-  return, the flush notice and discards, the dispatcher's take register,
-  the scheduler's local time, the APB access across reset) were checked by
-  the top-level tests written from the specification, by the unit tests,
+- The fixes of design review P1 to P12 and Q1 to Q8 (the closed state of
+  heads and the context return, the flush notice and discards, the cut
+  result packet, checks before flush reports, the dispatcher's take
+  register and third job place, the scheduler's local time and decisions
+  across a flush, the APB access across reset) were checked by the
+  top-level tests written from the specification, by the unit tests,
   checker assertions and proofs named in the review, and by reasoning
   through the RTL. They had no review from the documents alone.
+- A head whose stream's window moves 65,532 frames or more, or restarts
+  back onto its frame number, while the head waits would read as open
+  again. A head is dropped long before that in every test.
+- A row beat that a port takes in the very cycle in which `acc_reset` is
+  high is taken as the cut packet's last beat. The testbench's accelerator
+  drops `tvalid` with `acc_reset`, so no test reaches it, and holding it
+  off the row take cost the writer its unit-run margin.
+- The power-up tests of the rules bench run eight fixed start states. When
+  they were written, nine other start states failed checker assertions at
+  or before the first clock edge (a reset assertion's past, the writer's
+  row count, the ingress abort check), and those seeds were left out. The
+  reset assertions now wait for the first sampled edge; the other seeds
+  were not run again.
 - The register block's two timing changes (the tile limit flags and the
   counter parts) have tests but no proof of equivalence. The runs ran out
   of time.
