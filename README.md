@@ -144,9 +144,9 @@ are in `dv/requirements.txt` and are installed into `build/venv` by
 | Sharing, 4:2:1 at 150% load | every class within 3 points per 8,192-cell window | worst window 0.51 points off | `make test` (`test_sharing_weights`) |
 | Scheduler, eight accelerators deciding back to back | one decision per cycle, at most one per accelerator in the pipeline | 0.798 dispatches per cycle | `make test` (`test_sched.py::test_decisions_in_flight`) |
 | Completion records with a tile outcome in every cycle | records are not held back | 11 to 23 cycles from due to the writer | `make test` (`test_records_under_outcome_stream`) |
-| Synthesis, ASAP7 slow corner, 1,667 ps | no negative slack | -45.6 ps worst slack, total negative slack -120.6 ps, 779,450 cells, 173,040 registers and 482 macros (known issue, per unit below) | `make synth` |
-| Layout of each unit, WC and BC | every net routed, no router DRC violation, no negative setup or hold slack | 5 of 11 units pass: bank, egress engine, ingress port, scheduler and register block. The cell buffer, dispatcher, queue manager and tile tracker stop at extraction with router violations left at the register-file macros, and the result writer and frame sequencer stop in the router with nets unrouted (known issue, per unit below) | `make pnr` |
-| Routed netlists against their RTL | equivalent | equivalent for every unit with a routed netlist (9 of 11). Four of them, the cell buffer, dispatcher, queue manager and tile tracker, are layouts with router violations left. The result writer and frame sequencer have none | `make pnr-equiv` |
+| Synthesis, ASAP7 slow corner, 1,667 ps | no negative slack | +5.0 ps worst slack, no negative slack, 774,730 cells, 173,062 registers and 486 macros (commit facf1f1, per unit below) | `make synth` |
+| Layout of each unit, WC and BC | every net routed, no router DRC violation, no negative setup or hold slack | 6 of 11 units pass: bank, egress engine, ingress port, scheduler, tile tracker and register block. The queue manager stops at extraction with router violations left at the register-file macros, and the dispatcher, result writer and frame sequencer stop in the router with nets unrouted. The cell buffer stopped at extraction in the release before (known issue, per unit in the sign-off notes) | `make pnr` |
+| Routed netlists against their RTL | equivalent | equivalent for every unit with a routed netlist (8 of 11). Two of them, the queue manager and the cell buffer, are layouts with router violations left. The dispatcher, result writer and frame sequencer have none | `make pnr-equiv` |
 | Synthesized netlist, top-level test | a tile moved end to end passes | `test_one_frame_end_to_end` passes (12,485 ns in 1,003 s on a loaded machine) | `make netlist-test` |
 | Synthesized netlist started from X | every control output known after reset | known in all 64 cycles after a 16-cycle reset | `make netlist-reset-x` |
 | Formal proofs, reduced sizes | every property proved or held to its stated depth, every planted control caught | 50 properties in 124 s, 11 of 11 planted controls caught. Free lists, tag state and credit counters proved. Held for their depth: tag pool 14 cycles, ready lists 15, hand-over 9, the writer's outcome order 12, one cell through free list, tile chain and walk 28, scheduler progress 18, records after their outcomes 18 and record order 24 (known issues on their reach) | `make formal` |
@@ -173,86 +173,74 @@ spare.
 
 | Unit | Cells | Registers | Macros | Full run (ps) | Full run, worst path ends in | Unit run (ps) |
 |---|---|---|---|---|---|---|
-| registers | 145,184 | 40,079 | 0 | +52.6 | the read data, from the sequencer's open mask | +117.9 |
-| ingress ports (four) | 47,689 | 9,600 | 0 | +364.1 | a level row, from the front state | +363.5 (one port) |
-| cell buffer | 49,993 | 6,200 | 320 | +167.6 | a free list entry, from a reader's window step | +131.5 (banks of 256 rows) |
-| queue manager | 48,610 | 11,603 | 36 | -3.5 | a ready list head, from `rst_n` | +62.8 |
-| tile tracker | 54,688 | 13,090 | 6 | -5.7 | the tag state port's turn | +26.7 |
-| scheduler | 100,076 | 19,288 | 0 | +11.3 | a min-tree runner-up, from a tree node | +77.7 |
-| dispatcher engines (eight) | 73,250 | 20,848 | 0 | +245.1 | an engine's FIFO row, from its oldest job | +144.5 (one engine) |
-| dispatcher | 3,657 | 1,020 | 16 | +151.5 | the credit clamp, from the cell take | +43.7 (with its engines) |
-| result writer | 119,033 | 25,074 | 72 | -45.6 | the outstanding count, from the tracker's tag state turn | -56.5 |
-| frame sequencer | 121,954 | 26,720 | 32 | +23.4 | a bitmap macro's write enable, from its read flag | +47.7 |
-| top-level glue | 15,316 | 0 | 0 | +502.8 | `res_tready`, from a row engine's state | |
+| registers | 143,770 | 40,079 | 0 | +116.9 | an estimate read word, from `paddr` | +117.9 |
+| ingress ports (four) | 45,187 | 9,444 | 0 | +357.1 | a level row, from the header | +351.0 (one port) |
+| cell buffer | 50,520 | 6,200 | 320 | +78.8 | a free list count, from a reader's window step | +131.5 (banks of 256 rows) |
+| queue manager | 41,505 | 10,422 | 40 | +5.0 | a class room flag, from the tracker's admission | +111.3 |
+| tile tracker | 54,450 | 13,086 | 6 | +74.5 | the admission's shared step, from its class copy | +133.2 |
+| scheduler | 100,033 | 19,280 | 0 | +9.5 | a class deficit, from the commit bus | +117.7 |
+| dispatcher engines (eight) | 78,089 | 22,224 | 0 | +342.0 | an engine's FIFO count, from its oldest job | +322.2 (one engine) |
+| dispatcher | 3,743 | 1,020 | 16 | +79.0 | a cell room, from a registered credit return | +125.4 (with its engines) |
+| result writer | 119,816 | 25,074 | 72 | +73.0 | a row position, from a port's check flag | +108.4 |
+| frame sequencer | 119,312 | 26,719 | 32 | +47.7 | the window's open mask, from the tracker's admission | +15.1 |
+| top-level glue | 18,305 | 0 | 0 | +534.9 | `res_tready`, from `acc_reset` | |
+
+The full run of commit facf1f1 has +5.0 ps of worst slack and no negative
+slack, with 774,730 cells, 173,062 registers and 486 macros. Its least
+slacks are a queue manager class room from the tracker's admission
+(+5.0 ps), the scheduler's deficits from the commit bus (+9.5 ps) and the
+scheduler's drop flags from the sequencer's window (+11.8 ps).
 
 The structural changes of this release:
 
-- Frame sequencer. The record builder picks a stream by a tree and then
-  reads that stream's four contexts and picks the slot, each step ending in
-  a register, so no 128-way multiplexer of context fields feeds a register.
-  An accepted frame check is registered and counted a cycle later. The
-  window check, tile outcomes and deadline sweep are modules of their own.
-- Queue manager. The descriptor read is registered in a fetch stage and the
-  ready list takes the entry in an append stage two cycles after the
-  enqueue. The class rooms are registers, the release is registered into
-  the decrement, and an abort job is written a cycle after its abort.
-- Tile tracker. The timer's pick is registered before the request, the late
-  time's upper half is formed from the registered deadline, port time keeps
-  its flip bits in a register, and the tag state's written flags are set a
-  cycle after the write with a forward of the held write.
-- Result writer. A port's queue head depends on its own queue only, and the
-  admission's header pick is registered. The row engine is split into its
-  position, port control and port queue.
-- Dispatcher. A commit's cells go into a take register per accelerator, so
-  the commit bus feeds no adder, and the clamp is the sign of one sum of
-  registers.
-- Scheduler and registers. Both are split into modules along their
-  sections, each split proved equal to the RTL before it. The scheduler's
-  late flag is one plain subtraction, and its other hand-built pieces are
-  kept where the plain form lost the margin, each with its figure in the
-  architecture. The registers hold the tile limit of the ENABLE check as a
-  flag per level and sum the event counters in parts.
+- Frame sequencer. The window check takes each stream's state that does
+  not depend on the request frame before the stream pick, so the request
+  frame reaches two stream views and the pending open only.
+- Queue manager. A port's written-cells flag is formed before the abort
+  arbiter, and the abort push only picks between two sums.
+- Egress engine. Three job places, with the next job's header loaded from a
+  flag set from the next state, so no idle cycle falls between tiles.
+- Tile tracker. The flush reports are held back by a register of the
+  accelerators with a check in flight, which takes the check queue's
+  compare off the tag state port's turn.
 
 Figures move between runs of nearly the same RTL. The result writer read
--48.5, -88.2, -149.3, -72.9 and -45.6 ps in five full runs with its RTL
-unchanged, and its unit run moved from +110.9 to -56.5 ps when `rst_n` was
-timed, with no path from `rst_n` among its worst. Each unit's figure is one
-sample. The unit runs of the cell buffer and the result writer are of commit
-e98fa9c, whose RTL of those units is this release's. The others are of commit
-a883cb9.
+-48.5, -88.2, -149.3, -72.9 and -45.6 ps in five earlier full runs with its
+RTL unchanged, and the frame sequencer's unit run read +56.6 and +15.1 ps on
+the same window logic. Each unit's figure is one sample. The unit runs are
+those of the netlists laid out in this release (`make pnr-UNIT`), all of
+the RTL of commit facf1f1: the egress engine, ingress port, queue manager
+and frame sequencer ran on earlier commits whose RTL of those units is the
+same, and the register block (a883cb9) and cell buffer (e98fa9c) on
+earlier releases with the same RTL.
 
 ## Release status
 
 This is not release 1.0. The fabric has every feature of the interface
-specification and no known data corruption or hang, but it misses 600 MHz
-in synthesis of the full design (`make synth`, -45.6 ps worst slack), and
-six units have no clean layout (`make pnr`). A release must meet the clock
-and lay out every unit.
+specification and no known data corruption or hang, and the full design
+meets 600 MHz in synthesis (`make synth`, +5.0 ps worst slack), but five
+units have no clean layout (`make pnr`). A release must lay out every unit.
 
 ## Known issues
 
-- 600 MHz is not met in synthesis (`make synth`, ASAP7 slow corner, ideal
-  clocks, before layout): -45.6 ps worst slack and -120.6 ps total negative
-  slack. The failing paths are the tracker's tag state turn into the
-  writer's outstanding count (-45.6 ps), the tag state port's turn
-  (-5.7 ps) and a ready list head of the queue manager from `rst_n`
-  (-3.5 ps). This round changed no structure for these paths.
-- Unit runs under the layout constraints, with `rst_n` timed, miss the
-  167 ps aim in every unit but the ingress port (table above). The result
-  writer fails there outright (-56.5 ps, a flag of its outstanding table
-  that drives 69 loads through one inverter into the issue stage's job
-  count), though its RTL is unchanged.
-- Six units do not lay out clean in `make pnr`. The cell buffer, the
-  dispatcher, the queue manager and the tile tracker route every net but
-  keep router violations and stop at extraction, and the result writer and
-  the frame sequencer stop in the router with nets unrouted. Each holds the
-  platform's register-file macros (every 1R1W array over 4,096 bits), and
-  nearly every violation lies within 0.3 um of a macro's pin edge, where the
-  pins are three M4 tracks apart beside the macros' own M4 power stripes. A
-  10 um halo and an M4 obstruction over the macros did not clear them. The
-  RAM mapping of those arrays is the next thing to change. Their dies are
-  set by their pins (up to 39,000 pins on a 370 um die) and are far larger
-  than their cells need.
+- The full design meets 600 MHz in synthesis by +5.0 ps only (ideal
+  clocks, before layout), and unit runs under the layout constraints keep
+  the 167 ps aim in the ingress port and the egress engine only (table
+  above). The frame sequencer's unit run has +15.1 ps, on its window check
+  from the request stream.
+- Five units do not lay out clean in `make pnr` (per unit in
+  `doc/signoff.rst`). The queue manager routes every net but keeps router
+  violations and stops at extraction, and the dispatcher, the result
+  writer and the frame sequencer stop in the router with nets unrouted.
+  The cell buffer, whose RTL did not change, stopped at extraction in the
+  release before. Each holds the platform's register-file macros (every
+  1R1W array over 4,096 bits), and nearly every violation lies within
+  0.3 um of a macro's pin edge, where the pins are three M4 tracks apart
+  beside the macros' own M4 power stripes. A 10 um halo and an M4
+  obstruction over the macros did not clear them. The RAM mapping of those
+  arrays is the next thing to change. Their dies are set by their pins (up
+  to 39,000 pins on a 370 um die) and are far larger than their cells need.
+  The tile tracker, with six such macros, now lays out clean.
 - The full design is not laid out. A unit laid out alone times its ports
   against the clock at one of its own registers, so the skew between units
   is not known, and the router's DRC is the only layout rule check (no LVS).
@@ -346,7 +334,7 @@ and lay out every unit.
 
 ## Not built yet
 
-- A clean layout of the six units with register-file macros, and layout of
+- A clean layout of the five units above with register-file macros, and layout of
   the full design.
 - Full proofs of scheduler progress, of record order, and of the cells held
   in tile chains and reclaim walks.
