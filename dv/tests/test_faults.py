@@ -18,7 +18,7 @@ from model.spec import (
     NUM_PORTS, NUM_STREAMS, REG_ID, REG_TIMEOUT, AccConfig, ClassConfig, payload_beats, reg_acc, reg_counter,
     unpack_acc_header,
 )
-from model.ytd_model import ADMITTED, result_image, result_packet
+from model.ytd_model import ADMITTED, OPEN, result_image, result_packet
 from test_top import plain_stream, streams_of, tile_header
 
 # Decided tiles an accelerator can lose at a flush: two not yet presented and one cut
@@ -31,6 +31,10 @@ CAS_LOST_CYCLES = 4
 # even when the flush is over by then, so only a turn after the end dispatches. That turn needs the job credits,
 # which load one cycle past the end, and its commit is on the bus 10 cycles later, decided in the cycle before.
 HEADER_AFTER_END_CYCLES = 1 + 10
+
+# Results are held from this long before a frame's deadline close. It covers the cycles from the model's verdict
+# to the header's handshake, including a port held quiet around a flush cause.
+CLOSE_HOLD_CYCLES = 32
 
 
 class FaultEnv(YtdEnv):
@@ -1723,6 +1727,17 @@ class FlushStorm(FlushStartTest):
         await env.wait_for(lambda: not agent.flushing, step=4)
         self.busy.discard(index)
 
+    def hold_near_close(self, job):
+        """A result due from shortly before its frame's deadline close is held until the record, so that its
+        header is never taken in the cycles where the close can go either way. The model judges a result when it
+        is started, against the frame as its last record left it."""
+        model = self.env.model
+        state = model.frames[job.header.stream].frames.get(job.header.frame)
+        if state is None or state.status != OPEN:
+            return False
+        config = model.streams[job.header.stream]
+        return self.env.cycle() >= state.opened_after + config.budget + config.grace - CLOSE_HOLD_CYCLES
+
     async def storm(self, rng):
         env = self.env
         self.busy = set()
@@ -1747,6 +1762,7 @@ class FlushStorm(FlushStartTest):
         self.watch_headers()
         for agent in env.accs:
             agent.reset_delay = self.reset_delay
+            agent.hold = self.hold_near_close
         traffic = FrameTraffic(env, random.Random(self.settings.seed), self.streams, self.first_frames,
                                self.frame_count, self.models, list(range(4)))
         self.running = self.polling = True
