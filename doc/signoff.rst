@@ -142,19 +142,21 @@ Units
      - ``make pnr-regs``
 
 Results of ``make pnr`` in ps at 1,667 ps. The egress engine, the
-scheduler, the ingress port and the register block were laid out on commit
-a883cb9, this release's RTL, from unit netlists synthesized with ``rst_n``
-timed. The bank was laid out on commit e98fa9c ("Interface: a frame's
-context returns only once every tile admitted to it has been dispatched or
-dropped"), also with ``rst_n`` timed, and ``ytd_ram_1rw`` has not changed
-since. The cell buffer, the dispatcher, the queue manager, the tile tracker,
-the result writer and the frame sequencer stop in the router and have no row
-here (below). A unit whose flow stopped before the sign-off timing has no
-slacks, and ``pnr/report.py`` fails on it, so ``make pnr-report`` exits 1
-for this release.
+scheduler, the ingress port and the tile tracker were laid out in this
+release on the RTL of commit facf1f1 (the egress engine and the ingress port
+on earlier commits whose RTL of those units is the same), from unit
+netlists synthesized with ``rst_n`` timed. The bank was laid out on commit
+e98fa9c and the register block on commit a883cb9, also with ``rst_n``
+timed, and ``ytd_ram_1rw`` and the register block have not changed since.
+The cell buffer, the dispatcher, the queue manager, the result writer and
+the frame sequencer stop in the router and have no row here (below). A unit
+whose flow stopped before the sign-off timing has no slacks, and
+``pnr/report.py`` fails on it, so ``make pnr-report`` exits 1 for this
+release.
 
-Five of the eleven units pass sign-off: the bank, the egress engine, the
-scheduler, the ingress port and the register block. The other six do not.
+Six of the eleven units pass sign-off: the bank, the egress engine, the
+scheduler, the ingress port, the tile tracker and the register block. The
+other five do not.
 
 .. list-table::
    :header-rows: 1
@@ -180,35 +182,45 @@ scheduler, the ingress port and the register block. The other six do not.
      - 0
      - 106 s
    * - egress
-     - 10,316
+     - 10,788
      - 0
-     - 652.8
-     - 46.8
-     - 908.9
-     - 17.4
-     - 10,621 of 10,621
+     - 732.6
+     - 34.3
+     - 922.8
+     - 15.9
+     - 11,094 of 11,094
      - 0
-     - 30 s
+     - 20 s
    * - scheduler
-     - 112,467
+     - 110,891
      - 0
-     - 288.3
-     - 27.3
-     - 799.5
-     - 16.2
-     - 123,309 of 123,309
-     - 0
-     - 397 s
-   * - ingress
-     - 26,618
-     - 0
-     - 569.6
+     - 245.7
      - 29.8
-     - 980.8
-     - 18.1
-     - 36,709 of 36,709
+     - 785.1
+     - 15.9
+     - 122,944 of 122,944
      - 0
-     - 109 s
+     - 180 s
+   * - ingress
+     - 26,281
+     - 0
+     - 570.6
+     - 35.0
+     - 954.9
+     - 14.8
+     - 36,371 of 36,371
+     - 0
+     - 79 s
+   * - tracker
+     - 60,583
+     - 6
+     - 380.2
+     - 18.1
+     - 735.6
+     - 12.4
+     - 62,908 of 62,908
+     - 0
+     - 143 s
    * - regs
      - 229,367
      - 0
@@ -222,19 +234,15 @@ scheduler, the ingress port and the register block. The other six do not.
 
 Cells count logic, buffers and clock tree cells, without taps, fillers and
 decaps. Layout time is the sum of the flow's steps on a shared machine. The
-units of commit a883cb9 ran with three cores each, two layouts at a time,
-while other jobs kept the machine's load at about 10 to 15. The target,
-unit synthesis and the sign-off timing included, took 58 s for the egress
-engine, 145 s for the ingress port, 475 s for the scheduler and 706 s for
-the register block. The bank ran with two cores, and its target took 166 s.
+units of this release ran with two or three cores each, up to three layouts
+at a time beside test runs. The bank ran with two cores.
 
 The register block at a placement density of 0.60 ended detailed routing
 with one violation left, and the flow stopped at extraction on two shorts
 (``status.ring_write`` and ``status.window_start``). At 0.50, which its
 pin-bound die leaves room for, it routes clean.
 
-The least slacks of the passing units of commit a883cb9 lie on these
-paths:
+The least slacks of the passing units lie on these paths:
 
 .. list-table::
    :header-rows: 1
@@ -243,19 +251,23 @@ paths:
      - Least setup slack
      - Least hold slack
    * - egress
-     - ``oldest`` into ``fifo_count`` at WC, ``acc_reset`` to ``tvalid``
+     - ``flushing`` into ``fifo_count`` at WC, ``acc_reset`` to ``tvalid``
        at BC
-     - ``push_header`` into ``job_header`` at WC, ``out_data`` to
-       ``tdata`` at BC
+     - ``push_valid`` into ``push_select`` at WC, ``out_data`` to ``tdata``
+       at BC
    * - scheduler
      - ``head.head`` into ``u_slack.drop_flag`` at both corners
-     - ``head.head`` into ``u_slack.snap_class`` at WC, between two
-       ``tree_tag`` registers at BC
+     - ``head.head`` into ``u_slack.snap_class`` at WC, ``u_slack.leaf_cells``
+       to ``tree_cells`` at BC
    * - ingress
-     - ``header`` into ``origin_y_low`` at WC, ``cell_wr.cell_take`` into
-       ``cells_taken`` at BC
-     - ``admit.resp_tag_id`` into ``tile_tag`` at WC, ``request_desc`` to
-       ``admit.req_desc`` at BC
+     - ``cell_wr.cell_take`` into ``cells_left`` at both corners
+     - ``admit.resp_tag_id`` into ``tile_tag`` at WC, ``cells_taken`` to
+       ``enq.abort_written`` at BC
+   * - tracker
+     - ``sent.sent_valid`` into ``u_state.u_requests.pointer`` at WC and to
+       ``sent.sent_ready`` at BC
+     - ``result.header_tag_id`` into ``u_timer.stop_tag_id`` at WC,
+       ``u_pool.read_pointer`` to the free list's macro at BC
    * - regs
      - ``rst_n`` into ``u_config.level_q`` at both corners
      - ``status.irq_set`` into ``u_config.irq_status`` at WC,
@@ -269,43 +281,44 @@ the platform's power grid brings its M6 straps out as pins on the left and
 right edges. The clock tree reaches the registers 377 ps to 388 ps after the
 edge at WC, and hold repair inserted 187 buffers.
 
-The units with the platform's register-file macros, which hold every 1R1W
+Five units with the platform's register-file macros, which hold every 1R1W
 array of the design over 4,096 bits, do not route clean: the cell buffer,
-the dispatcher, the queue manager, the tile tracker, the result writer and
-the frame sequencer. The router stops with violations left because their
-count no longer falls. The flow then stops at the extraction of parasitics,
-or, for the result writer and the frame sequencer, at the end of detailed
-routing with nets left unrouted. These units have no sign-off timing and no
-sign-off report.
+the dispatcher, the queue manager, the result writer and the frame
+sequencer. The router stops with violations left because their count no
+longer falls. The flow then stops at the extraction of parasitics, or, for
+the dispatcher, the result writer and the frame sequencer, at the end of
+detailed routing with nets left unrouted. These units have no sign-off
+timing and no sign-off report. The tile tracker, with six such macros,
+routes clean in this release, where it stopped at extraction with 738
+violations before.
 
 Nearly every violation lies at the edge of a register-file macro. On commit
-a883cb9, 1,712 of the dispatcher's 1,715 violations lie within 0.3 um of a
-macro, as do 1,831 of the queue manager's 1,848, all 738 of the tile
-tracker's and 3,723 of the frame sequencer's 3,734. About half to two
-thirds of them involve a supply net. The register-file macros bring their
-pins out three M4 tracks apart, and their M4 power stripes start 0.048 um
-inside the pin edge, level with some of the pins. The RAM macros of the
-bank, with pins six tracks apart and M4 blocked over the whole macro, route
-with no violation.
+a883cb9, 1,712 of the dispatcher's 1,715 violations lay within 0.3 um of a
+macro, as did 1,831 of the queue manager's 1,848 and 3,723 of the frame
+sequencer's 3,734. About half to two thirds of them involve a supply net.
+The register-file macros bring their pins out three M4 tracks apart, and
+their M4 power stripes start 0.048 um inside the pin edge, level with some
+of the pins. The RAM macros of the bank, with pins six tracks apart and M4
+blocked over the whole macro, route with no violation. The violations of
+this release's runs were not placed against the macros again.
 
 On earlier RTL the dispatcher ended at 2,139 violations with a 2 um halo and
 at 2,032 with 10 um in front of each pin edge. An M4 routing obstruction
 over each register-file macro from 0.048 um inward made it worse (more than
 5,000 violations part way), so that run was stopped and the obstruction
-dropped. These six layouts are unfinished for this release. In all six,
+dropped. These five layouts are unfinished for this release. In all five,
 placement, the clock tree and global routing ran through, so their dies and
 pin settings work.
 
-Where each of these layouts stopped, from ``make pnr-UNIT``. The dispatcher,
-the queue manager, the tile tracker and the frame sequencer ran on commit
-a883cb9 with three cores, two layouts at a time on a loaded machine. The
-cell buffer and the result writer ran on commit e98fa9c with four cores.
-Their modules have not changed since, but the result writer's accelerator
-status port has gained the ``flush_next`` input, which it does not read.
-All six were synthesized with ``rst_n`` timed. The time is the wall time of
-the target, unit synthesis included. The setup slack is the estimate of the
-global route step at WC, which the flow prints before detailed routing. It
-is not a sign-off figure, and there is none for hold.
+Where each of these layouts stopped, from ``make pnr-UNIT``. The queue
+manager and the frame sequencer ran on commit d1b7c23 and the result writer
+and the dispatcher on the RTL of commit facf1f1, with two or three cores,
+up to three layouts at a time on a loaded machine. The cell buffer ran on
+commit e98fa9c with four cores, and its modules have not changed since. All
+were synthesized with ``rst_n`` timed. The setup slack is the estimate of
+the global route step at WC, which the flow prints before detailed routing.
+It is not a sign-off figure, and there is none for hold. The time is the
+flow's wall time from the unit netlist to the stop.
 
 .. list-table::
    :header-rows: 1
@@ -324,41 +337,32 @@ is not a sign-off figure, and there is none for hold.
      - 1,458 s
    * - dispatcher
      - 16
-     - 1,715
-     - extraction, 210 faults of the layout
-     - 302.5 ps
-     - about 495 s
+     - 1,336
+     - detailed route, with nets left unrouted
+     - 274.9 ps
+     - 197 s
    * - qm
-     - 36
-     - 1,848
-     - extraction, 360 faults of the layout
-     - 188.3 ps
-     - 594 s
-   * - tracker
-     - 6
-     - 738
-     - extraction, 49 faults of the layout
-     - 320.0 ps
-     - 267 s
+     - 40
+     - 2,769
+     - extraction, 499 faults of the layout
+     - 212.5 ps
+     - 287 s
    * - writer
      - 72
-     - 1,733
+     - 1,199
      - detailed route, with nets left unrouted
-     - 163.4 ps
-     - 1,175 s
+     - 203.4 ps
+     - 266 s
    * - sequencer
      - 32
-     - 3,734
+     - 2,412
      - detailed route, with nets left unrouted
-     - 225.5 ps
-     - 702 s
+     - 218.5 ps
+     - 284 s
 
-Counted on their final databases, the routed dispatcher, queue manager and
-tile tracker hold 90,393, 73,267 and 60,846 cells, and every net of two pins
-or more carries wiring (93,497, 78,422 and 63,178 nets). On its earlier RTL
-the queue manager stopped with nets left unrouted. Its layout of commit
-a883cb9 routes every net and stops at extraction, as the dispatcher and the
-tile tracker do.
+The routed queue manager carries wiring on every net of two pins or more,
+and its routed netlist is equal to its RTL (``make pnr-equiv-qm``). In the
+release before, the dispatcher routed every net and stopped at extraction.
 
 Every unit that takes the configuration interface whole has its die set by
 its pins, as the scheduler has, with pins one track apart on M4, M5 and M7.
@@ -443,20 +447,19 @@ its favour on the path from ``cfg.now``.
 What the layout leaves out
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-- The cell buffer, the dispatcher, the queue manager, the tile tracker, the
-  result writer and the frame sequencer have no routed layout free of
-  violations and no sign-off timing, as described above.
+- The cell buffer, the dispatcher, the queue manager, the result writer and
+  the frame sequencer have no routed layout free of violations and no
+  sign-off timing, as described above.
 - Three of the four ingress ports are not laid out, because every port runs
   the same logic.
 - The cell buffer's banks are laid out at 256 rows, as described above.
-- In ``make synth`` of the full design on commit a883cb9 the result
-  writer misses the clock by 45.6 ps (the tracker's tag state turn into the
-  writer's outstanding count), the tile tracker by 5.7 ps (the tag state
-  port's turn) and the queue manager by 3.5 ps (a ready list head, from
-  ``rst_n``). Runs of ``make synth`` that differ only in other units' RTL
+- ``make synth`` of the full design on the RTL of commit facf1f1 meets the
+  clock with +5.0 ps, a queue manager class room from the tracker's
+  admission. Runs of ``make synth`` that differ only in other units' RTL
   have moved a unit's worst slack by about 100 ps (the result writer read
   -48.5, -88.2, -149.3 and -72.9 ps in four earlier runs with its RTL
-  unchanged), so a figure per unit from one run is a sample.
+  unchanged), so a figure per unit from one run is a sample, and the
+  margin of the whole is thin.
 - The wiring between units and across the top level is not laid out, so no
   path between units is timed after layout.
 - A unit laid out alone stands in for its neighbours with one of its own
@@ -479,17 +482,16 @@ Netlist checks
        cycles on ``rst_n`` (the bank has no reset), macros compared at their
        pins
      - ``make pnr-equiv``
-     - equivalent on commit a883cb9 for the egress engine (3 s), the
-       ingress port (59 s), the scheduler (84 s) and the register block
-       (263 s), and for the dispatcher (21 s), the queue manager (41 s) and
-       the tile tracker (61 s), whose routed netlists still hold router
-       violations. The frame sequencer stopped with nets unrouted and wrote
-       no routed netlist, so its check fails. Equivalent for the bank (3 s)
-       and the cell buffer at ``BANK_ROWS=256`` (20 s) on their layouts of
-       commit e98fa9c, the cell buffer's with violations left. The result
-       writer's layout of commit e98fa9c has no routed netlist, so its check
-       fails. The scheduler's three earlier layouts were proved equivalent
-       to the earlier versions of its RTL that they were built from.
+     - equivalent on this release's layouts for the egress engine, the
+       ingress port, the scheduler and the tile tracker, and for the queue
+       manager, whose routed netlist still holds router violations. The
+       dispatcher, the result writer and the frame sequencer stopped with
+       nets unrouted and wrote no routed netlist, so their checks fail.
+       Equivalent for the register block on commit a883cb9, and for the
+       bank and the cell buffer at ``BANK_ROWS=256`` on their layouts of
+       commit e98fa9c, the cell buffer's with violations left. The
+       scheduler's earlier layouts were proved equivalent to the earlier
+       versions of its RTL that they were built from.
    * - The full synthesized netlist runs ``test_one_frame_end_to_end`` of
        the top-level bench in the simulator: two tiles of one frame are
        admitted, dispatched, written, and their completion record is read

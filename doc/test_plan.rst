@@ -812,6 +812,67 @@ before the test's own check.
      - a stale result of an open frame releases its write in flight, so the
        frame still closes and records
 
+Review cases Q1 to Q8
+---------------------
+
+Each top-level test below was written from the interface specification
+alone, failed on the RTL before its fix for the reason the case gives, and
+passes after it. Unit tests and assertions of the same cases are named in
+the design review.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Test
+     - Shows
+   * - Q1
+     - ``test_faults.py::test_reset_cuts_waiting_result``
+     - a result header taken while its check waits behind 96 timeouts is
+       cut by ``acc_reset``, the next tile's result header is held on the
+       port while the stale decision is owed, and it is taken as a header,
+       checked and written, with nothing counted in ``STALE_RESULT``
+   * - Q2
+     - ``test_faults.py::test_flush_storm_in_results`` and ``_second``
+     - ``FLUSH`` writes with results in progress on eight accelerators that
+       answer with a one-cycle ``acc_reset``: no ``STALE_RESULT``, every
+       tile written or missing once, no header of a tile decided before a
+       flush start, and no assertion
+   * - Q3
+     - ``test_corners.py::test_context_return_with_queued_heads`` and
+       ``test_context_reopened_with_queued_heads``
+     - frame 0's context returns within 160 cycles after ``RING_READ``
+       passes its record while its heads are queued, a frame 4 tile is
+       admitted, a late frame 0 tile counts in ``DROP_FRAME_OLD``, and every
+       frame 0 head ends missing once and is never sent, also once frame 4
+       holds the context
+   * - Q4
+     - ``test_rules.py::test_power_up_one_low_cycle_seed3`` to ``_seed83``
+     - eight power-up states, each with ``rst_n`` low for one edge, then
+       eight tiles on a ``LATE_DROP`` stream with 200,000 cycles of budget
+       written on time. Seeds 3, 17, 29 and 83 failed before the fix
+   * - Q5
+     - ``test_rules.py::test_credit_return_around_flush_start``
+     - credit returns from one cycle before each flush cause to well after
+       its start, for ``acc_reset``, ``acc_error`` and a ``FLUSH`` write,
+       each counted exactly once
+   * - Q6
+     - ``test_corners.py::test_dispatch_queue_two_decided`` and
+       ``test_dispatch_queue_three_accelerators``
+     - with ``acc_tready`` low, ``ACC_STATUS`` shows the presented tile and
+       two decided tiles taken from the job credits, and every tile is sent
+       in order and written once when it rises
+   * - Q7
+     - ``test_faults.py::test_flush_storm_in_results_second``
+     - the header check of the storm, and the scheduler checker's
+       assertion, which fired on a copy of the RTL without the fix
+       (a deliberate test bug)
+
+The reset tests ``test_rules.py::test_power_up_one_low_cycle_seedN`` start
+from the random state of their own seed N (a test whose name ends in
+``_seedN``), where every other test takes the bench seed, and hold
+``rst_n`` low for the first clock edge only.
+
 Cover points
 ------------
 
@@ -1745,12 +1806,15 @@ Known issues
 - The lines of mutant rows 7 and 34 occur twice in their files. They are
   placed by their line number, and a row of them leaves the table once an
   edit above it moves that line.
-- In ``test_flush_queued_tiles`` the fabric decides no tile for
-  accelerator 0 while A is being sent and B waits in the dispatch queue,
-  although the queue then holds one tile (Accelerator turns). C is decided
-  only once the header of B is presented. The test reads which tiles were
-  decided from ``ACC_STATUS`` and expects C to be sent after the flush when
-  it was not. No test checks this turn rule on its own.
+- The flush storm tests with results in progress hold back a result due
+  within 32 cycles of its frame's deadline close until the frame's record,
+  because the reference model judges a result when it starts and the
+  fabric when its header is taken. A result near a close is therefore not
+  reached there.
+- ``test_flush_meets_waiting_check`` passed on the RTL before its fix too.
+  Its directed stimulus did not keep the check waiting in the fabric at the
+  flush start, so the case of review Q2 is reached only by the two random
+  in-results storms.
 - The flush storms choose only accelerators that are not flushing and
   whose last flush ended more than 16 cycles before, so a cause that joins
   a running flush or falls next to its end is not reached there.
