@@ -569,9 +569,10 @@ The figures for the parts not kept and the sums not kept were taken with the
 plain late flag in place.
 
 With these pieces the unit run gave 192.5 ps with the local time as its
-worst start, and 66.7 ps on the RTL of this release with the flush notice
-in the turn conditions, where the worst path runs from the commit's stream
-into the copy of the deficits. Figures of this unit have moved by more than
+worst start, 66.7 ps with the flush notice in the turn conditions, where the
+worst path runs from the commit's stream into the copy of the deficits, and
+117.7 ps on the RTL of this release, from the local time into the slack
+snapshot. Figures of this unit have moved by more than
 100 ps between runs of nearly the same RTL, so neither meets the 167 ps we
 aim at by construction.
 
@@ -849,8 +850,11 @@ cycle, the second after the cause. A cause in the notice cycle joins the
 flush, and an ``acc_reset`` seen in the cause or notice cycle counts for the
 handshake, which raises ``acc_reset_req`` with the flush. The scheduler reads
 its turn conditions in ``t + 9``, one cycle before its commit is on the bus,
-and takes ``flush_next`` as a closed turn. No commit is therefore on the bus
-in any cycle of a flush. A commit in the notice cycle allocates its job slot
+and takes ``flush_next`` as a closed turn. A flag per accelerator, cleared at
+its turn, records any cycle of a flush or its notice since then, so a flush
+that starts and ends inside the ten cycles of a decision also closes it. No
+commit is therefore on the bus in any cycle of a flush, and no tile decided
+before a flush start is sent after it. A commit in the notice cycle allocates its job slot
 before the flush starts, so the flush ends that tile too. The egress engine
 uses the same notice to stop header beats (Dispatcher). A queued job that the
 engine discards is thus ended missing by the flush report of its slot, and
