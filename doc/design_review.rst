@@ -89,8 +89,8 @@ against a copy of the RTL with the fault planted (a deliberate test bug),
 where it failed. For V1, V3 and V8 an existing checker assertion stopped
 that run before the test's own check.
 
-Cases Q1 to Q6 were found the same way in the next round, and Q7 and Q8 by
-the top-level tests written for them. Q3 replaces the fix of P1, because
+Cases Q1 to Q6 were found the same way in the next round, and Q7 by the
+top-level tests written for them. Q3 replaces the fix of P1, because
 holding a context for its queued heads broke the specification's bound on
 the context return.
 
@@ -1479,9 +1479,9 @@ Yvetot-TDF test plan.
      - The local time loads the time base's reset value from a port, tied
        to zero at the top. A reading of every unit found no other register
        whose value after one reset cycle depends on its value before it.
-     - ``test_rules.py::test_power_up_one_low_cycle_seed3``, ``_seed7``,
-       ``_seed13``, ``_seed17``, ``_seed29``, ``_seed31``, ``_seed47`` and
-       ``_seed83`` (eight power-up states, of which 3, 17, 29 and 83 failed
+     - ``test_rules.py::test_power_up_one_low_cycle_state3``, ``_state7``,
+       ``_state13``, ``_state17``, ``_state29``, ``_state31``, ``_state47`` and
+       ``_state83`` (eight power-up states, of which 3, 17, 29 and 83 failed
        before the fix), ``test_sched.py::test_single_reset_cycle``,
        scheduler checker assertion on the local time after reset
    * - Q5
@@ -1515,10 +1515,3 @@ Yvetot-TDF test plan.
      - ``test_faults.py::test_flush_storm_in_results_second`` (the header
        check and the assertion), scheduler checker assertion that no
        dispatch has a flush cycle in the ten cycles before it
-   * - Q8
-     - Three reset assertions of the bound checkers read the past of the
-       first sampled edge, which a simulation from a random start state
-       fills at random, and fired at time zero on some seeds.
-     - testbench fault
-     - A checker flag with a known initial value gates them.
-     - every bench, from its random start state

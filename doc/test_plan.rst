@@ -812,7 +812,7 @@ before the test's own check.
      - a stale result of an open frame releases its write in flight, so the
        frame still closes and records
 
-Review cases Q1 to Q8
+Review cases Q1 to Q7
 ---------------------
 
 Each top-level test below was written from the interface specification
@@ -847,7 +847,7 @@ the design review.
        frame 0 head ends missing once and is never sent, also once frame 4
        holds the context
    * - Q4
-     - ``test_rules.py::test_power_up_one_low_cycle_seed3`` to ``_seed83``
+     - ``test_rules.py::test_power_up_one_low_cycle_state3`` to ``_state83``
      - eight power-up states, each with ``rst_n`` low for one edge, then
        eight tiles on a ``LATE_DROP`` stream with 200,000 cycles of budget
        written on time. Seeds 3, 17, 29 and 83 failed before the fix
@@ -868,9 +868,9 @@ the design review.
        assertion, which fired on a copy of the RTL without the fix
        (a deliberate test bug)
 
-The reset tests ``test_rules.py::test_power_up_one_low_cycle_seedN`` start
+The reset tests ``test_rules.py::test_power_up_one_low_cycle_stateN`` start
 from the random state of their own seed N (a test whose name ends in
-``_seedN``), where every other test takes the bench seed, and hold
+``_stateN``), where every other test takes the bench seed, and hold
 ``rst_n`` low for the first clock edge only.
 
 Cover points

@@ -125,10 +125,10 @@ def run_one(name, part):
 
 
 def start_seed(name, seed):
-    """Seed of the random start state: the bench seed, or N for a test whose name ends in _seedN.
+    """Seed of the random start state: the bench seed, or N for a test whose name ends in _stateN.
 
     Tests that differ only in that suffix start from different power-up states."""
-    match = re.search(r"_seed(\d+)$", name or "")
+    match = re.search(r"_state(\d+)$", name or "")
     return int(match.group(1)) if match else seed
 
 

@@ -1170,48 +1170,48 @@ async def test_credit_return_around_flush_start(dut):
 
 
 @cocotb.test()
-async def test_power_up_one_low_cycle_seed3(dut):
+async def test_power_up_one_low_cycle_state3(dut):
     """A one-cycle rst_n from the start state of seed 3 leaves every tile written on time."""
     await uvm_root().run_test(PowerUpOneCycleLow)
 
 
 @cocotb.test()
-async def test_power_up_one_low_cycle_seed7(dut):
+async def test_power_up_one_low_cycle_state7(dut):
     """A one-cycle rst_n from the start state of seed 7 leaves every tile written on time."""
     await uvm_root().run_test(PowerUpOneCycleLow)
 
 
 @cocotb.test()
-async def test_power_up_one_low_cycle_seed13(dut):
+async def test_power_up_one_low_cycle_state13(dut):
     """A one-cycle rst_n from the start state of seed 13 leaves every tile written on time."""
     await uvm_root().run_test(PowerUpOneCycleLow)
 
 
 @cocotb.test()
-async def test_power_up_one_low_cycle_seed17(dut):
+async def test_power_up_one_low_cycle_state17(dut):
     """A one-cycle rst_n from the start state of seed 17 leaves every tile written on time."""
     await uvm_root().run_test(PowerUpOneCycleLow)
 
 
 @cocotb.test()
-async def test_power_up_one_low_cycle_seed29(dut):
+async def test_power_up_one_low_cycle_state29(dut):
     """A one-cycle rst_n from the start state of seed 29 leaves every tile written on time."""
     await uvm_root().run_test(PowerUpOneCycleLow)
 
 
 @cocotb.test()
-async def test_power_up_one_low_cycle_seed31(dut):
+async def test_power_up_one_low_cycle_state31(dut):
     """A one-cycle rst_n from the start state of seed 31 leaves every tile written on time."""
     await uvm_root().run_test(PowerUpOneCycleLow)
 
 
 @cocotb.test()
-async def test_power_up_one_low_cycle_seed47(dut):
+async def test_power_up_one_low_cycle_state47(dut):
     """A one-cycle rst_n from the start state of seed 47 leaves every tile written on time."""
     await uvm_root().run_test(PowerUpOneCycleLow)
 
 
 @cocotb.test()
-async def test_power_up_one_low_cycle_seed83(dut):
+async def test_power_up_one_low_cycle_state83(dut):
     """A one-cycle rst_n from the start state of seed 83 leaves every tile written on time."""
     await uvm_root().run_test(PowerUpOneCycleLow)

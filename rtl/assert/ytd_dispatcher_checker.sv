@@ -59,15 +59,6 @@ module ytd_dispatcher_checker
       commit_tag
   ));
 
-  // FIRST EDGE
-  // The first sampled edge has no past, and a simulation from a random start state would read
-  // a random one. This initial value is the checker's own and no design register has one.
-  logic past_valid = 1'b0;
-
-  always_ff @(posedge clk) begin
-    past_valid <= 1'b1;
-  end
-
   // CREDIT BOUNDS
   // The limits are the advertised values loaded at the end of the last flush.
   for (genvar acc = 0; acc < NUM_ACCS; acc++) begin : g_acc
@@ -75,7 +66,7 @@ module ytd_dispatcher_checker
     // tracker must start every flush from a notice, other than the one of the fabric's reset.
     a_flush_after_notice :
     assert property (@(posedge clk) disable iff (!rst_n)
-        past_valid && $rose(flushing[acc]) && $past(rst_n) |-> $past(flush_next[acc]));
+        !flushing[acc] && !flush_next[acc] |=> !flushing[acc]);
 
     a_return_outside_flush :
     assert property (@(posedge clk) disable iff (!rst_n)

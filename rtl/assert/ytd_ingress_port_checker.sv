@@ -46,17 +46,9 @@ module ytd_ingress_port_checker
   end
 
   // RESET
-  // The first sampled edge has no past, and a simulation from a random start state would read
-  // a random one. This initial value is the checker's own and no design register has one.
-  logic past_valid = 1'b0;
-
-  always_ff @(posedge clk) begin
-    past_valid <= 1'b1;
-  end
-
   // The top gates tready in the first cycle of reset, the unit from the second
   a_tready_in_reset :
-  assert property (@(posedge clk) past_valid && !rst_n && $past(!rst_n) |-> !tready);
+  assert property (@(posedge clk) !rst_n ##1 !rst_n |-> !tready);
 
   // ADMISSION REQUEST
   a_request_held :

@@ -185,18 +185,9 @@ module ytd_result_writer_checker
   assert property (@(posedge clk) disable iff (!rst_n) record_ready |-> record_valid);
 
   // RESULT PORTS
-  // The first sampled edge has no past, and a simulation from a random start state would read
-  // a random one. This initial value is the checker's own and no design register has one.
-  logic past_valid = 1'b0;
-
-  always_ff @(posedge clk) begin
-    past_valid <= 1'b1;
-  end
-
   // The top gates res_tready in the first cycle of reset, the unit from the second
   ready_low_in_reset :
-  assert property (@(posedge clk) past_valid && !rst_n && $past(!rst_n) |->
-      (res_tready == '0) && !record_ready);
+  assert property (@(posedge clk) !rst_n ##1 !rst_n |-> (res_tready == '0) && !record_ready);
 
   // The header pick is registered, so a flush or the accelerator's reset can withdraw the
   // header in the cycle of the take. A take needs the port's request in that same cycle.

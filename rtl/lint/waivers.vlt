@@ -5,6 +5,3 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/if/ytd_admit_if.sv" -match "*resp_tag_id
 
 // A record whose B is an error advances the ring like any other, and the writer counts the error
 lint_off -rule UNUSEDSIGNAL -file "*rtl/if/ytd_frame_if.sv" -match "*record_error*"
-
-// A checker's first-edge flag starts at a known value, because the first sampled edge has no past
-lint_off -rule PROCASSINIT -file "*rtl/assert/*_checker.sv" -match "*past_valid*"

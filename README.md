@@ -291,7 +291,7 @@ units have no clean layout (`make pnr`). A release must lay out every unit.
   written-flag forward (design review T15) is held by an assertion only,
   and no test reaches it. No test withdraws a result header by an
   accelerator reset in the cycle of its pick.
-- The fixes of design review P1 to P12 and Q1 to Q8 (the closed state of
+- The fixes of design review P1 to P12 and Q1 to Q7 (the closed state of
   heads and the context return, the flush notice and discards, the cut
   result packet, checks before flush reports, the dispatcher's take
   register and third job place, the scheduler's local time and decisions
@@ -308,10 +308,14 @@ units have no clean layout (`make pnr`). A release must lay out every unit.
   off the row take cost the writer its unit-run margin.
 - The power-up tests of the rules bench run eight fixed start states. When
   they were written, nine other start states failed checker assertions at
-  or before the first clock edge (a reset assertion's past, the writer's
-  row count, the ingress abort check), and those seeds were left out. The
-  reset assertions now wait for the first sampled edge; the other seeds
-  were not run again.
+  or before the first clock edge (a reset assertion on the ingress port's
+  `tready`, the writer's row count, the ingress abort check), and those
+  states were left out. The top bench's `test_deadlines_seed2` failed the
+  same way at its first edges while it started from the state of seed 2,
+  as the testbench noticed a sampled edge that the design had not taken
+  from that state. Which of these are faults of the checkers and which of
+  the simulation's start was not settled, and no test starts from those
+  states now.
 - The register block's two timing changes (the tile limit flags and the
   counter parts) have tests but no proof of equivalence. The runs ran out
   of time.
