@@ -497,18 +497,17 @@ Netlist checks
        admitted, dispatched, written, and their completion record is read
        and freed by the ring software model
      - ``make netlist-test``
-     - passed (12,485 ns simulated in 1,003 s, on a machine loaded by
-       layout and test runs)
+     - passed (12,485 ns simulated in 277 s, on a machine loaded by layout
+       and test runs)
    * - The full synthesized netlist, started from unknown state with unknown
        data inputs, leaves a 16-cycle reset with every control output known
        for 64 cycles
      - ``make netlist-reset-x``
      - passed
 
-Both netlist simulations ran on the netlist of ``make synth`` of commit
-a883cb9, which misses the clock by 45.6 ps (779,450 cells). The
-synthesis exits with an error because of the miss, but writes the netlist
-first, so the simulations can run on it. The one-frame test also passes on
+Both netlist simulations ran on the netlist of ``make synth`` of the RTL of
+commit facf1f1, which meets the clock with +5.0 ps (774,730 cells). The
+RTL of the units has not changed since. The one-frame test also passes on
 the RTL in ``make test``. It replaces ``test_registers_after_reset``, which
 moves no tile, as the test of ``make netlist-test``. On the netlist of
 commit df91801 the same test took 855 s on a loaded machine, and the

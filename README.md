@@ -147,8 +147,8 @@ are in `dv/requirements.txt` and are installed into `build/venv` by
 | Synthesis, ASAP7 slow corner, 1,667 ps | no negative slack | +5.0 ps worst slack, no negative slack, 774,730 cells, 173,062 registers and 486 macros (commit facf1f1, per unit below) | `make synth` |
 | Layout of each unit, WC and BC | every net routed, no router DRC violation, no negative setup or hold slack | 6 of 11 units pass: bank, egress engine, ingress port, scheduler, tile tracker and register block. The queue manager stops at extraction with router violations left at the register-file macros, and the dispatcher, result writer and frame sequencer stop in the router with nets unrouted. The cell buffer stopped at extraction in the release before (known issue, per unit in the sign-off notes) | `make pnr` |
 | Routed netlists against their RTL | equivalent | equivalent for every unit with a routed netlist (8 of 11). Two of them, the queue manager and the cell buffer, are layouts with router violations left. The dispatcher, result writer and frame sequencer have none | `make pnr-equiv` |
-| Synthesized netlist, top-level test | a tile moved end to end passes | `test_one_frame_end_to_end` passes (12,485 ns in 1,003 s on a loaded machine) | `make netlist-test` |
-| Synthesized netlist started from X | every control output known after reset | known in all 64 cycles after a 16-cycle reset | `make netlist-reset-x` |
+| Synthesized netlist, top-level test | a tile moved end to end passes | `test_one_frame_end_to_end` passes on the netlist of commit facf1f1 (12,485 ns in 277 s on a loaded machine) | `make netlist-test` |
+| Synthesized netlist started from X | every control output known after reset | known in all 64 cycles after a 16-cycle reset, on the netlist of commit facf1f1 | `make netlist-reset-x` |
 | Formal proofs, reduced sizes | every property proved or held to its stated depth, every planted control caught | 50 properties in 124 s, 11 of 11 planted controls caught. Free lists, tag state and credit counters proved. Held for their depth: tag pool 14 cycles, ready lists 15, hand-over 9, the writer's outcome order 12, one cell through free list, tile chain and walk 28, scheduler progress 18, records after their outcomes 18 and record order 24 (known issues on their reach) | `make formal` |
 | Protocol models | no error | no error (12.2 million and 1.5 million states) | `make model` |
 | Mutants, 30 rows | every mutant killed or proved equivalent, at most two waived | 17 rows killed by their own test, 7 by the test that answers them, 4 proved equivalent (rows 15, 20, 23 and 29), 2 waived (rows 31 and 36), none open. Both proof controls fail as they must. 711 s at eight jobs on a loaded machine | `make mutants` |
