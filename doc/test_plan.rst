@@ -1747,10 +1747,8 @@ proof of row 20 ran out of its default 900 s at eight jobs on a shared
 machine.
 
 Measured on this machine (8 cores) at the default job counts, on a clean
-checkout with an empty HOME, in one run of ``.ci/run``. Layouts of six units
-(about 3 cores), a full synthesis and a netlist simulation ran beside it, so
-the times are those of a loaded machine. The last run on an idle machine, of
-the previous release, took 801 s.
+checkout of commit 03f99e6 with an empty HOME, in one run of ``.ci/run``
+with no other work on the machine.
 
 .. list-table::
    :header-rows: 1
@@ -1758,21 +1756,21 @@ the previous release, took 801 s.
    * - Target
      - Wall time
    * - ``make venv`` and the package installs of ``.ci/run``
-     - about 27 s
+     - about 15 s
    * - ``make lint``
-     - 40 s
+     - 24 s
    * - ``make elab``
-     - 2 s
-   * - ``make test`` (178 tests passed)
-     - 1,455 s
+     - 1 s
+   * - ``make test`` (199 tests passed)
+     - 366 s
    * - ``make coverage``
-     - 9 s
-   * - ``make formal`` (50 properties held, 11 of 11 controls killed)
-     - 124 s
+     - 3 s
+   * - ``make formal`` (60 properties held, 11 of 11 controls killed)
+     - 56 s
    * - ``make mutants`` (30 rows and 2 controls, passed)
-     - 711 s
+     - 401 s
    * - all of the above
-     - 2,368 s (39 min 28 s)
+     - 866 s (14 min 26 s)
 
 On a 2-core machine the job counts fall to two, and the CPU time of the
 earlier runs here (about 47 minutes for test, formal and mutants) bounds the
@@ -1782,7 +1780,7 @@ Known issues
 ------------
 
 - The deadline tests meet 99 % by a small margin on each of their three
-  seeds (99.22 % at the least). Every miss is allowed by the
+  seeds (99.09 % at the least). Every miss is allowed by the
   specification, most of them because only the head of a ready list is
   considered.
 - No bound is given for a head drop after a close, so the closed-head tests

@@ -140,8 +140,8 @@ are in `dv/requirements.txt` and are installed into `build/venv` by
 | Ingress, four ports, back-to-back tiles | at least 95% of 64 bytes per cycle | 63.44 bytes per cycle over 20,000 cycles (99.1%) | `make test` (`test_r10_throughput`) |
 | Cell buffer writers after the fresh rows are used | 16 bytes per cycle per port | 16.0 | `make test` (`test_bandwidth`) |
 | Writer with 128-byte rows and 300-cycle memory latency | about 64 x 128 / 300 = 27.3 bytes per cycle | 27.39 | `make test` (`test_short_rows_latency_bound`) |
-| Deadlines, 85% load in bursts of loose and tight frames, feasible budgets, three fixed seeds | at least 99% on time on each seed | 99.48%, 99.74% and 99.22% (8, 4 and 12 misses of 1,536, every miss allowed by the specification's legal set). Admission order would reach 84.11%, 86.85% and 86.46% on the same arrivals | `make test` (`test_deadlines`, `test_deadlines_seed2`, `test_deadlines_seed3`) |
-| Sharing, 4:2:1 at 150% load | every class within 3 points per 8,192-cell window | worst window 0.51 points off | `make test` (`test_sharing_weights`) |
+| Deadlines, 85% load in bursts of loose and tight frames, feasible budgets, three fixed seeds | at least 99% on time on each seed | 99.09%, 99.35% and 99.22% (14, 10 and 12 misses of 1,536, every miss allowed by the specification's legal set). Admission order would reach 84.11%, 86.85% and 86.46% on the same arrivals | `make test` (`test_deadlines`, `test_deadlines_seed2`, `test_deadlines_seed3`) |
+| Sharing, 4:2:1 at 150% load | every class within 3 points per 8,192-cell window | worst window 0.58 points off | `make test` (`test_sharing_weights`) |
 | Scheduler, eight accelerators deciding back to back | one decision per cycle, at most one per accelerator in the pipeline | 0.798 dispatches per cycle | `make test` (`test_sched.py::test_decisions_in_flight`) |
 | Completion records with a tile outcome in every cycle | records are not held back | 11 to 23 cycles from due to the writer | `make test` (`test_records_under_outcome_stream`) |
 | Synthesis, ASAP7 slow corner, 1,667 ps | no negative slack | +5.0 ps worst slack, no negative slack, 774,730 cells, 173,062 registers and 486 macros (commit facf1f1, per unit below) | `make synth` |
@@ -149,11 +149,11 @@ are in `dv/requirements.txt` and are installed into `build/venv` by
 | Routed netlists against their RTL | equivalent | equivalent for every unit with a routed netlist (8 of 11). Two of them, the queue manager and the cell buffer, are layouts with router violations left. The dispatcher, result writer and frame sequencer have none | `make pnr-equiv` |
 | Synthesized netlist, top-level test | a tile moved end to end passes | `test_one_frame_end_to_end` passes on the netlist of commit facf1f1 (12,485 ns in 277 s on a loaded machine) | `make netlist-test` |
 | Synthesized netlist started from X | every control output known after reset | known in all 64 cycles after a 16-cycle reset, on the netlist of commit facf1f1 | `make netlist-reset-x` |
-| Formal proofs, reduced sizes | every property proved or held to its stated depth, every planted control caught | 50 properties in 124 s, 11 of 11 planted controls caught. Free lists, tag state and credit counters proved. Held for their depth: tag pool 14 cycles, ready lists 15, hand-over 9, the writer's outcome order 12, one cell through free list, tile chain and walk 28, scheduler progress 18, records after their outcomes 18 and record order 24 (known issues on their reach) | `make formal` |
+| Formal proofs, reduced sizes | every property proved or held to its stated depth, every planted control caught | 60 properties in 56 s, 11 of 11 planted controls caught. Free lists, tag state and credit counters proved. Held for their depth: tag pool 14 cycles, ready lists 15, hand-over 9, the writer's outcome order 12, one cell through free list, tile chain and walk 28, scheduler progress 18, records after their outcomes 18 and record order 24 (known issues on their reach) | `make formal` |
 | Protocol models | no error | no error (12.2 million and 1.5 million states) | `make model` |
-| Mutants, 30 rows | every mutant killed or proved equivalent, at most two waived | 17 rows killed by their own test, 7 by the test that answers them, 4 proved equivalent (rows 15, 20, 23 and 29), 2 waived (rows 31 and 36), none open. Both proof controls fail as they must. 711 s at eight jobs on a loaded machine | `make mutants` |
-| CI, `make lint elab test coverage formal mutants` on a clean checkout | under half an hour on 8 cores | 39 min 28 s on this machine while layouts, a full synthesis and a netlist simulation ran beside it, 178 tests passed. Not measured on an idle machine in this release; the last idle run took 13 min 21 s (test plan, Continuous integration) | `.ci/run` |
-| Line and branch coverage of the design, every bench on Verilator | at least 90% of lines and of branches, for the design and for each unit | 99.4% of lines (2,166 of 2,178) and 99.2% of branches (1,294 of 1,305). Lowest units `result_writer` with 98.2% of lines and `tile_tracker` with 97.5% of branches | `make coverage` |
+| Mutants, 30 rows | every mutant killed or proved equivalent, at most two waived | 17 rows killed by their own test, 7 by the test that answers them, 4 proved equivalent (rows 15, 20, 23 and 29), 2 waived (rows 31 and 36), none open. Row 42 replaces row 25, whose line is gone, also as the equivalence control. Both proof controls fail as they must. 401 s at eight jobs | `make mutants` |
+| CI, `make lint elab test coverage formal mutants` on a clean checkout | under half an hour on 8 cores | 14 min 26 s on this machine with nothing else running, 199 tests passed (commit 03f99e6) | `.ci/run` |
+| Line and branch coverage of the design, every bench on Verilator | at least 90% of lines and of branches, for the design and for each unit | 99.5% of lines (2,183 of 2,195) and 99.2% of branches (1,311 of 1,321). Lowest units `result_writer` with 98.2% of lines and `tile_tracker` with 97.6% of branches | `make coverage` |
 | Cover points of the test plan | every bin hit | 189 of 189 bins in 12 covergroups | `make coverage` |
 
 The throughput, deadline, sharing and scheduler figures are printed by their
