@@ -1289,9 +1289,11 @@ wrap.
    * - ``credit``
      - ``ytd_dispatcher``
      - the job and cell credits of each accelerator never exceed its
-       advertised values
+       advertised values, and every credit return presented is counted
+       exactly once, in the counters, in ``CREDIT_ERROR`` or in
+       ``FLUSH_CREDIT``
      - proved (k-induction, 3 cycles)
-     - 1 s, control 1 s
+     - 2 s, control 1 s
    * - ``cells``
      - ``ytd_cell_buffer``
      - a cell is taken only while free and by one port at a time, never
