@@ -8,6 +8,7 @@ from pyuvm import uvm_root
 
 from env.accelerator import FLUSH_START_CYCLES, Packet, packet_beats
 from env.environment import Settings, TopTest
+from env.registers import hand_access
 from env.software import CONTEXT_RETURN_CYCLES
 from model.spec import (
     ACC_CTRL, ACC_STATUS, COUNTER_INDEX, LEVEL_BASE, LEVEL_GRID, NUM_ACCS, NUM_CELLS, NUM_STREAMS, NUM_TAGS,
@@ -1185,26 +1186,7 @@ class ReadOnlyAndUnusedWrites(TopTest):
             # The environment's APB master ends its access one edge after it returns the data
             while dut.psel.value == 1:
                 await RisingEdge(dut.clk)
-            dut.paddr.value = address
-            dut.pwrite.value = int(write)
-            dut.pwdata.value = value
-            dut.pstrb.value = 0xF if write else 0
-            dut.pprot.value = 0
-            dut.psel.value = 1
-            dut.penable.value = 0
-            await RisingEdge(dut.clk)
-            dut.penable.value = 1
-            for _ in range(8):
-                await FallingEdge(dut.clk)
-                if dut.pready.value == 1:
-                    break
-                await RisingEdge(dut.clk)
-            else:
-                env.model.error(f"no pready for {address:#x}")
-            data, error = int(dut.prdata.value), int(dut.pslverr.value)
-            await RisingEdge(dut.clk)
-            dut.psel.value = 0
-            dut.penable.value = 0
+            _, data, error = await hand_access(env, address, write, value)
         return data, error
 
     def blocks(self):

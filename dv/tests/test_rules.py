@@ -8,6 +8,7 @@ from pyuvm import uvm_root
 
 from env.accelerator import FLUSH_START_CYCLES, Packet, packet_beats
 from env.environment import Settings, TopTest, YtdEnv
+from env.registers import hand_access
 from model.fabric import NOW_TOLERANCE
 from model.spec import (
     ACC_CTRL, ACC_STATUS, BLOCK_ID, COUNTER_INDEX, COUNTER_NAMES, INGRESS_MASK, NUM_ACCS, NUM_LEVELS, NUM_MODELS,
@@ -186,26 +187,7 @@ class CounterTiming(RuleTest):
         while dut.psel.value == 1:
             await RisingEdge(dut.clk)
         setup = self.env.cycle() + 1
-        dut.paddr.value = address
-        dut.pwrite.value = 0
-        dut.pprot.value = 0
-        dut.pstrb.value = 0
-        dut.psel.value = 1
-        dut.penable.value = 0
-        await RisingEdge(dut.clk)
-        dut.penable.value = 1
-        # pready and the data are sampled in the middle of the cycle, as the APB master of the environment does
-        for _ in range(8):
-            await FallingEdge(dut.clk)
-            if dut.pready.value == 1:
-                break
-            await RisingEdge(dut.clk)
-        else:
-            self.env.model.error(f"APB read of {address:#x}: no pready")
-        data = int(dut.prdata.value)
-        await RisingEdge(dut.clk)
-        dut.psel.value = 0
-        dut.penable.value = 0
+        _, data, _ = await hand_access(self.env, address)
         return setup, data
 
     async def read_at(self, address, setup):
@@ -948,35 +930,9 @@ class CreditReturnAroundFlush(TopTest):
         """ACC_CTRL of accelerator 0 written with ENABLE and FLUSH, the setup phase in the given cycle.
         Returns the cycle in which the access completes."""
         env = self.env
-        dut = env.dut
-        completion = None
         async with env.regs.lock:
             await self.before(setup)
-            dut.paddr.value = reg_acc(0, ACC_CTRL)
-            dut.pwrite.value = 1
-            dut.pwdata.value = 0b11
-            dut.pstrb.value = 0xF
-            dut.pprot.value = 0
-            dut.psel.value = 1
-            dut.penable.value = 0
-            await RisingEdge(dut.clk)
-            dut.penable.value = 1
-
-            # pready is sampled in the middle of the cycle
-            for _ in range(8):
-                await FallingEdge(dut.clk)
-                if dut.pready.value == 1:
-                    completion = env.cycle() + 1
-                    break
-                await RisingEdge(dut.clk)
-            else:
-                env.model.error("write of ACC_CTRL: no pready")
-            await RisingEdge(dut.clk)
-            dut.psel.value = 0
-            dut.penable.value = 0
-            dut.pwrite.value = 0
-            dut.pwdata.value = 0
-            dut.pstrb.value = 0
+            completion, _, _ = await hand_access(env, reg_acc(0, ACC_CTRL), write=True, value=0b11)
         return completion
 
     async def answer_request(self, cause, start):
