@@ -6,7 +6,7 @@ interface ytd_frame_if;
   logic check_valid;
   logic check_ready;
   stream_t check_stream;
-  frame_t check_frame;
+  frame_seq_t check_seq;  // sequence number of the result's frame
 
   logic check_resp_valid;
   logic check_resp_ok;  // writes in flight incremented
@@ -33,7 +33,7 @@ interface ytd_frame_if;
       output check_valid,
       input check_ready,
       output check_stream,
-      output check_frame,
+      output check_seq,
       input check_resp_valid,
       input check_resp_ok,
       input check_resp_context,
@@ -54,7 +54,7 @@ interface ytd_frame_if;
       input check_valid,
       output check_ready,
       input check_stream,
-      input check_frame,
+      input check_seq,
       output check_resp_valid,
       output check_resp_ok,
       output check_resp_context,

@@ -5,6 +5,7 @@ interface ytd_grant_if;
   logic valid;
   tag_id_t tag_id;
   desc_t desc;
+  frame_seq_t frame_seq;  // sequence number of the tile's frame
   time_t deadline;
   time_t late_time;
   time_t admit_time;
@@ -13,6 +14,7 @@ interface ytd_grant_if;
       output valid,
       output tag_id,
       output desc,
+      output frame_seq,
       output deadline,
       output late_time,
       output admit_time
@@ -22,6 +24,7 @@ interface ytd_grant_if;
       input valid,
       input tag_id,
       input desc,
+      input frame_seq,
       input deadline,
       input late_time,
       input admit_time

@@ -10,6 +10,7 @@ interface ytd_window_if;
   logic resp_valid;
   window_status_e resp_status;
   time_t resp_deadline;
+  frame_seq_t resp_seq;  // sequence number of the request frame, with WINDOW_OK
 
   modport tracker(
       output req_valid,
@@ -17,7 +18,8 @@ interface ytd_window_if;
       output req_frame,
       input resp_valid,
       input resp_status,
-      input resp_deadline
+      input resp_deadline,
+      input resp_seq
   );
 
   modport sequencer(
@@ -26,6 +28,7 @@ interface ytd_window_if;
       input req_frame,
       output resp_valid,
       output resp_status,
-      output resp_deadline
+      output resp_deadline,
+      output resp_seq
   );
 endinterface

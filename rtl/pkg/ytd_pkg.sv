@@ -57,6 +57,10 @@ package ytd_pkg;
   localparam int unsigned GRID_W = $clog2(MAX_GRID);
   localparam int unsigned GRID_COUNT_W = GRID_W + 1;
   localparam int unsigned FRAME_W = 16;
+  // Place of a frame in its stream's sequence of opened frames. It never restarts, also across a
+  // window restart or an enable, and its low bits are those of the frame number, so it names
+  // the frame's context as the frame number does.
+  localparam int unsigned FRAME_SEQ_W = 32;
   localparam int unsigned LEN_W = 16;
   localparam int unsigned HALO_W = 8;
   localparam int unsigned DIM_W = 12;
@@ -115,6 +119,7 @@ package ytd_pkg;
   typedef logic [CONTEXT_W-1:0] context_t;
   typedef logic [TILE_IDX_W-1:0] tile_idx_t;
   typedef logic [FRAME_W-1:0] frame_t;
+  typedef logic [FRAME_SEQ_W-1:0] frame_seq_t;
   typedef logic [TIME_W-1:0] time_t;
   typedef logic [ESTIMATE_W-1:0] estimate_t;
   typedef logic [AXI_ADDR_W-1:0] addr_t;
@@ -295,7 +300,7 @@ package ytd_pkg;
     tile_cells_t cells;
     model_t model;
     class_t tile_class;
-    frame_t frame;  // in context frame mod 4 of its stream
+    frame_seq_t frame_seq;  // sequence number of its frame, in context frame mod 4 of its stream
     time_t deadline;
     time_t late_time;
     time_t admit_time;
