@@ -14,7 +14,9 @@ bind ytd_top ytd_top_checker u_top_checker (
     .head         (head_file.head),
     .head_closed  (u_scheduler.u_slack.head_closed),
     .ctx_state    (u_frame_sequencer.ctx_state),
-    .ctx_frame    (u_frame_sequencer.ctx_frame),
     .ctx_opening  (u_frame_sequencer.ctx_opening),
-    .opening_frame(u_frame_sequencer.opening_frame)
+    .grant_valid  (grant.valid),
+    .grant_tag    (grant.tag_id.tag),
+    .grant_stream (grant.desc.stream),
+    .grant_frame  (grant.desc.frame)
 );

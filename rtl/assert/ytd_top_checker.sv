@@ -1,4 +1,4 @@
-// Port-level reset rule of the top.
+// Port-level reset rule and head frame state of the top.
 module ytd_top_checker
   import ytd_pkg::*;
 (
@@ -16,9 +16,11 @@ module ytd_top_checker
     input head_t [NUM_STREAMS-1:0] head,
     input logic [NUM_STREAMS-1:0] head_closed,  // as the scheduler sees it
     input logic [NUM_CONTEXTS-1:0][2:0] ctx_state,
-    input frame_t [NUM_CONTEXTS-1:0] ctx_frame,
     input logic [NUM_CONTEXTS-1:0] ctx_opening,
-    input frame_t opening_frame
+    input logic grant_valid,
+    input tag_t grant_tag,
+    input stream_t grant_stream,
+    input frame_t grant_frame
 );
 
   localparam logic [2:0] CTX_OPEN = 3'd1;
@@ -31,23 +33,55 @@ module ytd_top_checker
       && !m_axi_awvalid && !m_axi_wvalid && !m_axi_bready && !pready && !irq);
 
   // CLOSED HEADS
-  // A head's frame is open only while its context is open for that very frame. Every head of a
-  // frame that has returned is thus seen closed, also once its context holds frame f + 4.
+  // A head's frame is open only while its context is open for the very open that admitted it.
+  // The model counts the opens of each context and keeps, per tag, the count of the open that
+  // its grant found, so that neither frame numbers nor sequence numbers enter the check. Every
+  // head of a frame that has returned is thus seen closed, also once its context holds a later
+  // frame or the same frame number again.
+  int unsigned context_opens[NUM_CONTEXTS];
+  int unsigned tag_open_count[NUM_TAGS];
+  context_t tag_context[NUM_TAGS];
+  context_t grant_context;
+
+  assign grant_context = {grant_stream, grant_frame[SLOT_W-1:0]};
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      for (int c = 0; c < NUM_CONTEXTS; c++) begin
+        context_opens[c] <= 0;
+      end
+    end else begin
+      for (int c = 0; c < NUM_CONTEXTS; c++) begin
+        if (ctx_opening[c]) begin
+          context_opens[c] <= context_opens[c] + 1;
+        end
+      end
+      if (grant_valid) begin
+        tag_context[grant_tag] <= grant_context;
+        tag_open_count[grant_tag] <= context_opens[grant_context]
+            + (ctx_opening[grant_context] ? 1 : 0);
+      end
+    end
+  end
+
   for (genvar stream = 0; stream < NUM_STREAMS; stream++) begin : g_head
     context_t head_context;
-    frame_t opened_frame;  // of the head's context, if its open is being written
     logic frame_open;
 
-    assign head_context = {stream_t'(stream), head[stream].frame[SLOT_W-1:0]};
-    assign opened_frame = opening_frame
-        - frame_t'(SLOT_W'(opening_frame[SLOT_W-1:0] - head[stream].frame[SLOT_W-1:0]));
-    assign frame_open = (ctx_state[head_context] == CTX_OPEN && ctx_frame[head_context] == head[stream].frame)
-        || (ctx_opening[head_context] && opened_frame == head[stream].frame);
+    assign head_context = {stream_t'(stream), head[stream].frame_seq[SLOT_W-1:0]};
+    assign frame_open = ctx_state[head_context] == CTX_OPEN && !ctx_opening[head_context]
+        && context_opens[head_context] == tag_open_count[head[stream].tag];
+
+    a_head_context :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        head[stream].valid |-> tag_context[head[stream].tag] == head_context)
+    else $error("stream %0d head of tag %0d names context %0d, its grant %0d", stream,
+                head[stream].tag, head_context, tag_context[head[stream].tag]);
 
     a_head_closed_by_frame :
     assert property (@(posedge clk) disable iff (!rst_n)
         head[stream].valid |-> head_closed[stream] == !frame_open)
-    else $error("stream %0d head of frame %0d seen %s", stream, head[stream].frame,
+    else $error("stream %0d head of tag %0d seen %s", stream, head[stream].tag,
                 frame_open ? "closed while open" : "open while closed");
   end
 
