@@ -16,7 +16,7 @@ module ytd_frame_sequencer
   localparam int unsigned WORDS_PER_FRAME = TILES_PER_FRAME / BITMAP_WORD_W;
   localparam int unsigned BITMAP_ADDR_W = $clog2(NUM_CONTEXTS * WORDS_PER_FRAME);
   localparam int unsigned SLOT_W = $clog2(CONTEXTS_PER_STREAM);
-  localparam int unsigned FRAME_HIGH_W = FRAME_W - SLOT_W;
+  localparam int unsigned SEQ_HIGH_W = FRAME_SEQ_W - SLOT_W;
   localparam int unsigned FLIGHT_W = TAG_COUNT_W;
   localparam int unsigned RECORD_FIFO_DEPTH = 16;
   localparam int unsigned STALL_COUNT_W = $clog2(NUM_STREAMS) + 1;
@@ -35,6 +35,7 @@ module ytd_frame_sequencer
   // CONTEXT STATE
   context_state_e [NUM_CONTEXTS-1:0] ctx_state;
   frame_t [NUM_CONTEXTS-1:0] ctx_frame;
+  logic [NUM_CONTEXTS-1:0][SEQ_HIGH_W-1:0] ctx_seq_high;  // frame's sequence number, slot bits left out
   time_t [NUM_CONTEXTS-1:0] ctx_deadline;
   tile_count_t [NUM_CONTEXTS-1:0] ctx_expected;
   tile_count_t [NUM_CONTEXTS-1:0] ctx_written;
@@ -48,6 +49,8 @@ module ytd_frame_sequencer
   frame_t [NUM_STREAMS-1:0] next_frame;  // frame after the newest opened
   frame_t [NUM_STREAMS-1:0] window_start;  // oldest held, next_frame when none held
   frame_t [NUM_STREAMS-1:0] record_frame;  // oldest frame without a record
+  frame_seq_t [NUM_STREAMS-1:0] seq_next;  // sequence number of next_frame
+  frame_seq_t [NUM_STREAMS-1:0] seq_start;  // and of window_start
   ring_idx_t [NUM_STREAMS-1:0] ring_issue;
   ring_idx_t [NUM_STREAMS-1:0] ring_write;
 
@@ -65,7 +68,8 @@ module ytd_frame_sequencer
   stream_t opening_stream;
   frame_t opening_frame;
   frame_t opening_frame_next;
-  logic [CONTEXTS_PER_STREAM-1:0][FRAME_HIGH_W-1:0] opening_slot_high;  // frame of each slot
+  frame_seq_t opening_seq;  // sequence number of the request frame
+  logic [CONTEXTS_PER_STREAM-1:0][SEQ_HIGH_W-1:0] opening_seq_high;
   logic [CONTEXTS_PER_STREAM-1:0] opening_mask;
   logic opening_holding;
   logic opening_restart;
@@ -86,16 +90,19 @@ module ytd_frame_sequencer
       .resp_valid        (window.resp_valid),
       .resp_status       (window.resp_status),
       .resp_deadline     (window.resp_deadline),
+      .resp_seq          (window.resp_seq),
       .started           (started),
       .next_frame        (next_frame),
       .window_start      (window_start),
+      .seq_next          (seq_next),
       .ctx_open          (ctx_open),
       .ctx_deadline      (ctx_deadline),
       .opening           (opening),
       .opening_stream    (opening_stream),
       .opening_frame     (opening_frame),
       .opening_frame_next(opening_frame_next),
-      .opening_slot_high (opening_slot_high),
+      .opening_seq       (opening_seq),
+      .opening_seq_high  (opening_seq_high),
       .opening_mask      (opening_mask),
       .opening_holding   (opening_holding),
       .opening_restart   (opening_restart),
@@ -123,7 +130,7 @@ module ytd_frame_sequencer
       .check_valid       (frame.check_valid),
       .check_ready       (frame.check_ready),
       .check_stream      (frame.check_stream),
-      .check_frame       (frame.check_frame),
+      .check_seq         (frame.check_seq),
       .check_resp_valid  (frame.check_resp_valid),
       .check_resp_ok     (frame.check_resp_ok),
       .check_resp_context(frame.check_resp_context),
@@ -133,13 +140,13 @@ module ytd_frame_sequencer
       .done_tile_index   (frame.done_tile_index),
       .done_written      (frame.done_written),
       .ctx_open          (ctx_open),
-      .ctx_frame         (ctx_frame),
+      .ctx_seq_high      (ctx_seq_high),
       .ctx_expected      (ctx_expected),
       .ctx_written       (ctx_written),
       .opening           (opening),
       .opening_stream    (opening_stream),
       .opening_mask      (opening_mask),
-      .opening_slot_high (opening_slot_high),
+      .opening_seq_high  (opening_seq_high),
       .ctx_opening       (ctx_opening),
       .check_counted     (check_counted),
       .d1_here           (d1_here),
@@ -232,6 +239,7 @@ module ytd_frame_sequencer
     if (!rst_n) begin
       ctx_state <= {NUM_CONTEXTS{CTX_FREE}};
       ctx_frame <= '0;
+      ctx_seq_high <= '0;
       ctx_deadline <= '0;
       ctx_expected <= '0;
       ctx_written <= '0;
@@ -250,6 +258,7 @@ module ytd_frame_sequencer
         if (ctx_opening[c]) begin
           ctx_state[c] <= CTX_OPEN;
           ctx_frame[c] <= opening_frame - frame_t'(SLOT_W'(opening_frame[SLOT_W-1:0] - slot));
+          ctx_seq_high[c] <= opening_seq_high[slot];
           ctx_deadline[c] <= opening_deadline;
           ctx_expected[c] <= cfg.stream_cfg[stream].expected_tiles;
           ctx_written[c] <= '0;
@@ -307,6 +316,8 @@ module ytd_frame_sequencer
       next_frame <= '0;
       window_start <= '0;
       record_frame <= '0;
+      seq_next <= '0;
+      seq_start <= '0;
       ring_issue <= '0;
       ring_write <= '0;
     end else begin
@@ -317,14 +328,17 @@ module ytd_frame_sequencer
 
         if (stream_opening[s]) begin
           next_frame[s] <= opening_frame_next;
+          seq_next[s]   <= opening_seq + 1'b1;
         end
 
         // A stream that holds nothing starts its window at the first frame opened
         if (stream_opening[s] && !opening_holding) begin
           window_start[s] <= opening_restart ? opening_frame : next_frame[s];
           record_frame[s] <= opening_restart ? opening_frame : next_frame[s];
+          seq_start[s] <= opening_restart ? opening_seq : seq_next[s];
         end else if (sweep_release && s3_stream == stream_t'(s)) begin
           window_start[s] <= window_start[s] + 1'b1;
+          seq_start[s] <= seq_start[s] + 1'b1;
         end
 
         if (rec_start && rec_stream == stream_t'(s)) begin
@@ -352,6 +366,12 @@ module ytd_frame_sequencer
   // The status shows a pending open as written, so that it changes in the cycle after the request
   assign status.ring_write   = ring_write;
   assign status.window_start = window_start_seen;
+
+  // The window's sequence number is the register, with no pending open in it. An open that the
+  // view would show is of a stream that held nothing, whose heads all lie below seq_next and so
+  // below the new start, and its frame has no head yet. A release moves the start in the edge
+  // that frees its context, and that context cannot open in the next cycle.
+  assign status.window_seq   = seq_start;
 
   for (genvar c = 0; c < NUM_CONTEXTS; c++) begin : g_busy
     assign status.context_busy[c/CONTEXTS_PER_STREAM][c%CONTEXTS_PER_STREAM] =

@@ -3,7 +3,7 @@ module ytd_frame_sequencer_outcome
   import ytd_pkg::*;
 #(
     localparam int unsigned SLOT_W = $clog2(CONTEXTS_PER_STREAM),
-    localparam int unsigned FRAME_HIGH_W = FRAME_W - SLOT_W,
+    localparam int unsigned SEQ_HIGH_W = FRAME_SEQ_W - SLOT_W,
     localparam int unsigned BITMAP_WORD_W = 32,
     localparam int unsigned WORDS_PER_FRAME = TILES_PER_FRAME / BITMAP_WORD_W,
     localparam int unsigned BITMAP_ADDR_W = $clog2(NUM_CONTEXTS * WORDS_PER_FRAME)
@@ -12,13 +12,13 @@ module ytd_frame_sequencer_outcome
     input logic rst_n,
 
     // FRAME CHECK
-    input  logic     check_valid,
-    output logic     check_ready,
-    input  stream_t  check_stream,
-    input  frame_t   check_frame,
-    output logic     check_resp_valid,
-    output logic     check_resp_ok,
-    output context_t check_resp_context,
+    input  logic       check_valid,
+    output logic       check_ready,
+    input  stream_t    check_stream,
+    input  frame_seq_t check_seq,
+    output logic       check_resp_valid,
+    output logic       check_resp_ok,
+    output context_t   check_resp_context,
 
     // TILE OUTCOME
     input  logic      done_valid,
@@ -29,13 +29,13 @@ module ytd_frame_sequencer_outcome
 
     // CONTEXT STATE AND THE PENDING OPEN
     input logic    [       NUM_CONTEXTS-1:0]                   ctx_open,
-    input frame_t  [       NUM_CONTEXTS-1:0]                   ctx_frame,
+    input logic    [       NUM_CONTEXTS-1:0][  SEQ_HIGH_W-1:0] ctx_seq_high,
     input logic    [       NUM_CONTEXTS-1:0][TILE_COUNT_W-1:0] ctx_expected,
     input logic    [       NUM_CONTEXTS-1:0][TILE_COUNT_W-1:0] ctx_written,
     input logic                                                opening,
     input stream_t                                             opening_stream,
     input logic    [CONTEXTS_PER_STREAM-1:0]                   opening_mask,
-    input logic    [CONTEXTS_PER_STREAM-1:0][FRAME_HIGH_W-1:0] opening_slot_high,
+    input logic    [CONTEXTS_PER_STREAM-1:0][  SEQ_HIGH_W-1:0] opening_seq_high,
     input logic    [       NUM_CONTEXTS-1:0]                   ctx_opening,
 
     // COUNT UPDATES
@@ -61,19 +61,24 @@ module ytd_frame_sequencer_outcome
   // RESULT FRAME CHECK
   context_t c_context;
   logic [NUM_CONTEXTS-1:0] c_here;  // check of an open context and its frame, one-hot
+  logic [SEQ_HIGH_W-1:0] c_seq_high;
+  logic [CONTEXTS_PER_STREAM-1:0] c_opening_same;  // check of the frame that the open gives a slot
 
   assign check_ready = 1'b1;
-  assign c_context   = {check_stream, check_frame[SLOT_W-1:0]};
+  assign c_context   = {check_stream, check_seq[SLOT_W-1:0]};
+  assign c_seq_high  = check_seq[FRAME_SEQ_W-1:SLOT_W];
 
-  // Each context compares its own frame, because a read of the frame through the context mux
+  for (genvar slot = 0; slot < CONTEXTS_PER_STREAM; slot++) begin : g_opening_same
+    assign c_opening_same[slot] = opening_seq_high[slot] == c_seq_high;
+  end
+
+  // Each context compares its own sequence number, because a read through the context mux
   // comes too late for the count of writes in flight. A context whose open is being written
   // takes the check as open.
   for (genvar c = 0; c < NUM_CONTEXTS; c++) begin : g_check
     assign c_here[c] = check_valid && c_context == context_t'(c) && (
-        (ctx_open[c]
-         && ctx_frame[c][FRAME_W-1:SLOT_W] == check_frame[FRAME_W-1:SLOT_W])
-        || (ctx_opening[c]
-            && opening_slot_high[c%CONTEXTS_PER_STREAM] == check_frame[FRAME_W-1:SLOT_W]));
+        (ctx_open[c] && ctx_seq_high[c] == c_seq_high)
+        || (ctx_opening[c] && c_opening_same[c%CONTEXTS_PER_STREAM]));
   end
 
   // An accepted check is counted into the writes in flight in the cycle of its answer, one

@@ -3,7 +3,8 @@ module ytd_frame_sequencer_window
   import ytd_pkg::*;
 #(
     localparam int unsigned SLOT_W = $clog2(CONTEXTS_PER_STREAM),
-    localparam int unsigned FRAME_HIGH_W = FRAME_W - SLOT_W
+    localparam int unsigned FRAME_HIGH_W = FRAME_W - SLOT_W,
+    localparam int unsigned SEQ_HIGH_W = FRAME_SEQ_W - SLOT_W
 ) (
     input logic clk,
     input logic rst_n,
@@ -18,28 +19,31 @@ module ytd_frame_sequencer_window
     output logic           resp_valid,
     output window_status_e resp_status,
     output time_t          resp_deadline,
+    output frame_seq_t     resp_seq,
 
     // STREAM AND CONTEXT STATE
-    input logic   [ NUM_STREAMS-1:0] started,
-    input frame_t [ NUM_STREAMS-1:0] next_frame,
-    input frame_t [ NUM_STREAMS-1:0] window_start,
-    input logic   [NUM_CONTEXTS-1:0] ctx_open,
-    input time_t  [NUM_CONTEXTS-1:0] ctx_deadline,
+    input logic [NUM_STREAMS-1:0] started,
+    input frame_t [NUM_STREAMS-1:0] next_frame,
+    input frame_t [NUM_STREAMS-1:0] window_start,
+    input frame_seq_t [NUM_STREAMS-1:0] seq_next,
+    input logic [NUM_CONTEXTS-1:0] ctx_open,
+    input time_t [NUM_CONTEXTS-1:0] ctx_deadline,
 
     // OPEN WRITE STAGE
-    output logic                                                opening,
-    output stream_t                                             opening_stream,
-    output frame_t                                              opening_frame,
-    output frame_t                                              opening_frame_next,
-    output logic    [CONTEXTS_PER_STREAM-1:0][FRAME_HIGH_W-1:0] opening_slot_high,
-    output logic    [CONTEXTS_PER_STREAM-1:0]                   opening_mask,
-    output logic                                                opening_holding,
-    output logic                                                opening_restart,
-    output time_t                                               opening_deadline,
-    output logic    [        NUM_STREAMS-1:0]                   stream_opening,
-    output logic    [       NUM_CONTEXTS-1:0]                   ctx_opening,
-    output frame_t  [        NUM_STREAMS-1:0]                   window_start_seen,
-    output logic                                                w_skipped
+    output logic                                                 opening,
+    output stream_t                                              opening_stream,
+    output frame_t                                               opening_frame,
+    output frame_t                                               opening_frame_next,
+    output frame_seq_t                                           opening_seq,
+    output logic       [CONTEXTS_PER_STREAM-1:0][SEQ_HIGH_W-1:0] opening_seq_high,
+    output logic       [CONTEXTS_PER_STREAM-1:0]                 opening_mask,
+    output logic                                                 opening_holding,
+    output logic                                                 opening_restart,
+    output time_t                                                opening_deadline,
+    output logic       [        NUM_STREAMS-1:0]                 stream_opening,
+    output logic       [       NUM_CONTEXTS-1:0]                 ctx_opening,
+    output frame_t     [        NUM_STREAMS-1:0]                 window_start_seen,
+    output logic                                                 w_skipped
 );
 
   localparam logic signed [FRAME_W-1:0] WINDOW_LAST = FRAME_W'(CONTEXTS_PER_STREAM - 1);
@@ -337,6 +341,46 @@ module ytd_frame_sequencer_window
     end
   end
 
+  // SEQUENCE NUMBERS
+  // The stream's sequence number is read in the answer cycle through the registered one-hot
+  // stream of the request. It then holds an open written in the request cycle, so no pending open
+  // enters, and the pick and the adds stay off the late request frame. The pick is zero without a
+  // request. The low bits of the next frame are those of its sequence number.
+  frame_seq_t opening_next_seq;  // of the stream's next frame, before this open
+  logic [SEQ_HIGH_W-1:0] opening_next_seq_high;
+  logic [SEQ_HIGH_W-1:0] opening_next_seq_up;
+  logic [SLOT_W-1:0] opening_next_seq_low;
+  logic [SLOT_W-1:0] opening_ahead;  // low bits of request frame - next frame
+  logic [SLOT_W:0] resp_offset;  // request frame - next frame, -4 to -1 for a held frame
+
+  always_comb begin
+    opening_next_seq = '0;
+    for (int s = 0; s < NUM_STREAMS; s++) begin
+      opening_next_seq = opening_next_seq | (stream_requested[s] ? seq_next[s] : '0);
+    end
+  end
+
+  assign opening_next_seq_high = opening_next_seq[FRAME_SEQ_W-1:SLOT_W];
+  assign opening_next_seq_up = opening_next_seq_high + 1'b1;
+  assign opening_next_seq_low = opening_next_seq[SLOT_W-1:0];
+  assign opening_ahead = opening_frame[SLOT_W-1:0] - opening_next_seq_low;
+
+  // Frames from the next one on take consecutive numbers, so a slot below the next frame's slot
+  // belongs to the following group of four
+  for (genvar slot = 0; slot < CONTEXTS_PER_STREAM; slot++) begin : g_slot_seq
+    if (slot == CONTEXTS_PER_STREAM - 1) begin : g_last
+      assign opening_seq_high[slot] = opening_next_seq_high;
+    end else begin : g_below
+      assign opening_seq_high[slot] =
+          (SLOT_W'(slot) < opening_next_seq_low) ? opening_next_seq_up : opening_next_seq_high;
+    end
+  end
+
+  assign opening_seq = {opening_seq_high[opening_frame[SLOT_W-1:0]], opening_frame[SLOT_W-1:0]};
+  assign resp_offset = {!resp_fresh, opening_ahead};
+  assign resp_seq = opening_next_seq
+      + {{(FRAME_SEQ_W - SLOT_W - 1) {resp_offset[SLOT_W]}}, resp_offset};
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       stream_requested <= '0;
@@ -344,7 +388,6 @@ module ytd_frame_sequencer_window
       opening_frame <= '0;
       opening_frame_next <= '0;
       opening_next_high <= '0;
-      opening_slot_high <= '0;
       opening_next_low <= '0;
       opening_mask <= '0;
       opening_holding <= 1'b0;
@@ -357,9 +400,6 @@ module ytd_frame_sequencer_window
       opening_frame <= w_frame;
       opening_frame_next <= w_next;
       opening_next_high <= w_next_high;
-      for (int slot = 0; slot < CONTEXTS_PER_STREAM; slot++) begin
-        opening_slot_high[slot] <= (w_frame_low < SLOT_W'(slot)) ? w_frame_high - 1'b1 : w_frame_high;
-      end
       opening_mask <= req_valid ? w_open_mask : '0;
       opening_holding <= w_view.holding;
       opening_restart <= w_view.restart;
