@@ -2,8 +2,9 @@
 module ytd_frame_sequencer_checker
   import ytd_pkg::*;
 #(
-    localparam int unsigned STATE_W  = 3,
-    localparam int unsigned FLIGHT_W = TAG_COUNT_W
+    localparam int unsigned STATE_W    = 3,
+    localparam int unsigned FLIGHT_W   = TAG_COUNT_W,
+    localparam int unsigned SEQ_HIGH_W = FRAME_SEQ_W - $clog2(CONTEXTS_PER_STREAM)
 ) (
     input logic clk,
     input logic rst_n,
@@ -13,6 +14,8 @@ module ytd_frame_sequencer_checker
     input frame_t         window_req_frame,
     input logic           window_resp_valid,
     input logic     [2:0] window_resp_status,
+    input frame_seq_t     window_resp_seq,
+    input logic           window_resp_fresh,
 
     input logic     check_valid,
     input logic     check_resp_valid,
@@ -32,6 +35,9 @@ module ytd_frame_sequencer_checker
     input frame_t [NUM_STREAMS-1:0] next_frame,
     input frame_t [NUM_STREAMS-1:0] window_start,
     input frame_t [NUM_STREAMS-1:0] record_frame,
+    input frame_seq_t [NUM_STREAMS-1:0] seq_next,
+    input frame_seq_t [NUM_STREAMS-1:0] seq_start,
+    input logic [NUM_CONTEXTS-1:0][SEQ_HIGH_W-1:0] ctx_seq_high,
     input logic w_open,
     input logic [CONTEXTS_PER_STREAM-1:0] w_open_mask,
     input logic [NUM_CONTEXTS-1:0] ctx_opening,
@@ -101,7 +107,68 @@ module ytd_frame_sequencer_checker
     else $error("opened a context that is still held");
   end
 
-  // The result check compares only the high frame bits of a context
+  // SEQUENCE NUMBERS
+  // The number given to an admitted frame is the one that its context holds from the open on
+  assert property (@(posedge clk) disable iff (!rst_n)
+      window_resp_valid && window_resp_status == WINDOW_OK |=>
+      ctx_seq_high[$past(
+      {window_req_stream, window_req_frame[SLOT_W-1:0]}, 2
+  )] == $past(
+      window_resp_seq[FRAME_SEQ_W-1:SLOT_W]
+  ) && $past(
+      window_resp_seq[SLOT_W-1:0]
+  ) == $past(
+      window_req_frame[SLOT_W-1:0], 2
+  ))
+  else $error("window answer's sequence number differs from the one its context was given");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      window_resp_valid && window_resp_status == WINDOW_OK && !window_resp_fresh |->
+      window_resp_seq == {ctx_seq_high[$past(
+      {window_req_stream, window_req_frame[SLOT_W-1:0]}
+  )], $past(
+      window_req_frame[SLOT_W-1:0]
+  )})
+  else $error("window answer for a held frame differs from its context's sequence number");
+
+  for (genvar stream = 0; stream < NUM_STREAMS; stream++) begin : g_stream_seq
+    assert property (@(posedge clk) disable iff (!rst_n)
+        seq_next[stream][SLOT_W-1:0] == next_frame[stream][SLOT_W-1:0] &&
+        seq_start[stream][SLOT_W-1:0] == window_start[stream][SLOT_W-1:0])
+    else $error("stream %0d sequence numbers left the residues of their frames", stream);
+
+    assert property (@(posedge clk) disable iff (!rst_n)
+        frame_seq_t'(seq_next[stream] - seq_start[stream]) ==
+        FRAME_SEQ_W'(frame_t'(next_frame[stream] - window_start[stream])))
+    else $error("stream %0d sequence numbers hold another window than its frames", stream);
+
+    // Never back, and by four at most in a cycle
+    assert property (@(posedge clk) disable iff (!rst_n)
+        !after_reset |-> frame_seq_t'(seq_next[stream] - $past(
+        seq_next[stream]
+    )) <= frame_seq_t'(CONTEXTS_PER_STREAM) && frame_seq_t'(seq_start[stream] - $past(
+        seq_start[stream]
+    )) <= frame_seq_t'(CONTEXTS_PER_STREAM))
+    else $error("stream %0d sequence number went back", stream);
+  end
+
+  for (genvar c = 0; c < NUM_CONTEXTS; c++) begin : g_context_seq
+    assert property (@(posedge clk) disable iff (!rst_n)
+        ctx_state[c] != CTX_FREE |->
+        frame_seq_t'({ctx_seq_high[c], SLOT_W'(c % CONTEXTS_PER_STREAM)} - seq_start[c/CONTEXTS_PER_STREAM]) ==
+        FRAME_SEQ_W'(frame_t'(ctx_frame[c] - window_start[c/CONTEXTS_PER_STREAM])))
+    else $error("context %0d sequence number lies elsewhere in the window than its frame", c);
+  end
+
+  // The status shows the registered window sequence number. That holds only while a context that
+  // a release frees stays closed in the next cycle, when the number has moved past its frame.
+  assert property (@(posedge clk) disable iff (!rst_n)
+      sweep_release |=> !ctx_opening[$past(
+      s3_context
+  )])
+  else $error("context opened in the cycle after its release");
+
+  // A context holds a frame of its own slot
   for (genvar c = 0; c < NUM_CONTEXTS; c++) begin : g_context_slot
     assert property (@(posedge clk) disable iff (!rst_n)
         ctx_state[c] != CTX_FREE |-> ctx_frame[c][SLOT_W-1:0] == SLOT_W'(c % CONTEXTS_PER_STREAM))
