@@ -11,16 +11,16 @@ module ytd_records_formal
     input stream_t window_stream,
     input frame_t  window_frame,
 
-    input logic      check_valid,
-    input stream_t   check_stream,
-    input frame_t    check_frame,
-    input logic      done_valid,
-    input context_t  done_context,
-    input tile_idx_t done_tile_index,
-    input logic      done_written,
-    input logic      record_ready,
-    input logic      record_done,
-    input logic      record_error,
+    input logic       check_valid,
+    input stream_t    check_stream,
+    input frame_seq_t check_seq,
+    input logic       done_valid,
+    input context_t   done_context,
+    input tile_idx_t  done_tile_index,
+    input logic       done_written,
+    input logic       record_ready,
+    input logic       record_done,
+    input logic       record_error,
 
     input logic [NUM_STREAMS-1:0] ring_catch_up
 );
@@ -168,7 +168,7 @@ module ytd_records_formal
 
   assign frame.check_valid = check_valid;
   assign frame.check_stream = check_stream;
-  assign frame.check_frame = check_frame;
+  assign frame.check_seq = check_seq;
   assign frame.done_valid = done_valid;
   assign frame.done_context = done_context;
   assign frame.done_tile_index = done_tile_index;
