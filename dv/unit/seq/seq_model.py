@@ -7,6 +7,7 @@ TILES_PER_FRAME = 1024
 RECORD_BYTES = 256
 TIME_MASK = (1 << 32) - 1
 FRAME_MASK = (1 << 16) - 1
+SEQ_MASK = (1 << 32) - 1
 RING_MASK = (1 << 16) - 1
 
 # Deadline close and context return, in cycles after the time they become due
@@ -49,6 +50,7 @@ class StreamConfig:
 class Frame:
     stream: int
     number: int
+    seq: int  # sequence number, from the stream's count of opened frames
     deadline: int
     expected: int
     opened: int
@@ -106,6 +108,7 @@ class StreamState:
         self.config = StreamConfig()
         self.started = False
         self.next = 0  # frame after the newest opened
+        self.seq_next = 0  # sequence number of the next frame, never set back
         self.held = {}  # frame number to Frame, oldest first
         self.records = 0  # records taken, the next ring index
         self.ring_write = 0
@@ -115,6 +118,13 @@ class StreamState:
 
     def oldest(self):
         return next(iter(self.held.values())) if self.held else None
+
+    def window_seq(self):
+        """Sequence number of the oldest held frame, or of the next frame when none is held."""
+        return self.oldest().seq if self.held else self.seq_next
+
+    def by_seq(self, seq):
+        return next((frame for frame in self.held.values() if frame.seq == seq), None)
 
 
 class SequencerModel:
@@ -173,13 +183,18 @@ class SequencerModel:
     def apply_window(self, stream_index, number, now, cycle):
         status, opens = self.window(stream_index, number, now, cycle)
         stream = self.streams[stream_index]
+        # The first frame opened lies 0 to 3 frames past the next one, modulo four. Frames skipped
+        # by a restart take no number beyond that.
+        seq = (stream.seq_next + ((opens[0] - stream.next) % CONTEXTS_PER_STREAM)) & SEQ_MASK if opens else None
         for frame in opens:
-            stream.held[frame] = Frame(stream=stream_index, number=frame,
+            stream.held[frame] = Frame(stream=stream_index, number=frame, seq=seq,
                                        deadline=(now + stream.config.budget) & TIME_MASK,
                                        expected=stream.config.expected, opened=cycle)
+            seq = (seq + 1) & SEQ_MASK
         if opens:
             stream.started = True
             stream.next = (opens[-1] + 1) & FRAME_MASK
+            stream.seq_next = seq
         return status
 
     def set_enable(self, stream_index, enable):
@@ -189,17 +204,12 @@ class SequencerModel:
             stream.started = False
 
     # RESULTS
-    def check(self, stream_index, number, accepted):
-        """A result's frame check, as answered by the sequencer."""
-        frame = self.streams[stream_index].held.get(number & FRAME_MASK)
-        legal = frame is not None and not frame.closed
-        if accepted and not legal:
-            self.error(f"stream {stream_index} frame {number}: result accepted for a frame that is not open")
-        if legal and not accepted:
-            self.error(f"stream {stream_index} frame {number}: result refused while the frame is open")
-        if accepted:
-            frame.in_flight += 1
-        return frame if accepted else None
+    def check(self, stream_index, seq):
+        """The frame that a result's frame check names by its sequence number, and whether the check
+        is accepted: only while that frame is held and open, never for an earlier frame of the same
+        number."""
+        frame = self.streams[stream_index].by_seq(seq & SEQ_MASK)
+        return frame, frame is not None and not frame.closed
 
     def outcome(self, frame, tile, written, cycle):
         if frame.in_flight == 0:

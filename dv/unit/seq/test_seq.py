@@ -8,6 +8,7 @@ from cocotb.triggers import ReadOnly, RisingEdge
 from seq_model import (
     CONTEXTS_PER_STREAM,
     RING_MASK,
+    SEQ_MASK,
     TIME_MASK,
     ModelError,
     SequencerModel,
@@ -62,6 +63,9 @@ class Bench:
         self.last_b_due = 0
         self.pending_window = None
         self.pending_check = None
+        self.window_seq_before = None  # (stream, window sequence number) until an open is written
+        self.answers = []  # (stream, frame, status, sequence number) of every window answer
+        self.check_answers = []  # (stream, sequence number, accepted) of every frame check
         self.done_stream = None
         self.software = {}  # stream to (cycle, ring read) of its next RING_READ write
         self.presented = set()
@@ -95,7 +99,7 @@ class Bench:
         self.drive("now_start", self.now_start)
         self.apply_config()
         for name in ("window_req_valid", "window_req_stream", "window_req_frame", "check_valid", "check_stream",
-                     "check_frame", "done_valid", "done_context", "done_tile_index", "done_written",
+                     "check_seq", "done_valid", "done_context", "done_tile_index", "done_written",
                      "record_ready", "record_done"):
             self.drive(name, 0)
         for _ in range(6):
@@ -111,7 +115,8 @@ class Bench:
 
     # CYCLE
     async def step(self, window=None, check=None, done=True):
-        """One cycle. window is (stream, frame), check is (stream, frame, tile, written), and done
+        """One cycle. window is (stream, frame), check is (stream, frame, tile, written) with the
+        sequence number of the held frame, or (stream, frame, tile, written, sequence number), and done
         takes an outcome for a result in flight when there is one."""
         await RisingEdge(self.dut.clk)
         self.cycle += 1
@@ -131,10 +136,15 @@ class Bench:
         if window is not None:
             self.drive("window_req_stream", window[0])
             self.drive("window_req_frame", window[1])
+        if check is not None and len(check) == 4:
+            frame = self.model.streams[check[0]].held.get(check[1])
+            if frame is None:
+                raise CheckError(f"bench checks stream {check[0]} frame {check[1]}, which holds no sequence number")
+            check = (*check, frame.seq)
         self.drive("check_valid", int(check is not None))
         if check is not None:
             self.drive("check_stream", check[0])
-            self.drive("check_frame", check[1])
+            self.drive("check_seq", check[4])
         outcome = None
         if done and self.in_flight:
             outcome = self.in_flight.pop(self.rng.randrange(len(self.in_flight)))
@@ -191,26 +201,45 @@ class Bench:
         model.returns(busy, self.cycle)
         model.closes(closed, now, self.cycle)
 
+        # WINDOW SEQUENCE NUMBERS
+        # The status shows an open of a stream that held nothing from the cycle after its answer
+        window_seq = unpack(self.read("window_seq"), 32, NUM_STREAMS)
+        for stream in model.streams:
+            expected = stream.window_seq()
+            if self.window_seq_before is not None and self.window_seq_before[0] == stream.index:
+                expected = self.window_seq_before[1]
+            if window_seq[stream.index] != expected:
+                raise CheckError(f"stream {stream.index} window sequence number {window_seq[stream.index]}, "
+                                 f"expected {expected}")
+        self.window_seq_before = None
+
         # ANSWERS TO THE REQUESTS OF THE LAST CYCLE
         if self.pending_window is not None:
-            expected_status, _, deadline = self.pending_window
+            expected_status, _, deadline, seq, request = self.pending_window
             if not self.read("window_resp_valid"):
                 raise CheckError("window request not answered in the next cycle")
             status = self.read("window_resp_status")
+            resp_seq = self.read("window_resp_seq")
+            self.answers.append((*request, status, resp_seq))
             if status != expected_status:
                 raise CheckError(f"window answer {status}, expected {expected_status}")
             if deadline is not None and self.read("window_resp_deadline") != deadline:
                 raise CheckError(f"window answer deadline {self.read('window_resp_deadline'):#x}, "
                                  f"expected {deadline:#x}")
+            if seq is not None and resp_seq != seq:
+                raise CheckError(f"stream {request[0]} frame {request[1]:#x}: window answer sequence number "
+                                 f"{resp_seq}, expected {seq}")
         elif self.read("window_resp_valid"):
             raise CheckError("window answer without a request")
         if self.pending_check is not None:
-            frame, legal, tile, written = self.pending_check
+            frame, legal, tile, written, request = self.pending_check
             accepted = bool(self.read("check_resp_ok"))
             if not self.read("check_resp_valid"):
                 raise CheckError("frame check not answered in the next cycle")
+            self.check_answers.append((*request, accepted))
             if accepted != legal:
-                raise CheckError(f"frame check answered {accepted}, expected {legal}")
+                raise CheckError(f"stream {request[0]} sequence number {request[1]}: frame check answered "
+                                 f"{accepted}, expected {legal}")
             if accepted:
                 frame.in_flight += 1
                 if self.read("check_resp_context") != frame.context:
@@ -221,17 +250,20 @@ class Bench:
         self.pending_window = None
         if window is not None:
             stream_index, number = window
+            stream = model.streams[stream_index]
+            if not stream.held:
+                self.window_seq_before = (stream_index, stream.window_seq())
             status = model.apply_window(stream_index, number, now, self.cycle)
-            frame = model.streams[stream_index].held.get(number)
+            frame = stream.held.get(number)
             deadline = frame.deadline if frame is not None and status == 0 else None
+            seq = frame.seq if frame is not None and status == 0 else None
             context = stream_index * CONTEXTS_PER_STREAM + number % CONTEXTS_PER_STREAM
-            self.pending_window = (status, context, deadline)
+            self.pending_window = (status, context, deadline, seq, window)
         self.pending_check = None
         if check is not None:
-            stream_index, number, tile, written = check
-            frame = model.streams[stream_index].held.get(number)
-            legal = frame is not None and not frame.closed
-            self.pending_check = (frame, legal, tile, written)
+            stream_index, _, tile, written, seq = check
+            frame, legal = model.check(stream_index, seq)
+            self.pending_check = (frame, legal, tile, written, (stream_index, seq))
         if outcome is not None:
             model.outcome(outcome[0], outcome[1], outcome[2], self.cycle)
 
@@ -758,6 +790,14 @@ def time_after(later, earlier):
     return ((later - earlier + (1 << 31)) & TIME_MASK) - (1 << 31)
 
 
+def head_closed(bench, index, seq):
+    """The scheduler's test of a head of the given sequence number on the status: closed when its
+    context is not open or it lies outside the window."""
+    window_seq = unpack(bench.read("window_seq"), 32, NUM_STREAMS)[index]
+    context = index * CONTEXTS_PER_STREAM + seq % CONTEXTS_PER_STREAM
+    return bool(bench.read("frame_closed") >> context & 1) or (seq - window_seq) & SEQ_MASK >= CONTEXTS_PER_STREAM
+
+
 # A CONTEXT RETURN WITH TILES OF ITS FRAME STILL QUEUED
 @cocotb.test()
 async def test_return_with_tiles_queued(dut):
@@ -775,15 +815,15 @@ async def test_return_with_tiles_queued(dut):
     stream = model.streams[index]
     await bench.idle(2)
 
-    def frame0_closed():
-        window_start = unpack(bench.read("window_start"), 16, NUM_STREAMS)[index]
-        return bool(bench.read("frame_closed") >> context & 1) or (0 - window_start) & 0xFFFF >= 4
-
     for frame in range(4):
         for _ in range(12):
             await bench.step(window=(index, frame))
             if bench.pending_window[0] != 0:
                 raise CheckError(f"tile of frame {frame} not admitted, model {bench.pending_window[0]}")
+    frame0_seq = stream.held[0].seq
+
+    def frame0_closed():
+        return head_closed(bench, index, frame0_seq)
     await bench.step(check=(index, 0, 0, True))
 
     closed_at = None
@@ -812,3 +852,182 @@ async def test_return_with_tiles_queued(dut):
     dut._log.info(f"frame 0 closed in cycle {closed_at}, returned in cycle {returned} with 11 tiles queued")
     if model.errors:
         raise ModelError(model.errors[0])
+
+
+# SEQUENCE NUMBERS
+async def until_returned(bench, index, limit=20000):
+    """Steps until every frame of the stream has returned its context."""
+    stream = bench.model.streams[index]
+    start = bench.cycle
+    while stream.held:
+        await bench.step()
+        if bench.cycle - start > limit:
+            raise CheckError(f"stream {index} kept frames {list(stream.held)} for {limit} cycles")
+    await bench.idle(2)
+
+
+async def toggle_enable(bench, index):
+    """Disables and enables a stream, so that its next open restarts the window."""
+    stream = bench.model.streams[index]
+    stream.config.enable = False
+    bench.model.set_enable(index, False)
+    await bench.idle(3)
+    stream.config.enable = True
+    bench.model.set_enable(index, True)
+    await bench.idle(2)
+
+
+async def answered(bench, index, number):
+    """Window request in this cycle, with its answer read in the next. Returns (status, sequence number)."""
+    await bench.step(window=(index, number))
+    await bench.step()
+    stream, frame, status, seq = bench.answers[-1]
+    if (stream, frame) != (index, number):
+        raise CheckError(f"answer for stream {stream} frame {frame}, expected stream {index} frame {number}")
+    return status, seq
+
+
+async def checked(bench, index, number, seq):
+    """Frame check of one tile with the given sequence number. Returns whether it was accepted."""
+    await bench.step(check=(index, number, 0, True, seq), done=False)
+    await bench.step(done=False)
+    stream, answer_seq, accepted = bench.check_answers[-1]
+    if (stream, answer_seq) != (index, seq):
+        raise CheckError(f"check answer for stream {stream} number {answer_seq}, expected {index} and {seq}")
+    return accepted
+
+
+@cocotb.test()
+async def test_old_result_after_enable(dut):
+    """Frames 0 to 2 of a stream open with sequence numbers 0 to 2. Every frame closes on its deadline
+    and returns, the stream is disabled and enabled again, and frame 2 opens again with sequence
+    number 3 + (2 - 3 mod 4) = 6. A late result of the old frame 2 must be refused and one of the new
+    frame accepted, and the status must show a head of the old frame closed and one of the new frame
+    open."""
+    bench = await make_bench(dut, seed=71)
+    model = bench.model
+    index = 6
+    number = 2
+    bench.configure(index, StreamConfig(enable=True, budget=80, grace=0, expected=2, ring_log2=2,
+                                        ring_base=0xA_0000_0000))
+    await bench.idle(2)
+    for frame in range(number + 1):
+        await bench.step(window=(index, frame))
+    await bench.idle(2)
+    old_seq = model.streams[index].held[number].seq
+    if old_seq != number:
+        raise CheckError(f"first frame {number} has sequence number {old_seq}, expected {number}")
+    await until_returned(bench, index)
+
+    await toggle_enable(bench, index)
+    status, new_seq = await answered(bench, index, number)
+    if (status, new_seq) != (0, 6):
+        raise CheckError(f"frame {number} opened again with answer {status} and sequence number {new_seq}, "
+                         "expected 0 and 6")
+    if await checked(bench, index, number, old_seq):
+        raise CheckError(f"result of the old frame {number} (sequence number {old_seq}) accepted by the new one")
+    if not await checked(bench, index, number, new_seq):
+        raise CheckError(f"result of frame {number} with its own sequence number {new_seq} refused")
+    if not head_closed(bench, index, old_seq) or head_closed(bench, index, new_seq):
+        raise CheckError(f"status shows a head of the old frame {number} closed {head_closed(bench, index, old_seq)} "
+                         f"and one of the new frame closed {head_closed(bench, index, new_seq)}")
+    await until_returned(bench, index)
+    if model.errors:
+        raise ModelError(model.errors[0])
+
+
+@cocotb.test()
+async def test_old_result_after_restart(dut):
+    """Frames 0 and 1 of a stream open with sequence numbers 0 and 1 and return. Window restarts to
+    frames 0x4000, 0x8000 and 0xC000, each after the frame before has returned, take the frame number
+    around its range, and a fourth restart lands on frame 1 again, with sequence number 13. A late
+    result of the old frame 1 must be refused and one of the new frame accepted, and the status must
+    show a head of the old frame closed and one of the new frame open."""
+    bench = await make_bench(dut, seed=73)
+    model = bench.model
+    index = 12
+    bench.configure(index, StreamConfig(enable=True, budget=80, grace=0, expected=2, ring_log2=2,
+                                        ring_base=0xB_0000_0000))
+    await bench.idle(2)
+    await bench.step(window=(index, 0))
+    await bench.step(window=(index, 1))
+    await bench.idle(2)
+    old_seq = model.streams[index].held[1].seq
+    await until_returned(bench, index)
+
+    for number, seq in ((0x4000, 4), (0x8000, 8), (0xC000, 12)):
+        status, answer_seq = await answered(bench, index, number)
+        if (status, answer_seq) != (0, seq):
+            raise CheckError(f"restart to frame {number:#x} answered {status} with sequence number "
+                             f"{answer_seq}, expected 0 and {seq}")
+        await until_returned(bench, index)
+    status, new_seq = await answered(bench, index, 1)
+    if (status, new_seq) != (0, 13) or model.skipped != 4:
+        raise CheckError(f"restart to frame 1 answered {status} with sequence number {new_seq} after "
+                         f"{model.skipped} skips, expected 0 and 13 after 4")
+    if await checked(bench, index, 1, old_seq):
+        raise CheckError(f"result of the old frame 1 (sequence number {old_seq}) accepted by the new one")
+    if not await checked(bench, index, 1, new_seq):
+        raise CheckError(f"result of frame 1 with its own sequence number {new_seq} refused")
+    if not head_closed(bench, index, old_seq) or head_closed(bench, index, new_seq):
+        raise CheckError(f"status shows a head of the old frame 1 closed {head_closed(bench, index, old_seq)} "
+                         f"and one of the new frame closed {head_closed(bench, index, new_seq)}")
+    await until_returned(bench, index)
+    if model.errors:
+        raise ModelError(model.errors[0])
+
+
+@cocotb.test()
+async def test_sequence_numbers(dut):
+    """Window answers and the window's sequence number on one stream, against values worked out by
+    hand: a first open after the enable, back-to-back opens of one and of two frames against the
+    pending open, held frames, a restart over skipped frames, a restart after an enable, and opens
+    across the frame number wrap."""
+    bench = await make_bench(dut, seed=79)
+    index = 10
+    bench.configure(index, StreamConfig(enable=True, budget=60, grace=0, expected=1, ring_log2=3,
+                                        ring_base=0xC_0000_0000))
+    await bench.idle(2)
+
+    def window_seq():
+        return unpack(bench.read("window_seq"), 32, NUM_STREAMS)[index]
+
+    async def requests(frames, expected_seq, expected_window_seq):
+        first = len(bench.answers)
+        for number in frames:
+            await bench.step(window=(index, number))
+        await bench.idle(2)
+        seen = [(frame, seq) for _, frame, status, seq in bench.answers[first:] if status == 0]
+        wanted = list(zip(frames, expected_seq))
+        if seen != wanted:
+            raise CheckError(f"frames and sequence numbers {[(hex(f), s) for f, s in seen]}, "
+                             f"expected {[(hex(f), s) for f, s in wanted]}")
+        if window_seq() != expected_window_seq:
+            raise CheckError(f"window sequence number {window_seq()}, expected {expected_window_seq}")
+
+    # First open, then back to back: one frame, two frames, held frames
+    await requests([6, 7, 9, 6, 8, 9], [2, 3, 5, 2, 4, 5], 2)
+    await until_returned(bench, index)
+    if window_seq() != 6:
+        raise CheckError(f"window sequence number {window_seq()} with no frame held, expected 6")
+
+    # Restart over frames 10 to 99
+    await requests([100, 101, 100], [8, 9, 8], 8)
+    await until_returned(bench, index)
+
+    # Restart after an enable, to a frame behind the next one
+    await toggle_enable(bench, index)
+    await requests([51], [11], 11)
+    await until_returned(bench, index)
+
+    # Restarts up to the wrap, then one frame before it and three past it
+    await requests([0x7000], [12], 12)
+    await until_returned(bench, index)
+    await requests([0xE000], [16], 16)
+    await until_returned(bench, index)
+    await requests([0xFFFE, 0x0001, 0xFFFF, 0x0000], [18, 21, 19, 20], 18)
+    await until_returned(bench, index)
+    if window_seq() != 22:
+        raise CheckError(f"window sequence number {window_seq()} after the last return, expected 22")
+    if bench.model.errors:
+        raise ModelError(bench.model.errors[0])

@@ -23,11 +23,12 @@ module ytd_seq_tb
     output logic           window_resp_valid,
     output logic     [2:0] window_resp_status,
     output time_t          window_resp_deadline,
+    output frame_seq_t     window_resp_seq,
 
     // RESULT FRAME CHECK
     input  logic     check_valid,
     input  stream_t  check_stream,
-    input  frame_t   check_frame,
+    input  frame_seq_t check_seq,
     output logic     check_resp_valid,
     output logic     check_resp_ok,
     output context_t check_resp_context,
@@ -49,6 +50,7 @@ module ytd_seq_tb
     output logic [NUM_STREAMS-1:0][RING_IDX_W-1:0] ring_write,
     output logic [NUM_STREAMS-1:0] irq_set,
     output frame_t [NUM_STREAMS-1:0] window_start,
+    output frame_seq_t [NUM_STREAMS-1:0] window_seq,
     output logic [NUM_STREAMS-1:0][CONTEXTS_PER_STREAM-1:0] context_busy,
     output logic [NUM_CONTEXTS-1:0] frame_closed,
 
@@ -99,11 +101,12 @@ module ytd_seq_tb
   assign window_resp_valid = window.resp_valid;
   assign window_resp_status = window.resp_status;
   assign window_resp_deadline = window.resp_deadline;
+  assign window_resp_seq = window.resp_seq;
 
   // WRITER SIDE
   assign frame.check_valid = check_valid;
   assign frame.check_stream = check_stream;
-  assign frame.check_frame = check_frame;
+  assign frame.check_seq = check_seq;
   assign check_resp_valid = frame.check_resp_valid;
   assign check_resp_ok = frame.check_resp_ok;
   assign check_resp_context = frame.check_resp_context;
@@ -124,6 +127,7 @@ module ytd_seq_tb
   assign ring_write = status.ring_write;
   assign irq_set = status.irq_set;
   assign window_start = status.window_start;
+  assign window_seq = status.window_seq;
   assign context_busy = status.context_busy;
   assign frame_closed = status.frame_closed;
   assign status.axi_idle = 1'b1;
