@@ -83,6 +83,10 @@ ports:
   160 cycles after the last admitted tile of its frame has ended at
   ingress, whichever is later. A tile still coming in when its frame
   closes is only queued, and dropped, at its ``tlast``.
+- Each admitted tile keeps the frame it was admitted to. A frame number
+  can open again in the same context after an enable or a window restart,
+  and a result or a tile end of the old frame is judged by the old frame,
+  which stays closed.
 
 ``dv/model/service.py`` replays an arrival trace on the accelerators with
 fixed service times, in admission order or in least-slack order. The
@@ -91,7 +95,8 @@ arrivals.
 
 Model checks of their own cover a port waiting for a tag, a close that drops
 a queued head and takes it back when it is presented, a close that leaves a
-possible flush loss to the flush, and the two replay orders.
+possible flush loss to the flush, a result of a frame whose number has
+opened again, and the two replay orders.
 
 Unit tests
 ----------
@@ -516,6 +521,28 @@ review cases that need the whole fabric.
    * - ``test_closed_frame_heads_one_job_four``,
        ``test_closed_frame_heads_one_job_six``
      - the same with four and six streams of tiles of 16 to 256 bytes
+   * - ``test_heads_of_frame_enabled_again``
+     - 35 heads of 38 cells of frame 63941, of a model that no accelerator
+       has loaded, are queued when the frame closes at its deadline.
+       ``RING_READ`` passes its record at once, and once ``STREAM_STATUS``
+       shows no context held the stream is disabled, programmed again and
+       enabled. Its first tile opens frame 63941 anew, and accelerator 0
+       then loads the heads' model. No header of an old head is presented,
+       ``MISSING`` counts each old head once, no byte of an old head's core
+       changes, and the new tile is written and counted alone in the new
+       frame's record
+   * - ``test_heads_of_frame_after_restarts``
+     - the same with 100 heads of one cell of frame 2, and frame 2 opened
+       anew by window restarts to frames 21848, 43694 and 2, each after the
+       frame before has closed and returned. Three other streams close
+       frames of 40 heads of 64 cells 300 cycles ahead of frame 2, so that
+       frame 2's heads are still queued at the third restart
+   * - ``test_result_of_frame_enabled_again``
+     - a tile of frame 63941 sent before its frame closes has its result
+       held until the stream was enabled again and its first tile opened
+       63941 anew. The result counts in ``LATE_RESULT`` and its tile in
+       ``MISSING``, no byte of its core changes, and the new frame's record
+       counts the new tile alone
 
 Faults, resets and timeouts (``test_faults.py``) run with accelerator models
 that report errors, reset themselves, stay silent or stall in a result, and
@@ -1820,4 +1847,16 @@ Known issues
   a running flush or falls next to its end is not reached there.
 - The environment's own record order check follows the last record of
   each stream and is not told when a stream is enabled again, although
-  the first tile after an enable may open any frame.
+  the first tile after an enable may open any frame. The tests that enable
+  a stream again clear that check's last record of the stream themselves.
+- ``test_heads_of_frame_enabled_again``,
+  ``test_heads_of_frame_after_restarts`` and
+  ``test_result_of_frame_enabled_again`` fail on this release's RTL. The
+  old frame's heads, or its held result, are taken as the new frame's once
+  its number opens again in the same context, so they are sent and their
+  rows are written into the new frame's surface buffer.
+- ``test_heads_of_frame_after_restarts`` reaches its case only while frame
+  2's heads are dropped more slowly than the three restarts take. The
+  specification gives no rate for head drops, so the test relies on the
+  frames of three other streams closing just ahead with 7,680 cells of
+  heads. A fabric that drops faster passes it without the case.

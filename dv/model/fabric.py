@@ -47,6 +47,7 @@ class Tile:
     tag_ended: bool = False
     lost: bool = False
     head_dropped: bool = False
+    frame_state: object = None         # the frame it was admitted to
 
 
 class FabricModel:
@@ -88,6 +89,13 @@ class FabricModel:
         self.streams[index] = config
         if config.enable and not was_enabled:
             self.frames[index].enable()
+
+    def frame_of(self, tile):
+        """The frame a tile was admitted to. Its number can open again in the same context later, after a
+        restart of the window or an enable, and that frame is a different one."""
+        if tile.frame_state is not None:
+            return tile.frame_state
+        return self.frames[tile.header.stream].frames.get(tile.header.frame)
 
     # INGRESS
     def ingress_header(self, port, word, payload, cycle, last=False):
@@ -131,6 +139,7 @@ class FabricModel:
         if tile.outcome != ADMITTED:
             return
         frames.open(to_open, stream.expected_tiles(), cycle)
+        tile.frame_state = frames.frames[header.frame]
         if restart:
             self.counters["FRAMES_SKIPPED"] += 1
         self.ledger.take(header.tile_class, tile.cells)
@@ -173,7 +182,7 @@ class FabricModel:
             return tile
 
         # A tile that ends after its frame closed is dropped as a head
-        state = self.frames[tile.header.stream].frames.get(tile.header.frame)
+        state = self.frame_of(tile)
         if state is None or state.status == CLOSED:
             self.head_drop(tile)
         return tile
@@ -270,7 +279,7 @@ class FabricModel:
             self._end_tag(tile)
             return tile, "stale"
         header = tile.header
-        state = self.frames[header.stream].frames.get(header.frame)
+        state = self.frame_of(tile)
         if state is None or state.status != OPEN:
             tile.result = "late"
             tile.final = "missing"
@@ -310,7 +319,7 @@ class FabricModel:
         tile.final = "missing"
         self.counters["WRITTEN"] -= 1
         self.counters["MISSING"] += 1
-        state = self.frames[tile.header.stream].frames.get(tile.header.frame)
+        state = self.frame_of(tile)
         if state is not None and state.status != CLOSED:
             state.written.discard(tile.index)
             state.status = OPEN
@@ -352,7 +361,7 @@ class FabricModel:
         for tile in self.tiles:
             if tile.outcome != ADMITTED or tile.acc is not None or tile.final is not None or tile.end_cycle is None:
                 continue
-            if (tile.header.stream, tile.header.frame) != (state.stream, state.frame):
+            if self.frame_of(tile) is not state:
                 continue
             if self.maybe_decided(tile, cycle):
                 continue
@@ -363,7 +372,7 @@ class FabricModel:
     def late_time(self, tile):
         """Deadline of the tile's frame less the smallest estimate of its model over the enabled accelerators."""
         header = tile.header
-        state = self.frames[header.stream].frames.get(header.frame)
+        state = self.frame_of(tile)
         opened = tile.header_cycle if state is None else state.opened_after
         deadline = opened + self.streams[header.stream].budget
         estimates = [acc.estimates[header.model] for acc in self.accs if acc.enable]
@@ -425,7 +434,7 @@ class FabricModel:
 
     def _unwrite(self, tile):
         self.counters["WRITTEN"] -= 1
-        state = self.frames[tile.header.stream].frames.get(tile.header.frame)
+        state = self.frame_of(tile)
         if state is not None and state.status != CLOSED:
             state.written.discard(tile.index)
             state.status = OPEN

@@ -447,3 +447,20 @@ def test_context_returns_with_a_tile_arriving():
     model.ingress_end(0, 1 + payload_beats(200), 310)
     assert arriving.head_dropped and arriving.final == "missing"
     assert model.frames[2].frames[13].written == set() and model.counters["MISSING"] == 1
+
+
+def test_result_after_frame_number_reopens():
+    model, _, config = small_fabric()
+    config.budget = 100
+    held = send(model, 0, Header(stream=2, frame=9, model=3, length=64), 5, 0)
+    model.dispatch(0, dispatch_packet(held, 3), None, 20)
+    closed_by_deadline(model, [], 200)
+    assert model.release(2, 1) == [9]
+
+    # The stream is enabled again and frame 9 opens anew, so the held result belongs to the closed frame
+    model.frames[2].enable()
+    again = send(model, 1, Header(stream=2, frame=9, tile_x=2, tile_y=1, model=3, length=64), 5, 300)
+    assert again.outcome == ADMITTED and model.frames[2].held == [9]
+    assert model.result(0, 3, 0)[1] == "late"
+    assert model.counters["LATE_RESULT"] == 1 and model.counters["MISSING"] == 1
+    assert model.frames[2].frames[9].written == set() and model.frame_of(again) is not model.frame_of(held)

@@ -1,5 +1,6 @@
 """Directed corner cases and review cases of the fabric at the top level."""
 
+import dataclasses
 import random
 
 import cocotb
@@ -11,9 +12,9 @@ from env.environment import Settings, TopTest
 from env.registers import hand_access
 from env.software import CONTEXT_RETURN_CYCLES
 from model.spec import (
-    ACC_CTRL, ACC_STATUS, COUNTER_INDEX, LEVEL_BASE, LEVEL_GRID, NUM_ACCS, NUM_CELLS, NUM_STREAMS, NUM_TAGS,
-    REG_CTRL, REG_NOW, REG_STATUS, RING_READ, STREAM_STATUS, AccConfig, ClassConfig, LevelConfig, StreamConfig,
-    reg_acc, reg_counter, reg_level, reg_stream, tile_cells,
+    ACC_AFFINITY, ACC_CTRL, ACC_STATUS, COUNTER_INDEX, LEVEL_BASE, LEVEL_GRID, NUM_ACCS, NUM_CELLS, NUM_STREAMS,
+    NUM_TAGS, REG_CTRL, REG_NOW, REG_STATUS, RING_READ, STREAM_CTRL, STREAM_STATUS, AccConfig, ClassConfig,
+    LevelConfig, StreamConfig, reg_acc, reg_counter, reg_level, reg_stream, tile_cells,
 )
 from model.ytd_model import ADMITTED, OPEN, WAITING
 from test_faults import DirectedFaultTest
@@ -1845,6 +1846,360 @@ class ContextReopenedWithQueuedHeads(QueuedHeadsContext):
         await env.software.free(self.stream, model.frames[self.stream].ring_write)
 
 
+# A FRAME NUMBER OPENED AGAIN
+# Cycles allowed for the tile of the frame opened again to be written once its head is free to go
+REOPENED_WRITE_CYCLES = 3000
+
+# STALE_RESULT and LATE_RESULT show a result within this many cycles of its header beat
+RESULT_COUNTER_CYCLES = 40
+
+# Software waits for the contexts however long the head drops take, because the bound on the return is the
+# context return tests' to check
+CONTEXT_WAIT_CYCLES = 10_000
+
+
+class FrameNumberAgain(TopTest):
+    """Base of the cases in which frame F of stream 3 closes at its deadline, software moves RING_READ past its
+    record at once, and F opens again in the same context while tiles of the old F are still in the fabric."""
+
+    stream = 3
+    frame = 63941
+    served_model = 1
+    blocked_model = 5
+    budget = 4000
+    grace = 100
+    head_length = 2432
+    head_count = 35
+    new_tile = (31, 31)
+
+    def configuration(self):
+        self.findings = []                  # outcome checks that failed
+        accs = [AccConfig(affinity=1 << self.served_model, jobs=16, cells=4096)]
+        accs += [AccConfig(enable=False) for _ in range(NUM_ACCS - 1)]
+        self.config = plain_stream(self.stream, frame_width=64, frame_height=64, tile_width=2, tile_height=2,
+                                   bytes_per_pixel=1, max_payload=4096, budget=self.budget, grace=self.grace)
+        return [ClassConfig() for _ in range(4)], accs, streams_of(s3=self.config)
+
+    async def counters(self, names):
+        await ClockCycles(self.env.dut.clk, COUNTER_CYCLES)
+        return {name: await read_counter(self.env, name) for name in names}
+
+    async def send_tiles(self, frame, places, model, length):
+        """Tiles of one frame spread over the four ports. Returns them once every one is admitted."""
+        env = self.env
+        count = len(env.model.tiles)
+        for number, (tile_x, tile_y) in enumerate(places):
+            await env.send(number % 4, tile_header(self.stream, frame, tile_x, tile_y, length=length, model=model))
+        await env.wait_ingress_idle()
+        tiles = env.model.tiles[count:]
+        refused = [(tile.header.tile_x, tile.header.tile_y, tile.outcome) for tile in tiles
+                   if tile.outcome != ADMITTED]
+        if refused or len(tiles) != len(places):
+            self.stop(f"frame {frame:#x}: {len(tiles)} of {len(places)} tiles seen, refused {refused[:4]}")
+        return tiles
+
+    def head_places(self):
+        return [(index % 32, index // 32) for index in range(self.head_count)]
+
+    async def close_and_return(self, frame):
+        """Waits for the frame's deadline record, moves RING_READ past it and polls STREAM_STATUS until no
+        context is held. Returns the record."""
+        env = self.env
+        model = env.model
+        count = len(records_of(env, self.stream))
+        await env.wait_for(lambda: len(records_of(env, self.stream)) > count, step=4)
+        record = records_of(env, self.stream)[count]
+        if record["frame"] != frame or record["reason"] != 1:
+            model.error(f"record {count}: frame {record['frame']:#x} reason {record['reason']}, expected the "
+                        f"deadline close of frame {frame:#x}")
+        ring_read = model.frames[self.stream].ring_write
+        await env.regs.write(reg_stream(self.stream, RING_READ), ring_read)
+        written_at = env.cycle()
+        while True:
+            status = await env.regs.read(reg_stream(self.stream, STREAM_STATUS))
+            if not status >> 16 & 0xF:
+                break
+            if env.cycle() > written_at + CONTEXT_WAIT_CYCLES:
+                self.stop(f"frame {frame:#x}: STREAM_STATUS {status:#x} {CONTEXT_WAIT_CYCLES} cycles after "
+                          f"RING_READ passed its record")
+            await ClockCycles(env.dut.clk, 4)
+        for released in model.release(self.stream, ring_read):
+            env.surface.release(self.stream, released % 4)
+        env.log.info("frame %#x: no context held %d cycles after RING_READ passed its record", frame,
+                     env.cycle() - written_at)
+        return record
+
+    async def enable_again(self):
+        """Clears ENABLE, writes the stream's registers again and sets ENABLE."""
+        env = self.env
+        disabled = dataclasses.replace(self.config, enable=False)
+        await env.regs.write(reg_stream(self.stream, STREAM_CTRL), disabled.ctrl_word())
+        env.model.set_stream(self.stream, disabled)
+        await env.program_stream(self.stream, self.config)
+
+        # The environment's record order check follows the last record of the stream and is not told of the
+        # enable, after which any frame number may come next
+        env.invariants.last_record[self.stream] = None
+
+    def core_rows(self, tile):
+        level = self.config.levels[0]
+        origin_x, origin_y, width, height = level.core(tile.header.tile_x, tile.header.tile_y)
+        base = level.surface + (tile.header.frame % 4) * level.buffer_pitch
+        bytes_per_pixel = self.config.bytes_per_pixel
+        return [(base + (origin_y + row) * level.stride + origin_x * bytes_per_pixel, width * bytes_per_pixel)
+                for row in range(height)]
+
+    def snapshot(self, tiles):
+        return {(tile.uid, address): self.env.memory.read(address, length)
+                for tile in tiles for address, length in self.core_rows(tile)}
+
+    def check_untouched(self, snapshot, what):
+        changed = sorted({uid for (uid, address), data in snapshot.items()
+                          if self.env.memory.read(address, len(data)) != data})
+        if changed:
+            tiles = [(self.env.model.tiles[uid].header.tile_x, self.env.model.tiles[uid].header.tile_y)
+                     for uid in changed]
+            self.finding(f"{what}: surface rows of {len(changed)} tiles written, first {tiles[:4]}")
+
+    def written_at(self, tile):
+        entry = self.env.invariants.tiles.get(tile.uid)
+        return None if entry is None else entry.written_cycle
+
+    async def check_new_frame(self, new, old_indexes, records):
+        """The tile of the frame opened again is written, and the frame's record, the one after the given count
+        of records, counts it alone."""
+        env = self.env
+        model = env.model
+        if not await wait_until(env, lambda: self.written_at(new) is not None, REOPENED_WRITE_CYCLES):
+            self.finding(f"frame {self.frame:#x} opened again: its tile {self.new_tile} not written "
+                         f"{REOPENED_WRITE_CYCLES} cycles after its head was free to go, dispatched at "
+                         f"{new.dispatch_cycle}")
+        else:
+            check_readback(env, new, f"frame {self.frame:#x} opened again, tile {self.new_tile}")
+        await env.wait_for(lambda: len(records_of(env, self.stream)) > records, step=32)
+        record = records_of(env, self.stream)[records]
+        counted = [index for index in old_indexes if not record["bitmap"] >> index & 1]
+        if record["frame"] != self.frame or record["written"] != 1 or record["bitmap"] >> new.index & 1 or counted:
+            self.finding(f"record of frame {record['frame']:#x} opened again: {record['written']} written, tile "
+                         f"{new.index} {'missing' if record['bitmap'] >> new.index & 1 else 'written'}, tiles of the "
+                         f"old frame counted written {counted[:8]}")
+
+    def finding(self, text):
+        self.env.model.error(text)
+        self.findings.append(text)
+
+    async def finish(self):
+        """Frees the last record. A failed outcome check ends the test here, so that its own message is the one
+        reported and not that of a monitor that saw the same fault first."""
+        env = self.env
+        if self.findings:
+            raise AssertionError("; ".join(self.findings))
+        env.software.consume[self.stream] = True
+        await env.software.free(self.stream, env.model.frames[self.stream].ring_write)
+
+    def stop(self, text):
+        errors = self.env.model.errors
+        self.env.model.error(text)
+        raise AssertionError(f"{len(errors)} checks failed, first: {errors[0]}")
+
+
+class HeadsOfFrameEnabledAgain(FrameNumberAgain):
+    """35 heads of frame F of model 5, which no accelerator has loaded, are still queued when F's context
+    returns. The stream is enabled again, its first tile opens F anew, and accelerator 0 then loads model 5. The
+    old heads are dropped and counted missing once, never sent, and the new tile is written."""
+
+    settings = Settings(seed="heads-enabled-again", watchdog=30_000, memory_latency=(4, 30))
+
+    async def scenario(self):
+        env = self.env
+        model = env.model
+        heads = self.head_count
+        env.software.consume[self.stream] = False
+        old = await self.send_tiles(self.frame, self.head_places(), self.blocked_model, self.head_length)
+        env.log.info("frame %#x: %d heads admitted by %d", self.frame, heads, env.cycle())
+
+        # Old F closes, its context returns and the stream is enabled again
+        record = await self.close_and_return(self.frame)
+        if (record["written"], record["missing"]) != (0, record["expected"]):
+            model.error(f"frame {self.frame:#x}: {record['written']} written, {record['missing']} missing, "
+                        f"expected every tile missing")
+        missing = await read_counter(env, "MISSING")
+        await self.enable_again()
+        enabled = env.cycle()
+
+        # F opens again, then accelerator 0 loads model 5 too
+        records = len(records_of(env, self.stream))
+        new = (await self.send_tiles(self.frame, [self.new_tile], self.served_model, 256))[0]
+        snapshot = self.snapshot(old)
+        affinity = 1 << self.served_model | 1 << self.blocked_model
+        model.accs[0].affinity = affinity
+        await env.regs.write(reg_acc(0, ACC_AFFINITY), affinity)
+        env.log.info("enabled again at %d with %d of %d heads queued, frame %#x opened again at %d, "
+                     "ACC_AFFINITY %#x at %d", enabled, heads - missing, heads, self.frame, new.header_cycle,
+                     affinity, env.cycle())
+
+        # No old head is sent, every one counts missing once, and the new tile is written
+        await self.check_new_frame(new, [tile.index for tile in old], records)
+        sent = [tile for tile in old if tile.dispatch_cycle is not None]
+        if sent:
+            self.finding(f"{len(sent)} heads of the old frame {self.frame:#x} sent to accelerator {sent[0].acc}, "
+                         f"first tile ({sent[0].header.tile_x},{sent[0].header.tile_y}) at {sent[0].dispatch_cycle}, "
+                         f"after the stream was enabled again at {enabled}")
+        self.check_untouched(snapshot, f"heads of the old frame {self.frame:#x}")
+        values = await self.counters(["MISSING", "WRITTEN", "LATE_RESULT"])
+        if values != {"MISSING": heads, "WRITTEN": 1, "LATE_RESULT": 0}:
+            self.finding(f"counters {values}, expected each of the {heads} old heads missing once and the new "
+                         f"tile written")
+        await self.finish()
+
+
+class HeadsOfFrameAfterRestarts(FrameNumberAgain):
+    """Heads of frame 2 of model 5 are still queued when frame 2's context returns. Tiles of frames 21848 and
+    43694 then restart the window, each after the frame before has closed and returned, and a tile of frame 2
+    restarts it once more and opens frame 2 anew. Accelerator 0 then loads model 5. The old heads are dropped
+    and counted missing once, never sent, and the new tile is written."""
+
+    settings = Settings(seed="heads-after-restarts", watchdog=30_000, memory_latency=(4, 30))
+    frame = 2
+    budget = 600
+    grace = 50
+    head_length = 64
+    head_count = 100
+    restart_tile = (0, 31)
+    other_streams = (0, 1, 2)
+    other_heads = 40
+    other_length = 4096
+    other_budget = 11_000
+    other_lead = 300                # cycles by which the other frames close ahead of frame 2
+
+    def configuration(self):
+        classes, accs, streams = super().configuration()
+        for stream in self.other_streams:
+            streams[stream] = plain_stream(stream, frame_width=64, frame_height=64, tile_width=2, tile_height=2,
+                                           bytes_per_pixel=1, max_payload=4096, budget=self.other_budget,
+                                           grace=self.grace)
+        return classes, accs, streams
+
+    async def scenario(self):
+        env = self.env
+        model = env.model
+        heads = self.head_count
+        env.software.consume[self.stream] = False
+
+        # Frames of three other streams close just before frame 2, so that the cells of their large heads are
+        # being freed while frame 2's heads are dropped. Without them frame 2's heads are all dropped long
+        # before the third restart.
+        for index in range(self.other_heads):
+            for stream in self.other_streams:
+                await env.send(index % 4, tile_header(stream, 0, index % 32, index // 32, length=self.other_length,
+                                                      model=self.blocked_model))
+        await env.wait_ingress_idle()
+        opened = min(tile.header_cycle for tile in model.tiles)
+        start = opened + self.other_budget + self.other_lead - self.budget
+        if env.cycle() >= start:
+            self.stop(f"heads of the other streams admitted by {env.cycle()}, after frame {self.frame:#x} was to "
+                      f"open at {start}")
+        await ClockCycles(env.dut.clk, start - env.cycle())
+        old = await self.send_tiles(self.frame, self.head_places(), self.blocked_model, self.head_length)
+        env.log.info("frame %#x: %d heads admitted by %d", self.frame, heads, env.cycle())
+        record = await self.close_and_return(self.frame)
+        if (record["written"], record["missing"]) != (0, record["expected"]):
+            model.error(f"frame {self.frame:#x}: {record['written']} written, {record['missing']} missing, "
+                        f"expected every tile missing")
+
+        # Two restarts to frames a signed distance above 3 from the next, each closed and returned
+        restarts = [(self.frame + step) & 0xFFFF for step in (21846, 43692)]
+        for frame in restarts:
+            env.log.info("restart to frame %#x at %d", frame, env.cycle())
+            await self.send_tiles(frame, [self.restart_tile], self.blocked_model, self.head_length)
+            await self.close_and_return(frame)
+
+        # The third restart opens frame 2 again, then accelerator 0 loads model 5 too
+        missing = await read_counter(env, "MISSING")
+        records = len(records_of(env, self.stream))
+        restarted = env.cycle()
+        new = (await self.send_tiles(self.frame, [self.new_tile], self.served_model, 256))[0]
+        snapshot = self.snapshot(old)
+        affinity = 1 << self.served_model | 1 << self.blocked_model
+        model.accs[0].affinity = affinity
+        await env.regs.write(reg_acc(0, ACC_AFFINITY), affinity)
+        env.log.info("frame %#x opened again at %d with MISSING at %d, ACC_AFFINITY %#x at %d", self.frame,
+                     new.header_cycle, missing, affinity, env.cycle())
+
+        # No tile of model 5 is sent, every one counts missing once, and the new tile is written
+        await self.check_new_frame(new, sorted({tile.index for tile in old}), records)
+        sent = [tile for tile in model.tiles if tile.header.model == self.blocked_model
+                and tile.dispatch_cycle is not None]
+        if sent:
+            self.finding(f"{len(sent)} tiles of model {self.blocked_model} sent to accelerator {sent[0].acc}, first "
+                         f"frame {sent[0].header.frame:#x} tile ({sent[0].header.tile_x},{sent[0].header.tile_y}) "
+                         f"at {sent[0].dispatch_cycle}, after frame {self.frame:#x} opened again at {restarted}")
+        self.check_untouched(snapshot, f"heads of the old frame {self.frame:#x}")
+        blocked = heads + len(restarts) + self.other_heads * len(self.other_streams)
+        values = await self.counters(["MISSING", "WRITTEN", "LATE_RESULT", "FRAMES_SKIPPED"])
+        expected = {"MISSING": blocked, "WRITTEN": 1, "LATE_RESULT": 0, "FRAMES_SKIPPED": len(restarts) + 1}
+        if values != expected:
+            self.finding(f"counters {values}, expected {expected}: every tile of model {self.blocked_model} missing "
+                         f"once, the new tile written and three restarts")
+        await self.finish()
+
+
+class ResultOfFrameEnabledAgain(FrameNumberAgain):
+    """A tile of frame F sent to accelerator 0 before F closes has its result held until the stream has been
+    enabled again and F has opened anew. The result is late and its tile missing, and nothing of it is
+    written."""
+
+    settings = Settings(seed="result-enabled-again", watchdog=30_000, memory_latency=(4, 30))
+    budget = 1500
+    held_tile = (8, 1)
+    written_tiles = [(9, 1), (10, 1)]
+
+    def hold(self, job):
+        key = (job.header.frame, job.header.tile_x, job.header.tile_y)
+        return key == (self.frame, *self.held_tile) and not self.released
+
+    async def scenario(self):
+        env = self.env
+        model = env.model
+        self.released = False
+        env.accs[0].hold = self.hold
+        env.software.consume[self.stream] = False
+        old = await self.send_tiles(self.frame, [self.held_tile] + self.written_tiles, self.served_model, 256)
+        held = old[0]
+        if not await wait_until(env, lambda: held.dispatch_cycle is not None, REOPENED_WRITE_CYCLES):
+            self.stop(f"frame {self.frame:#x}: tile {self.held_tile} not sent")
+
+        # Old F closes with the result held, and the stream is enabled again
+        record = await self.close_and_return(self.frame)
+        if record["written"] != len(self.written_tiles) or not record["bitmap"] >> held.index & 1:
+            model.error(f"frame {self.frame:#x}: {record['written']} written and the held tile "
+                        f"{'missing' if record['bitmap'] >> held.index & 1 else 'written'}, expected "
+                        f"{len(self.written_tiles)} written and the held tile missing")
+        await self.enable_again()
+        records = len(records_of(env, self.stream))
+        new = (await self.send_tiles(self.frame, [self.new_tile], self.served_model, 256))[0]
+        if not await wait_until(env, lambda: self.written_at(new) is not None, REOPENED_WRITE_CYCLES):
+            self.stop(f"frame {self.frame:#x} opened again: tile {self.new_tile} not written")
+
+        # The held result comes while the new F is open
+        names = ["MISSING", "WRITTEN", "LATE_RESULT", "STALE_RESULT"]
+        before = await self.counters(names)
+        snapshot = self.snapshot([held])
+        self.released = True
+        await env.wait_for(lambda: held.result is not None and env.accs[0].idle())
+        ended = env.cycle()
+        await ClockCycles(env.dut.clk, RESULT_COUNTER_CYCLES - COUNTER_CYCLES)
+        after = await self.counters(names)
+        delta = {name: after[name] - before[name] for name in names}
+        env.log.info("held result of tile %s ended by %d, counters moved %s", self.held_tile, ended, delta)
+        if delta != {"MISSING": 1, "WRITTEN": 0, "LATE_RESULT": 1, "STALE_RESULT": 0}:
+            self.finding(f"result of the old frame {self.frame:#x} tile {self.held_tile} after the frame opened "
+                         f"again: counters moved {delta}, expected it late and the tile missing")
+        await self.check_new_frame(new, [held.index], records)
+        self.check_untouched(snapshot, f"held result of the old frame {self.frame:#x}")
+        await self.finish()
+
+
 # DISPATCH QUEUE OF TWO DECIDED TILES
 # ACC_STATUS is read this long after each accelerator's first header beat is presented
 QUEUE_SETTLE_CYCLES = 300
@@ -2036,3 +2391,23 @@ async def test_dispatch_queue_two_decided(dut):
 async def test_dispatch_queue_three_accelerators(dut):
     """The same on three accelerators at once."""
     await uvm_root().run_test(DispatchQueueThreeAccelerators)
+
+
+@cocotb.test()
+async def test_heads_of_frame_enabled_again(dut):
+    """Heads of a closed frame stay dropped and unsent after the stream is enabled again and the frame number
+    opens anew."""
+    await uvm_root().run_test(HeadsOfFrameEnabledAgain)
+
+
+@cocotb.test()
+async def test_heads_of_frame_after_restarts(dut):
+    """The same with the frame number opened anew by three window restarts."""
+    await uvm_root().run_test(HeadsOfFrameAfterRestarts)
+
+
+@cocotb.test()
+async def test_result_of_frame_enabled_again(dut):
+    """A result held past its frame's close comes after the frame number opened anew: it is late and not
+    written."""
+    await uvm_root().run_test(ResultOfFrameEnabledAgain)
