@@ -516,6 +516,23 @@ review cases that need the whole fabric.
    * - ``test_closed_frame_heads_one_job_four``,
        ``test_closed_frame_heads_one_job_six``
      - the same with four and six streams of tiles of 16 to 256 bytes
+   * - ``test_flushed_dispatch_queue``
+     - accelerator 0 (16 jobs, 4,096 cells) holds tile A presented with
+       ``acc_tready`` low, tiles B and C of 200 cells are decided behind it
+       and tile D waits in the ready list when ``FLUSH`` is written.
+       ``ACC_STATUS`` is read back to back from the rise of ``acc_reset``,
+       and D must be decided (15 job credits) at most 20 cycles after the
+       first read that shows the flush ended. A, B and C end missing and
+       are never presented again, ``MISSING`` counts three, and D is sent
+       and written
+   * - ``test_flushed_dispatch_queue_twice``
+     - the same, then a second ``FLUSH`` as soon as D is decided, while the
+       cells of B and C may still be read out, with ``acc_reset`` 40 cycles
+       after ``acc_reset_req`` and tile E sent after the flush start. D
+       ends missing, no tile is presented twice and ``MISSING`` counts
+       four. E is decided within 20 cycles of the second flush end,
+       because A, B, C and D hold at most four of the five job places, and
+       is then sent and written
 
 Faults, resets and timeouts (``test_faults.py``) run with accelerator models
 that report errors, reset themselves, stay silent or stall in a result, and

@@ -463,9 +463,10 @@ class FabricModel:
             self.release_tag(tile.header.tile_class)
         return tiles
 
-    def flushed_queue(self, acc):
-        """Tiles that were never seen leaving went to a flushed accelerator's queue or its cut packet."""
-        tiles = [tile for tile in self.tiles
+    def flushed_queue(self, acc, among=None):
+        """Tiles that were never seen leaving went to a flushed accelerator's queue or its cut packet. With among
+        given, only those tiles are taken, so that a tile decided after the flush can be left alone."""
+        tiles = [tile for tile in (self.tiles if among is None else among)
                  if tile.outcome == ADMITTED and tile.acc is None and tile.final is None and tile.end_cycle is not None]
         for tile in tiles:
             tile.acc = acc

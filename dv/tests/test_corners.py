@@ -11,12 +11,12 @@ from env.environment import Settings, TopTest
 from env.registers import hand_access
 from env.software import CONTEXT_RETURN_CYCLES
 from model.spec import (
-    ACC_CTRL, ACC_STATUS, COUNTER_INDEX, LEVEL_BASE, LEVEL_GRID, NUM_ACCS, NUM_CELLS, NUM_STREAMS, NUM_TAGS,
-    REG_CTRL, REG_NOW, REG_STATUS, RING_READ, STREAM_STATUS, AccConfig, ClassConfig, LevelConfig, StreamConfig,
-    reg_acc, reg_counter, reg_level, reg_stream, tile_cells,
+    ACC_CTRL, ACC_STATUS, COUNTER_INDEX, INGRESS_MASK, LEVEL_BASE, LEVEL_GRID, NUM_ACCS, NUM_CELLS, NUM_STREAMS,
+    NUM_TAGS, REG_CTRL, REG_NOW, REG_STATUS, RING_READ, STREAM_STATUS, AccConfig, ClassConfig, LevelConfig,
+    StreamConfig, reg_acc, reg_counter, reg_level, reg_stream, tile_cells,
 )
 from model.ytd_model import ADMITTED, OPEN, WAITING
-from test_faults import DirectedFaultTest
+from test_faults import DirectedFaultTest, FlushStartTest
 from test_top import plain_stream, streams_of, tile_header, tiles_of
 
 
@@ -1930,6 +1930,270 @@ class DispatchQueueThreeAccelerators(DispatchQueueTwoDecided):
     tile_count = 11
 
 
+# DISPATCH QUEUE EMPTIED BY A FLUSH
+# The counters load one cycle past the flush end, a turn can follow at once and its commit takes the job credit ten
+# cycles later. The rest covers the two ACC_STATUS reads that see the end and the decision.
+DECISION_AFTER_FLUSH_CYCLES = 20
+
+# ACC_STATUS is read back to back this long from the rise of acc_reset
+FLUSH_TRACE_CYCLES = 3000
+
+# A decided tile's beats may wait for the cells of discarded tiles to be read out, which has no bound in the
+# specification, so this is only the test's own limit
+SEND_AFTER_DECISION_CYCLES = 10_000
+
+
+class FlushedDispatchQueue(FlushStartTest):
+    """Tile A is presented to accelerator 0 and held there with acc_tready low, tiles B and C of 200 cells are
+    decided behind it and tile D waits in the ready list when FLUSH is written. A, B and C end missing at the
+    flush, so the dispatch queue is empty after it and D is decided within 20 cycles of the flush end, then sent
+    and written."""
+
+    settings = Settings(seed="flushed-queue", watchdog=60_000, memory_latency=(4, 30), result_latency=(4, 20))
+    stream = 0
+    jobs = 16
+    cells = 4096
+    large_length = 12_800
+
+    def configuration(self):
+        # A quantum of 1,024 cells, so no decision waits on the deficit
+        classes = [ClassConfig(weight=1024)] + [ClassConfig() for _ in range(3)]
+        accs = [AccConfig(jobs=self.jobs, cells=self.cells)] + [AccConfig(enable=False) for _ in range(NUM_ACCS - 1)]
+
+        # Frame 0 closes at its deadline with A, B and C missing, so the budget only has to cover the case
+        stream = plain_stream(self.stream, frame_width=32, frame_height=16, tile_width=4, tile_height=4,
+                              max_payload=self.large_length, budget=30_000, grace=100)
+        return classes, accs, streams_of(s0=stream)
+
+    async def send_tile(self, port, tile_x, length):
+        env = self.env
+        await env.send(port, tile_header(self.stream, 0, tile_x, 0, length=length))
+        await env.wait_for(lambda: one_tile(env, self.stream, 0, tile_x, 0) is not None, step=1)
+        return one_tile(env, self.stream, 0, tile_x, 0)
+
+    async def status(self):
+        value = await self.env.regs.read(reg_acc(0, ACC_STATUS))
+        return value & 0x1F, value >> 8 & 1, value >> 16 & 0x7FFF
+
+    async def fill_queue(self):
+        """A presented and held, B and C decided behind it, D in the ready list."""
+        env = self.env
+        model = env.model
+        dut = env.dut
+        agent = env.accs[0]
+        self.rng = random.Random(self.settings.seed)
+        self.reset_rose = []
+        self.watch_headers()
+        agent.sink.pause = True
+        agent.hold = lambda job: True
+        agent.reset_delay = (1, 6)
+        agent.reset_cycles = (1, 6)
+
+        tile_a = await self.send_tile(0, 0, self.rng.randint(1, 64))
+        await env.wait_for(lambda: dut.acc0_tvalid.value == 1, step=1)
+        tile_b = await self.send_tile(1, 1, self.large_length)
+        tile_c = await self.send_tile(2, 2, self.large_length)
+        await env.wait_for(lambda: tile_b.end_cycle is not None and tile_c.end_cycle is not None, step=8)
+        held = (self.jobs - 3, self.cells - tile_a.cells - tile_b.cells - tile_c.cells)
+        status = None
+        for _ in range(50):
+            jobs, _, cells = await self.status()
+            status = (jobs, cells)
+            if status == held:
+                break
+            await ClockCycles(dut.clk, 8)
+        if status != held:
+            model.error(f"acc 0: ACC_STATUS jobs and cells {status} at {env.cycle()} with A presented and B and C in "
+                        f"the ready list, expected {held} for A, B and C")
+
+        # D stays in the ready list behind a full dispatch queue
+        tile_d = await self.send_tile(0, 3, self.rng.randint(1, 64))
+        await env.wait_for(lambda: tile_d.end_cycle is not None, step=2)
+        await ClockCycles(dut.clk, QUEUE_SETTLE_CYCLES)
+        jobs, _, cells = await self.status()
+        if (jobs, cells) != held:
+            model.error(f"acc 0: ACC_STATUS jobs and cells {(jobs, cells)} at {env.cycle()}, {QUEUE_SETTLE_CYCLES} "
+                        f"cycles after D's last beat, expected {held} with D in the ready list")
+        self.names = {tile_a.uid: "A", tile_b.uid: "B", tile_c.uid: "C", tile_d.uid: "D"}
+        env.log.info("acc 0: A presented, B and C decided, D in the ready list at %d", env.cycle())
+        return tile_a, tile_b, tile_c, tile_d
+
+    async def ready_after_reset(self):
+        agent = self.env.accs[0]
+        await RisingEdge(agent.reset)
+        await FallingEdge(agent.reset)
+        agent.sink.pause = False
+
+    async def trace_flush(self):
+        """Reads ACC_STATUS back to back from the rise of acc_reset. Returns the start cycle, job credits and cell
+        credits of the first read with the flushing bit clear and of the first read that shows a decision, each
+        None when not seen."""
+        env = self.env
+        agent = env.accs[0]
+        await RisingEdge(agent.reset)
+        self.reset_rose.append(env.cycle())
+        cleared = None
+        end = env.cycle() + FLUSH_TRACE_CYCLES
+        while env.cycle() < end:
+            start = env.cycle()
+            jobs, flushing, cells = await self.status()
+            if flushing:
+                continue
+            cleared = cleared or (start, jobs, cells)
+            if jobs < self.jobs:
+                return cleared, (start, jobs, cells)
+        return cleared, None
+
+    async def flush(self):
+        env = self.env
+        cocotb.start_soon(self.ready_after_reset())
+        tracer = cocotb.start_soon(self.trace_flush())
+        await self.register_flush(0)
+        env.log.info("acc 0: FLUSH written at %d", env.accs[0].flush_cause)
+        return tracer
+
+    def decision_gap(self, name, tile, cleared, decided, bound=True):
+        """Cycles from the first read that shows the flush ended to the first that shows the tile decided."""
+        env = self.env
+        model = env.model
+        agent = env.accs[0]
+        if cleared is None:
+            self.stop(f"acc 0: ACC_STATUS still flushing {FLUSH_TRACE_CYCLES} cycles after acc_reset rose at "
+                      f"{self.reset_rose[-1]}")
+        start, jobs, cells = cleared
+        loaded = [(self.jobs, self.cells), (self.jobs - 1, self.cells - tile.cells)]
+        if (jobs, cells) not in loaded:
+            model.error(f"acc 0: first ACC_STATUS read with the flushing bit clear, at {start}, shows {jobs} jobs and "
+                        f"{cells} cells, expected {loaded[0]} or {name} taken from them")
+        if decided is None:
+            self.stop(f"acc 0: {name} not decided by {self.reset_rose[-1] + FLUSH_TRACE_CYCLES}, the flush ended "
+                      f"at {agent.flush_end} at the ports and ACC_STATUS showed it ended at {start}")
+        gap = decided[0] - start
+        env.log.info("acc 0: flush ended at %d at the ports, ACC_STATUS clear at %d and %s decided at %d, %d cycles "
+                     "later", agent.flush_end, start, name, decided[0], gap)
+        if bound and gap > DECISION_AFTER_FLUSH_CYCLES:
+            model.error(f"acc 0: {name} decided {gap} cycles after ACC_STATUS showed the flush ended (read at {start}, "
+                        f"flush end at the ports {agent.flush_end}), expected at most {DECISION_AFTER_FLUSH_CYCLES} "
+                        f"with no decided tile left in the dispatch queue")
+        return gap
+
+    def stop(self, text):
+        self.env.model.error(text)
+        raise AssertionError(text)
+
+    def end_in_flush(self, tiles):
+        """Tiles never taken whole by the accelerator end missing at the flush."""
+        flushed = self.env.model.flushed_queue(0, tiles)
+        return [self.names[tile.uid] for tile in flushed]
+
+    async def check_missing(self, expected):
+        missing = (await self.env.counter_values(["MISSING"]))["MISSING"]
+        if missing != expected:
+            self.env.model.error(f"MISSING {missing} at {self.env.cycle()}, expected {expected}")
+
+    def check_ends(self, tiles, finals):
+        model = self.env.model
+        wrong = [(self.names[tile.uid], tile.final, final) for tile, final in zip(tiles, finals) if tile.final != final]
+        if wrong:
+            model.error(f"tiles that ended otherwise (name, end, expected): {wrong}")
+        record = record_of(self.env, self.stream, 0)
+        if record is None:
+            model.error("no record of frame 0")
+            return
+        shown = {self.names[tile.uid] for tile in tiles if record["bitmap"] >> tile.index & 1}
+        expected = {self.names[tile.uid] for tile, final in zip(tiles, finals) if final == "missing"}
+        if shown != expected:
+            model.error(f"record of frame 0 shows {sorted(shown)} missing, expected {sorted(expected)}")
+
+    def check_headers(self, limits):
+        """Headers presented per tile, against the least and most allowed."""
+        counts = {}
+        for _, word in self.headers[0]:
+            key = word & INGRESS_MASK
+            for uid, name in self.names.items():
+                if self.env.model.tiles[uid].header.pack() & INGRESS_MASK == key:
+                    counts[name] = counts.get(name, 0) + 1
+        wrong = {name: counts.get(name, 0) for name, (least, most) in limits.items()
+                 if not least <= counts.get(name, 0) <= most}
+        if wrong:
+            self.env.model.error(f"acc 0: headers presented per tile {wrong}, allowed {limits}")
+
+    async def scenario(self):
+        env = self.env
+        agent = env.accs[0]
+        tile_a, tile_b, tile_c, tile_d = await self.fill_queue()
+        tracer = await self.flush()
+        cleared, decided = await tracer
+        self.decision_gap("D", tile_d, cleared, decided)
+
+        # D sent and written, A, B and C missing
+        agent.hold = None
+        await self.wait_until(lambda: tile_d.acc is not None, SEND_AFTER_DECISION_CYCLES, "the end of D's packet")
+        flushed = self.end_in_flush([tile_a, tile_b, tile_c])
+        if flushed != ["A", "B", "C"]:
+            env.model.error(f"tiles never taken whole by the accelerator {flushed}, expected A, B and C")
+        await self.check_missing(3)
+
+        await env.wait_quiet()
+        self.check_ends([tile_a, tile_b, tile_c, tile_d], ["missing"] * 3 + ["written"])
+        self.check_headers({"A": (1, 1), "B": (0, 0), "C": (0, 0), "D": (1, 1)})
+        check_readback(env, tile_d, "D")
+
+
+class FlushedDispatchQueueTwice(FlushedDispatchQueue):
+    """The same first flush, then FLUSH again as soon as ACC_STATUS shows D decided, while B's and C's cells can
+    still be read out, with E sent during the second flush. D ends missing whether it was queued, half sent or held,
+    no tile is presented twice, and E is decided within 20 cycles of the second flush end, then sent and written."""
+
+    settings = Settings(seed="flushed-queue-twice", watchdog=60_000, memory_latency=(4, 30), result_latency=(4, 20))
+
+    # acc_reset comes late in the second flush, so that E is in the ready list before the flush ends
+    second_reset_delay = 40
+
+    async def scenario(self):
+        env = self.env
+        model = env.model
+        agent = env.accs[0]
+        tile_a, tile_b, tile_c, tile_d = await self.fill_queue()
+        tracer = await self.flush()
+        cleared, decided = await tracer
+        self.decision_gap("D", tile_d, cleared, decided, bound=False)
+        flushed = self.end_in_flush([tile_a, tile_b, tile_c])
+        if flushed != ["A", "B", "C"]:
+            model.error(f"tiles never taken whole by the accelerator {flushed}, expected A, B and C")
+
+        # Second flush with D's result held, E after the flush start
+        first_cause = agent.flush_cause
+        agent.reset_delay = (self.second_reset_delay, self.second_reset_delay)
+        tracer = await self.flush()
+        second_cause = agent.flush_cause
+        if second_cause == first_cause:
+            model.error(f"acc 0: the second FLUSH write started no flush, the first ended at {agent.flush_end}")
+        await ClockCycles(env.dut.clk, max(1, second_cause + FLUSH_START_CYCLES + 3 - env.cycle()))
+        tile_e = await self.send_tile(0, 4, self.rng.randint(1, 64))
+        self.names[tile_e.uid] = "E"
+        await env.wait_for(lambda: tile_e.end_cycle is not None, step=1)
+        cleared, decided = await tracer
+        if tile_e.end_cycle >= self.reset_rose[-1]:
+            model.error(f"E's last beat taken at {tile_e.end_cycle}, after acc_reset rose at {self.reset_rose[-1]}, so "
+                        f"the test did not have E waiting through the flush")
+
+        # A, B, C and D hold at most four of the five job places, so one is free at the flush end
+        self.decision_gap("E", tile_e, cleared, decided)
+        await ClockCycles(env.dut.clk, 16)
+        self.end_in_flush([tile_d])
+        if tile_d.final != "missing":
+            model.error(f"D ended {tile_d.final} at the second flush, expected missing")
+        agent.hold = None
+        await self.wait_until(lambda: tile_e.acc is not None, SEND_AFTER_DECISION_CYCLES, "the end of E's packet")
+        await self.check_missing(4)
+
+        await env.wait_quiet()
+        self.check_ends([tile_a, tile_b, tile_c, tile_d, tile_e], ["missing"] * 4 + ["written"])
+        self.check_headers({"A": (1, 1), "B": (0, 0), "C": (0, 0), "D": (0, 1), "E": (1, 1)})
+        check_readback(env, tile_e, "E")
+
+
 @cocotb.test()
 async def test_result_edge_meetings(dut):
     """A flush and a stale result each meet a result packet at its header beat and at its tlast."""
@@ -2036,3 +2300,15 @@ async def test_dispatch_queue_two_decided(dut):
 async def test_dispatch_queue_three_accelerators(dut):
     """The same on three accelerators at once."""
     await uvm_root().run_test(DispatchQueueThreeAccelerators)
+
+
+@cocotb.test()
+async def test_flushed_dispatch_queue(dut):
+    """A flush leaves no decided tile in the dispatch queue, so a tile in the ready list is decided soon after it."""
+    await uvm_root().run_test(FlushedDispatchQueue)
+
+
+@cocotb.test()
+async def test_flushed_dispatch_queue_twice(dut):
+    """The same with a second flush right after that decision, and a further tile decided after it."""
+    await uvm_root().run_test(FlushedDispatchQueueTwice)
