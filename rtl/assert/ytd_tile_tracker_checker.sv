@@ -22,8 +22,11 @@ module ytd_tile_tracker_checker
     input logic                          reserve_resp_valid,
     input logic                          window_req_valid,
     input logic                          window_resp_valid,
+    input frame_seq_t                    window_resp_seq,
     input logic                          grant_valid,
     input tag_id_t                       grant_tag_id,
+    input logic          [          1:0] grant_frame_slot,  // frame number mod 4
+    input frame_seq_t                    grant_frame_seq,
 
     // TAG LIFE
     input logic free_valid,
@@ -174,6 +177,22 @@ module ytd_tile_tracker_checker
 
   a_window_answer :
   assert property (@(posedge clk) disable iff (!rst_n) window_req_valid |=> window_resp_valid);
+
+  // The sequence number of a grant is the window answer of the cycle before, and its low bits
+  // name the same context as the frame number
+  a_grant_seq_answer :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      grant_valid |-> grant_frame_seq == $past(window_resp_seq))
+  else $error("tag %0d granted with sequence number %0h", grant_tag_id.tag, grant_frame_seq);
+
+  a_grant_seq_context :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      grant_valid |-> grant_frame_seq[1:0] == grant_frame_slot)
+  else
+    $error(
+        "tag %0d: sequence number %0h for a frame in context slot %0d", grant_tag_id.tag,
+        grant_frame_seq, grant_frame_slot
+    );
 
   for (genvar port = 0; port < NUM_PORTS; port++) begin : g_port
     a_response_to_request :

@@ -106,9 +106,11 @@ module ytd_tile_tracker
       .window_resp_valid   (window.resp_valid),
       .window_resp_status  (window.resp_status),
       .window_resp_deadline(window.resp_deadline),
+      .window_resp_seq     (window.resp_seq),
       .grant_valid         (grant.valid),
       .grant_tag_id        (grant.tag_id),
       .grant_desc          (grant.desc),
+      .grant_frame_seq     (grant.frame_seq),
       .grant_deadline      (grant.deadline),
       .grant_late_time     (grant.late_time),
       .grant_admit_time    (grant.admit_time)

@@ -46,14 +46,16 @@ module ytd_tile_tracker_admit
     input  logic           window_resp_valid,
     input  window_status_e window_resp_status,
     input  time_t          window_resp_deadline,
+    input  frame_seq_t     window_resp_seq,
 
     // GRANT
-    output logic     grant_valid,
-    output tag_id_t  grant_tag_id,
-    output desc_t    grant_desc,
-    output time_t    grant_deadline,
-    output time_t    grant_late_time,
-    output time_t    grant_admit_time
+    output logic       grant_valid,
+    output tag_id_t    grant_tag_id,
+    output desc_t      grant_desc,
+    output frame_seq_t grant_frame_seq,
+    output time_t      grant_deadline,
+    output time_t      grant_late_time,
+    output time_t      grant_admit_time
 );
 
   localparam int unsigned GRANT_BACKLOG_LIMIT = 4;
@@ -95,6 +97,7 @@ module ytd_tile_tracker_admit
   logic o_tag_taken;
   admit_status_e o_status;
   time_t o_deadline;
+  frame_seq_t o_frame_seq;
   logic o_late_borrow;  // from the low half of the late time
   logic [LATE_SPLIT-1:0] o_late_low;
   logic [TIME_W-LATE_SPLIT-1:0] o_estimate_high;
@@ -329,6 +332,7 @@ module ytd_tile_tracker_admit
       o_tag_taken <= h_tag_taken;
       o_status <= h_status;
       o_deadline <= window_resp_deadline;
+      o_frame_seq <= window_resp_seq;
       o_late_borrow <= late_low[LATE_SPLIT];
       o_late_low <= late_low[LATE_SPLIT-1:0];
       o_estimate_high <= (TIME_W - LATE_SPLIT)'(h_min_estimate[ESTIMATE_W-1:LATE_SPLIT]);
@@ -354,6 +358,7 @@ module ytd_tile_tracker_admit
   assign grant_valid = o_valid && o_ok;
   assign grant_tag_id = o_tag;
   assign grant_desc = o_desc;
+  assign grant_frame_seq = o_frame_seq;
   assign grant_deadline = o_deadline;
   assign late_high = o_deadline[TIME_W-1:LATE_SPLIT] - o_estimate_high;
   assign late_high_borrow = o_deadline[TIME_W-1:LATE_SPLIT] - o_estimate_high_next;
