@@ -96,6 +96,7 @@ module ytd_handover_formal
   assign grant.valid = grant_valid;
   assign grant.tag_id = '{gen: '0, tag: grant_tag};
   assign grant.desc = '{stream: grant_stream, cells: grant_cells, default: '0};
+  assign grant.frame_seq = '0;
   assign grant.deadline = '0;
   assign grant.late_time = '0;
   assign grant.admit_time = '0;

@@ -32,7 +32,7 @@ module ytd_ready_list_formal
       .grant_cells        ('0),
       .grant_model        ('0),
       .grant_class        ('0),
-      .grant_frame        ('0),
+      .grant_frame_seq    ('0),
       .grant_deadline     (grant_deadline),
       .grant_late_time    ('0),
       .grant_admit_time   ('0),

@@ -45,7 +45,7 @@ HEAD = [
     ("cells", 11),
     ("model", 4),
     ("tile_class", 2),
-    ("frame", 16),
+    ("frame_seq", 32),
     ("deadline", 32),
     ("late_time", 32),
     ("admit_time", 32),

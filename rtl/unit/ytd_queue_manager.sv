@@ -207,7 +207,7 @@ module ytd_queue_manager
       .grant_cells        (grant.desc.cells),
       .grant_model        (grant.desc.model),
       .grant_class        (grant.desc.tile_class),
-      .grant_frame        (grant.desc.frame),
+      .grant_frame_seq    (grant.frame_seq),
       .grant_deadline     (grant.deadline),
       .grant_late_time    (grant.late_time),
       .grant_admit_time   (grant.admit_time),

@@ -12,7 +12,7 @@ module ytd_queue_manager_ready_lists
     input tile_cells_t grant_cells,
     input model_t      grant_model,
     input class_t      grant_class,
-    input frame_t      grant_frame,
+    input frame_seq_t  grant_frame_seq,
     input time_t       grant_deadline,
     input time_t       grant_late_time,
     input time_t       grant_admit_time,
@@ -42,12 +42,12 @@ module ytd_queue_manager_ready_lists
 
   localparam int unsigned ENTRY_W = $bits(entry_t);
 
-  entry_t  grant_entry;
-  entry_t  fetch_entry;
-  entry_t  refill_entry;
+  entry_t grant_entry;
+  entry_t fetch_entry;
+  entry_t refill_entry;
   stream_t fetch_stream;
-  frame_t  fetch_frame;
-  frame_t  refill_frame;
+  frame_seq_t fetch_frame_seq;
+  frame_seq_t refill_frame_seq;
 
   assign grant_entry = '{
           cells: grant_cells,
@@ -60,7 +60,8 @@ module ytd_queue_manager_ready_lists
 
   // DESCRIPTOR COPIES
   // Enqueue and refill each read a copy of their own, so neither waits for the other. The frame
-  // is kept in RAMs of its own, because with it an entry is wider than two macro columns.
+  // sequence number is kept in RAMs of its own, because with it an entry is wider than two macro
+  // columns.
   ytd_ram_1r1w #(
       .DEPTH(NUM_TAGS),
       .WIDTH(STREAM_W + ENTRY_W)
@@ -76,15 +77,15 @@ module ytd_queue_manager_ready_lists
 
   ytd_ram_1r1w #(
       .DEPTH(NUM_TAGS),
-      .WIDTH(FRAME_W)
+      .WIDTH(FRAME_SEQ_W)
   ) u_enq_frames (
       .clk       (clk),
       .write     (grant_valid),
       .write_addr(grant_tag),
-      .write_data(grant_frame),
+      .write_data(grant_frame_seq),
       .read      (enq_valid),
       .read_addr (enq_tag),
-      .read_data (fetch_frame)
+      .read_data (fetch_frame_seq)
   );
 
   // ENQUEUE STAGES
@@ -99,7 +100,7 @@ module ytd_queue_manager_ready_lists
   cell_t append_head_cell;
   stream_t append_stream;
   entry_t append_entry;
-  frame_t append_frame;
+  frame_seq_t append_frame_seq;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -123,7 +124,7 @@ module ytd_queue_manager_ready_lists
 
   always_ff @(posedge clk) begin
     append_entry <= fetch_entry;
-    append_frame <= fetch_frame;
+    append_frame_seq <= fetch_frame_seq;
   end
 
   // HEAD CELLS
@@ -161,15 +162,15 @@ module ytd_queue_manager_ready_lists
 
   ytd_ram_1r1w #(
       .DEPTH(NUM_TAGS),
-      .WIDTH(FRAME_W)
+      .WIDTH(FRAME_SEQ_W)
   ) u_refill_frames (
       .clk       (clk),
       .write     (grant_valid),
       .write_addr(grant_tag),
-      .write_data(grant_frame),
+      .write_data(grant_frame_seq),
       .read      (refill_read),
       .read_addr (refill_tag),
-      .read_data (refill_frame)
+      .read_data (refill_frame_seq)
   );
 
   // LIST STATE
@@ -195,7 +196,7 @@ module ytd_queue_manager_ready_lists
           cells: append_entry.cells,
           model: append_entry.model,
           tile_class: append_entry.tile_class,
-          frame: append_frame,
+          frame_seq: append_frame_seq,
           deadline: append_entry.deadline,
           late_time: append_entry.late_time,
           admit_time: append_entry.admit_time
@@ -303,7 +304,7 @@ module ytd_queue_manager_ready_lists
           cells: refill_entry.cells,
           model: refill_entry.model,
           tile_class: refill_entry.tile_class,
-          frame: refill_frame,
+          frame_seq: refill_frame_seq,
           deadline: refill_entry.deadline,
           late_time: refill_entry.late_time,
           admit_time: refill_entry.admit_time

@@ -60,7 +60,7 @@ class ClassAccounts:
 
 
 class Tile:
-    def __init__(self, tag, stream, tile_class, data, model=0, frame=0,
+    def __init__(self, tag, stream, tile_class, data, model=0, frame=0, frame_seq=None,
                  deadline=0, late_time=0, admit_time=0, written=None):
         self.tag = tag
         self.stream = stream
@@ -69,6 +69,7 @@ class Tile:
         self.cells = len(data)
         self.model = model
         self.frame = frame
+        self.frame_seq = frame if frame_seq is None else frame_seq
         self.deadline = deadline
         self.late_time = late_time
         self.admit_time = admit_time
@@ -96,7 +97,7 @@ class Tile:
             "cells": self.cells,
             "model": self.model,
             "tile_class": self.tile_class,
-            "frame": self.frame,
+            "frame_seq": self.frame_seq,
             "deadline": self.deadline,
             "late_time": self.late_time,
             "admit_time": self.admit_time,

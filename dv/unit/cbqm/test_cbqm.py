@@ -83,8 +83,8 @@ class Bench:
     def __init__(self, dut, reserve, limit, seed=1):
         self.dut = dut
         self.rng = random.Random(seed)
-        # The high frame bits come from a generator of their own, so that the main draws, on which
-        # some tests' schedules depend, stay as they were
+        # The high frame bits and the frame sequence numbers come from a generator of their own, so
+        # that the main draws, on which some tests' schedules depend, stay as they were
         self.frame_rng = random.Random(seed + 1)
         self.accounts = ClassAccounts(reserve, limit)
         self.recent_releases = deque(maxlen=256)
@@ -171,7 +171,7 @@ class Bench:
                      "abort_head_cell", "abort_written", "abort_unwritten",
                      "reserve_req_valid", "reserve_req_class", "reserve_req_cells",
                      "reserve_release_valid", "reserve_release_class", "reserve_release_cells",
-                     "grant_valid", "grant_tag_id", "grant_desc",
+                     "grant_valid", "grant_tag_id", "grant_desc", "grant_frame_seq",
                      "grant_deadline", "grant_late_time", "grant_admit_time",
                      "commit_valid", "commit_drop", "commit_late", "commit_acc", "commit_stream",
                      "commit_tag", "commit_head_cell", "commit_cells", "commit_class",
@@ -182,8 +182,10 @@ class Bench:
     # TRAFFIC
     def new_tile(self, stream, tile_class, cells, written=None, port=None):
         data = [self.rng.getrandbits(512) for _ in range(cells)]
-        tile = Tile(None, stream, tile_class, data, model=self.rng.randrange(16),
-                    frame=self.frame_rng.getrandbits(9) << 7 | self.rng.randrange(128),
+        model = self.rng.randrange(16)
+        frame = self.frame_rng.getrandbits(9) << 7 | self.rng.randrange(128)
+        tile = Tile(None, stream, tile_class, data, model=model, frame=frame,
+                    frame_seq=self.frame_rng.getrandbits(30) << 2 | frame & 3,
                     deadline=self.rng.getrandbits(32), late_time=self.rng.getrandbits(32),
                     admit_time=self.rng.getrandbits(32), written=written)
         tile.port = self.rng.randrange(NUM_PORTS) if port is None else port
@@ -275,6 +277,7 @@ class Bench:
             self.drive("grant_desc", pack(DESC, stream=tile.stream, frame=tile.frame, model=tile.model,
                                           tile_class=tile.tile_class,
                                           payload_len=tile.payload_len, cells=tile.cells))
+            self.drive("grant_frame_seq", tile.frame_seq)
             self.drive("grant_deadline", tile.deadline)
             self.drive("grant_late_time", tile.late_time)
             self.drive("grant_admit_time", tile.admit_time)

@@ -45,12 +45,13 @@ module ytd_cbqm_tb
     input  tile_cells_t   reserve_release_cells,
 
     // GRANT BUS
-    input logic     grant_valid,
-    input tag_id_t  grant_tag_id,
-    input desc_t    grant_desc,
-    input time_t    grant_deadline,
-    input time_t    grant_late_time,
-    input time_t    grant_admit_time,
+    input logic       grant_valid,
+    input tag_id_t    grant_tag_id,
+    input desc_t      grant_desc,
+    input frame_seq_t grant_frame_seq,
+    input time_t      grant_deadline,
+    input time_t      grant_late_time,
+    input time_t      grant_admit_time,
 
     // STREAM HEADS
     output head_t [NUM_STREAMS-1:0] head,
@@ -160,6 +161,7 @@ module ytd_cbqm_tb
   assign grant.valid = grant_valid;
   assign grant.tag_id = grant_tag_id;
   assign grant.desc = grant_desc;
+  assign grant.frame_seq = grant_frame_seq;
   assign grant.deadline = grant_deadline;
   assign grant.late_time = grant_late_time;
   assign grant.admit_time = grant_admit_time;
