@@ -19,7 +19,7 @@ PNR_TOP_egress = ytd_egress_engine
 PNR_PARAMETERS_egress =
 PNR_UTILIZATION_egress = 50
 
-# The scheduler's ports carry whole configuration and head interfaces, 36,720
+# The scheduler's ports carry whole configuration and head interfaces, 37,744
 # bits of which most are never read. Their pins, one track apart, set the die.
 # Vertical pins also go on M7, so the die is 350 um and not 470 um. M6 takes
 # no pins because the power grid brings its M6 straps out on the side edges.

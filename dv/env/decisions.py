@@ -124,7 +124,7 @@ class DecisionMonitor:
                 continue
             heads.append(Tile(uid=(stream, fields["tag"], fields["admit_time"]), stream=stream, tag=fields["tag"],
                               cells=fields["cells"], model=fields["model"], tile_class=fields["tile_class"],
-                              frame=fields["frame"], deadline=fields["deadline"],
+                              frame_seq=fields["frame_seq"], deadline=fields["deadline"],
                               late_time=fields["late_time"], head_cell=fields["head_cell"],
                               admit_time=fields["admit_time"]))
         self.head_word = word
@@ -136,7 +136,7 @@ class DecisionMonitor:
         top = dut.u_top
         head_file, commit_bus, acc_status = top.head_file, top.commit, top.acc_status
         closed_handle, now_handle = top.status.frame_closed, top.cfg.now
-        window_handle = top.status.window_start
+        window_handle = top.status.window_seq
         while True:
             await RisingEdge(dut.clk)
             await ReadOnly()
@@ -150,7 +150,7 @@ class DecisionMonitor:
             closed_word = int(closed_handle.value)
             closed = frozenset(context for context in range(NUM_CONTEXTS) if closed_word >> context & 1)
             window_word = int(window_handle.value)
-            window_start = tuple(bits_of(window_word, stream, 16) for stream in range(NUM_STREAMS))
+            window_seq = tuple(bits_of(window_word, stream, 32) for stream in range(NUM_STREAMS))
             job_credits, cell_credits = int(acc_status.job_credits.value), int(acc_status.cell_credits.value)
             queue_room, flushing = int(acc_status.queue_room.value), int(acc_status.flushing.value)
             slot_free = int(acc_status.slot_free.value)
@@ -161,7 +161,7 @@ class DecisionMonitor:
             queued = int(head_file.queued.value)
             snapshot = Snapshot(cycle=cycle, now=int(now_handle.value), heads=self.read_heads(int(head_file.head.value)),
                                 queued=tuple(bool(queued >> stream & 1) for stream in range(NUM_STREAMS)),
-                                config=config, closed=closed, window_start=window_start,
+                                config=config, closed=closed, window_seq=window_seq,
                                 drop_room=bool(head_file.drop_room.value), accs=accs)
             commit = None
             if commit_bus.valid.value == 1:

@@ -142,7 +142,7 @@ module ytd_progress_formal
   assign acc_status.flushing   = flushing;
   assign acc_status.flush_next = flush_next;
   assign acc_status.slot_free  = slot_free;
-  assign status.window_start   = '0;
+  assign status.window_seq     = '0;
   assign status.frame_closed   = '0;
 
 endmodule

@@ -17,13 +17,15 @@ module ytd_scheduler_checker
     input logic  [    NUM_ACCS-1:0]                   flush_next,
     input logic  [    NUM_ACCS-1:0]                   slot_free,
     input logic  [    NUM_ACCS-1:0]                   acc_enable,
-    input frame_t [NUM_STREAMS-1:0]                   window_start,
+    input frame_seq_t [NUM_STREAMS-1:0]               window_seq,
     input logic  [NUM_CONTEXTS-1:0]                   frame_closed,
     input logic  [ NUM_STREAMS-1:0]                   late_drop,
     input time_t                                      now,
     input time_t                                      now_reset,
     input time_t                                      time_now,
     input logic                                       drop_room,
+    input logic  [ NUM_STREAMS-1:0]                   snap_valid,
+    input logic  [ NUM_STREAMS-1:0]                   drop_flag,
 
     // COMMIT
     input logic        commit_valid,
@@ -119,12 +121,13 @@ module ytd_scheduler_checker
 
   logic [NUM_STREAMS-1:0] cause;
 
-  // Frame of a head closed: its context is not open, or the frame lies outside the window
-  function automatic logic head_closed(int stream, frame_t frame);
-    frame_t offset;
-    offset = frame - window_start[stream];
-    return frame_closed[stream*CONTEXTS_PER_STREAM+int'(frame[1:0])]
-        || offset >= frame_t'(CONTEXTS_PER_STREAM);
+  // Frame of a head closed: its context is not open, or its sequence number lies outside the
+  // window, modulo 2^32
+  function automatic logic head_closed(int stream, frame_seq_t frame_seq);
+    frame_seq_t offset;
+    offset = frame_seq - window_seq[stream];
+    return frame_closed[stream*CONTEXTS_PER_STREAM+int'(frame_seq[1:0])]
+        || offset >= frame_seq_t'(CONTEXTS_PER_STREAM);
   endfunction
   logic [CAUSE_DEPTH-1:0][NUM_STREAMS-1:0] cause_history;
   logic [NUM_STREAMS-1:0] cause_recent;
@@ -134,7 +137,7 @@ module ytd_scheduler_checker
   always_comb begin
     cause_recent = '0;
     for (int stream = 0; stream < NUM_STREAMS; stream++) begin
-      cause[stream] = head[stream].valid && (head_closed(stream, head[stream].frame)
+      cause[stream] = head[stream].valid && (head_closed(stream, head[stream].frame_seq)
           || (late_drop[stream] && ($signed(head[stream].late_time - now) < 0)));
     end
     for (int depth = 0; depth < CAUSE_DEPTH; depth++) begin
@@ -175,6 +178,32 @@ module ytd_scheduler_checker
   assert property (@(posedge clk) disable iff (!rst_n)
       commit_valid && !commit_drop |-> 32'(cause_age[commit_stream]) <= DISPATCH_GRACE)
   else $error("stream %0d dispatched a head due for a drop", commit_stream);
+
+  // HEADS READ OPEN
+  // A head that the snapshot takes without a drop flag was inside its window, with its context
+  // open, in the cycle it was read.
+  frame_seq_t [NUM_STREAMS-1:0] offset_read;  // sequence number less the window's
+  logic [NUM_STREAMS-1:0] context_open_read;
+
+  always_ff @(posedge clk) begin
+    for (int stream = 0; stream < NUM_STREAMS; stream++) begin
+      offset_read[stream] <= head[stream].frame_seq - window_seq[stream];
+      context_open_read[stream] <=
+          !frame_closed[stream*CONTEXTS_PER_STREAM+int'(head[stream].frame_seq[1:0])];
+    end
+  end
+
+  for (genvar stream = 0; stream < NUM_STREAMS; stream++) begin : g_read_open
+    a_read_open :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        snap_valid[stream] && !drop_flag[stream]
+        |-> offset_read[stream] < frame_seq_t'(CONTEXTS_PER_STREAM) && context_open_read[stream])
+    else
+      $error(
+          "stream %0d head read open %0h after the window start, context open %0d", stream,
+          offset_read[stream], context_open_read[stream]
+      );
+  end
 
   // DEFICIT BOUNDS
   // The ceiling follows a weight write one cycle late, when the deficit is pulled down to it.

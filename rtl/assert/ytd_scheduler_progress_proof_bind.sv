@@ -7,7 +7,7 @@ bind ytd_scheduler ytd_scheduler_progress_proof_checker u_progress_proof_checker
     .acc_cfg      (cfg.acc_cfg),
     .stream_cfg   (cfg.stream_cfg),
     .now          (cfg.now),
-    .window_start (status.window_start),
+    .window_seq   (status.window_seq),
     .frame_closed (status.frame_closed),
     .job_credits  (acc_status.job_credits),
     .cell_credits (acc_status.cell_credits),

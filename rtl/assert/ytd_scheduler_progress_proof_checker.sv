@@ -14,7 +14,7 @@ module ytd_scheduler_progress_proof_checker
     input acc_cfg_t    [    NUM_ACCS-1:0] acc_cfg,
     input stream_cfg_t [ NUM_STREAMS-1:0] stream_cfg,
     input time_t                          now,
-    input frame_t      [ NUM_STREAMS-1:0] window_start,
+    input frame_seq_t  [ NUM_STREAMS-1:0] window_seq,
     input logic        [NUM_CONTEXTS-1:0] frame_closed,
 
     input logic [NUM_ACCS-1:0][ JOB_COUNT_W-1:0] job_credits,
@@ -114,12 +114,12 @@ module ytd_scheduler_progress_proof_checker
   for (genvar stream = 0; stream < NUM_STREAMS; stream++) begin : g_head
     logic late;
     logic closed;
-    frame_t window_offset;
+    frame_seq_t window_offset;
 
     assign late = $signed(head[stream].late_time - now) < 0;
-    assign window_offset = head[stream].frame - window_start[stream];
-    assign closed = frame_closed[stream*CONTEXTS_PER_STREAM+int'(head[stream].frame[1:0])]
-        || window_offset >= frame_t'(CONTEXTS_PER_STREAM);
+    assign window_offset = head[stream].frame_seq - window_seq[stream];
+    assign closed = frame_closed[stream*CONTEXTS_PER_STREAM+int'(head[stream].frame_seq[1:0])]
+        || window_offset >= frame_seq_t'(CONTEXTS_PER_STREAM);
     assign open[stream] = head[stream].valid && !(commit_valid && commit_stream == stream_t'(stream));
     assign droppable[stream] = head[stream].valid
         && (closed || (late && late_drop[stream]));

@@ -51,7 +51,7 @@ module ytd_scheduler
       .rst_n         (rst_n),
       .now_reset     (now_reset),
       .head          (head.head),
-      .window_start  (status.window_start),
+      .window_seq    (status.window_seq),
       .frame_closed  (status.frame_closed),
       .late_drop     (late_drop),
       .taken         (taken),

@@ -7,7 +7,7 @@ NUM_MODELS = 16
 NUM_CONTEXTS = 128
 CONTEXTS_PER_STREAM = 4
 TIME_MASK = (1 << 32) - 1
-FRAME_MASK = (1 << 16) - 1
+SEQ_MASK = (1 << 32) - 1
 TIME_MIN = -(1 << 31)
 TIME_MAX = (1 << 31) - 1
 CEILING_MARGIN = 128
@@ -53,7 +53,7 @@ class Tile:
     cells: int
     model: int
     tile_class: int
-    frame: int
+    frame_seq: int
     deadline: int
     late_time: int
     head_cell: int
@@ -61,7 +61,7 @@ class Tile:
 
     @property
     def context(self):
-        return self.stream * CONTEXTS_PER_STREAM + self.frame % CONTEXTS_PER_STREAM
+        return self.stream * CONTEXTS_PER_STREAM + self.frame_seq % CONTEXTS_PER_STREAM
 
     def head_fields(self):
         return {
@@ -71,7 +71,7 @@ class Tile:
             "cells": self.cells,
             "model": self.model,
             "tile_class": self.tile_class,
-            "frame": self.frame & FRAME_MASK,
+            "frame_seq": self.frame_seq & SEQ_MASK,
             "deadline": self.deadline & TIME_MASK,
             "late_time": self.late_time & TIME_MASK,
             "admit_time": self.admit_time & TIME_MASK,
@@ -114,11 +114,11 @@ class Snapshot:
     drop_room: bool
     accs: tuple
     backlog: frozenset = frozenset()
-    window_start: tuple = (0,) * NUM_STREAMS
+    window_seq: tuple = (0,) * NUM_STREAMS
 
     def frame_closed(self, tile):
-        """Closed context, or a frame outside its stream's window, which it has left once returned."""
-        offset = (tile.frame - self.window_start[tile.stream]) & FRAME_MASK
+        """Closed context, or a sequence number outside its stream's window, which a frame leaves once returned."""
+        offset = (tile.frame_seq - self.window_seq[tile.stream]) & SEQ_MASK
         return tile.context in self.closed or offset >= CONTEXTS_PER_STREAM
 
     def droppable(self, tile):

@@ -11,6 +11,7 @@ from sched_model import (
     DECISION_WINDOW,
     DROP_DECIDE_CYCLES,
     NUM_CONTEXTS,
+    SEQ_MASK,
     TIME_MASK,
     AccState,
     Commit,
@@ -31,6 +32,9 @@ QUEUE_DEPTH = 2
 WATCHDOG_CYCLES = 2000
 
 STRESS_CYCLES = 30000
+# Sequence numbers of stress heads against their window: inside it, one below, one window ahead, and
+# earlier frames of the same context and frame number
+FRAME_SEQ_STEPS = (-1, 0, 0, 1, 1, 2, 3, 4, 5, -4, -(1 << 16))
 RATE_CYCLES = 4000
 
 # Cycles for a configuration write to reach every decision
@@ -131,7 +135,7 @@ class Bench:
         self.heads_changed = True
         self.refill_delay = (2, 4)
         self.closed = frozenset()
-        self.window_start = [0] * NUM_STREAMS
+        self.window_seq = [0] * NUM_STREAMS
         self.drop_room = True
         self.drop_room_busy = 0.0
         self.next_uid = 0
@@ -182,7 +186,7 @@ class Bench:
         self.drive("flush_next", 0)
         self.drive("slot_free", pack_grid([int(s.slot_free) for s in statuses], 1))
         self.drive("frame_closed", pack_grid([int(c in self.closed) for c in range(NUM_CONTEXTS)], 1))
-        self.drive("window_start", pack_grid(self.window_start, 16))
+        self.drive("window_seq", pack_grid(self.window_seq, 32))
 
     def queued(self, stream):
         return self.heads[stream] is not None or (self.refilling[stream] and bool(self.queues[stream]))
@@ -205,7 +209,7 @@ class Bench:
         self.observe()
 
     # TRAFFIC
-    def enqueue(self, stream, cells, tile_class=0, model=0, budget=100000, late_in=None, frame=0):
+    def enqueue(self, stream, cells, tile_class=0, model=0, budget=100000, late_in=None, frame_seq=0):
         """A tile admitted now with its deadline budget cycles ahead."""
         deadline = (self.now + budget) & TIME_MASK
         if late_in is None:
@@ -215,7 +219,7 @@ class Bench:
         uid = self.next_uid
         self.next_uid += 1
         tile = Tile(uid=uid, stream=stream, tag=uid % 1024, cells=cells, model=model, tile_class=tile_class,
-                    frame=frame & 0xFFFF, deadline=deadline, late_time=late_time,
+                    frame_seq=frame_seq & SEQ_MASK, deadline=deadline, late_time=late_time,
                     head_cell=self.rng.getrandbits(14), admit_time=self.now)
         self.queues[stream].append(tile)
         return tile
@@ -258,7 +262,7 @@ class Bench:
     def snapshot(self):
         return Snapshot(cycle=self.cycle, now=self.now, heads=tuple(self.heads),
                         queued=tuple(self.queued(stream) for stream in range(NUM_STREAMS)), config=self.config,
-                        closed=self.closed, window_start=tuple(self.window_start), drop_room=self.drop_room,
+                        closed=self.closed, window_seq=tuple(self.window_seq), drop_room=self.drop_room,
                         accs=tuple(acc.status() for acc in self.accs))
 
     def observe(self):
@@ -695,8 +699,8 @@ async def test_closed_frame_drop(dut):
     bench = await make_bench(dut, Config(enable=only_accs(0)))
     bench.accs[0].forced_slot_free = False
     await bench.run(SETTLE_CYCLES)
-    closed = bench.enqueue(stream=3, cells=2, frame=1)
-    opened = bench.enqueue(stream=4, cells=2, frame=1)
+    closed = bench.enqueue(stream=3, cells=2, frame_seq=1)
+    opened = bench.enqueue(stream=4, cells=2, frame_seq=1)
     bench.closed = frozenset({3 * 4 + 1})
     await bench.run_until(lambda: bench.commits, 300, "the drop")
     commit, tile = bench.commits[0]
@@ -713,24 +717,24 @@ async def test_closed_frame_drop(dut):
 @cocotb.test()
 async def test_returned_frame_heads(dut):
     """Heads of a frame whose context has returned are dropped, also once the context is open for a later
-    frame, across the 16-bit wrap of the frame number and after a window restart. A head of an open frame in
+    frame, across the wrap of the sequence number and after a window restart. A head of an open frame in
     the window stays. No accelerator is enabled, so only a drop can take a head."""
     bench = await make_bench(dut, Config(enable=only_accs()))
     await bench.run(SETTLE_CYCLES)
 
-    # Stream 5 holds frames 0xFFFE to 0x0001, stream 6 holds 0xFFFF to 0x0002
-    bench.window_start[5] = 0xFFFE
-    bench.window_start[6] = 0xFFFF
-    returned = bench.enqueue(stream=5, cells=1, frame=0xFFFF)
-    restarted = bench.enqueue(stream=6, cells=1, frame=0xFFFF)
+    # Stream 5 holds sequence numbers 0xFFFFFFFE to 0x00000001, stream 6 holds 0xFFFFFFFF to 0x00000002
+    bench.window_seq[5] = 0xFFFF_FFFE
+    bench.window_seq[6] = 0xFFFF_FFFF
+    returned = bench.enqueue(stream=5, cells=1, frame_seq=0xFFFF_FFFF)
+    restarted = bench.enqueue(stream=6, cells=1, frame_seq=0xFFFF_FFFF)
     await bench.run(40)
     expect(not bench.commits, f"a head of an open frame was dropped: {bench.commits}")
 
-    # Frames 0xFFFE and 0xFFFF of stream 5 return, and context 3 opens for frame 3 in the next cycle
-    bench.window_start[5] = 0xFFFF
+    # 0xFFFFFFFE and 0xFFFFFFFF of stream 5 return, and context 3 opens for 0x00000003 in the next cycle
+    bench.window_seq[5] = 0xFFFF_FFFF
     await bench.run(20)
     expect(not bench.commits, "a head of the window's oldest frame was dropped")
-    bench.window_start[5] = 0x0000
+    bench.window_seq[5] = 0x0000_0000
     bench.closed = frozenset({5 * 4 + 3})
     await bench.step()
     first = bench.cycle
@@ -741,8 +745,8 @@ async def test_returned_frame_heads(dut):
            f"head of a returned frame after its context reopened: drops {drops}, expected "
            f"{[(DROP_DECIDE_CYCLES, returned.uid)]}")
 
-    # Stream 6 returns every frame and restarts at frame 7, so context 3 holds frame 7
-    bench.window_start[6] = 0x0007
+    # Stream 6 returns every frame and restarts, so context 3 holds 0x00000007
+    bench.window_seq[6] = 0x0000_0007
     await bench.step()
     first = bench.cycle
     await bench.run(40)
@@ -750,10 +754,44 @@ async def test_returned_frame_heads(dut):
     expect(drops == [(DROP_DECIDE_CYCLES, restarted.uid)],
            f"head of a frame before a restarted window: drops {drops}")
 
-    # A head of frame 1 in stream 5's window, context open, stays
-    kept = bench.enqueue(stream=5, cells=1, frame=0x0001)
+    # A head of 0x00000001 in stream 5's window, context open, stays
+    kept = bench.enqueue(stream=5, cells=1, frame_seq=0x0000_0001)
     await bench.run(60)
     expect(bench.heads[5] is kept and len(bench.commits) == 2, f"head of an open frame taken: {bench.commits}")
+
+
+@cocotb.test()
+async def test_old_frame_instance_dropped(dut):
+    """A head of an earlier frame that had the frame number of a frame open now is dropped, although the
+    context of that number is open. Its sequence number lies below the window's: after a re-enable that opens
+    the same frame number again, after a window restart that lands on it, after the 16-bit frame number wraps,
+    and across the wrap of the sequence number. The heads reach the head file only after the context has
+    reopened. A head of the open frame stays. No accelerator is enabled, so only a drop can take a head."""
+    bench = await make_bench(dut, Config(enable=only_accs()))
+    await bench.run(SETTLE_CYCLES)
+
+    # Earlier and current sequence numbers of one frame number, and the window start
+    cases = {
+        8: (0x0000_0005, 0x0000_0009, 0x0000_0009),  # re-enabled at the same frame number
+        9: (0x0000_1236, 0x0000_4A3E, 0x0000_4A3C),  # window restarted onto it
+        10: (0x0000_1234, 0x0001_1234, 0x0001_1233),  # frame number wrapped
+        11: (0xFFFF_FFFE, 0x0000_0002, 0x0000_0000),  # sequence number wrapped
+    }
+    for stream, (_, _, start) in cases.items():
+        bench.window_seq[stream] = start
+    await bench.run(4)
+    stale = [bench.enqueue(stream=stream, cells=1, frame_seq=earlier)
+             for stream, (earlier, _, _) in cases.items()]
+    await bench.run(60)
+    drops = sorted(tile.uid for _, tile in bench.dropped())
+    expect(drops == sorted(tile.uid for tile in stale),
+           f"heads of earlier frames dropped {drops}, expected {sorted(tile.uid for tile in stale)}")
+
+    kept = {stream: bench.enqueue(stream=stream, cells=1, frame_seq=current)
+            for stream, (_, current, _) in cases.items()}
+    await bench.run(60)
+    expect(all(bench.heads[stream] is tile for stream, tile in kept.items()) and len(bench.commits) == len(stale),
+           f"head of an open frame taken: {bench.commits[len(stale):]}")
 
 
 # DEFICIT-WEIGHTED ROUND ROBIN
@@ -1096,7 +1134,7 @@ async def test_random_stress(dut):
     bench = await make_bench(dut, config, now_start=rng.getrandbits(32))
     bench.drop_room_busy = 0.3
     bench.refill_delay = (2, 6)
-    bench.window_start = [rng.choice((0, 0xFFFD, rng.getrandbits(16))) for _ in range(NUM_STREAMS)]
+    bench.window_seq = [rng.choice((0, 0xFFFF_FFFD, rng.getrandbits(32))) for _ in range(NUM_STREAMS)]
     for accelerator in bench.accs:
         accelerator.return_rate = rng.uniform(0.05, 0.3)
         accelerator.send_rate = rng.uniform(0.2, 0.9)
@@ -1111,7 +1149,7 @@ async def test_random_stress(dut):
             cells = rng.choice([rng.randint(1, 16), rng.randint(16, 128), rng.randint(128, 1024)])
             bench.enqueue(stream=stream, cells=cells, tile_class=stream % NUM_CLASSES, model=rng.randrange(NUM_MODELS),
                           budget=rng.randint(-2000, 20000),
-                          frame=bench.window_start[stream] + rng.randrange(-1, 6))
+                          frame_seq=bench.window_seq[stream] + rng.choice(FRAME_SEQ_STEPS))
         roll = rng.random()
         if roll < 0.002:
             accelerator = bench.accs[rng.randrange(1, NUM_ACCS)]
@@ -1124,7 +1162,7 @@ async def test_random_stress(dut):
         elif roll < 0.0032:
             stream = rng.randrange(NUM_STREAMS)
             step = rng.choice((1, 1, 2, 4, rng.getrandbits(16)))
-            bench.window_start[stream] = (bench.window_start[stream] + step) & 0xFFFF
+            bench.window_seq[stream] = (bench.window_seq[stream] + step) & SEQ_MASK
         elif roll < 0.0035:
             enable = list(bench.config.enable)
             enable[rng.randrange(1, NUM_ACCS)] ^= 1
@@ -1163,7 +1201,7 @@ async def test_drop_read_cycle(dut):
         for width in (1, 2, 3, 4, 5, 6):
             for phase in range(2):
                 stream = next(streams)
-                tile = bench.enqueue(stream=stream, cells=1, frame=1, late_in=-20 if kind == "late" else None)
+                tile = bench.enqueue(stream=stream, cells=1, frame_seq=1, late_in=-20 if kind == "late" else None)
                 await bench.run(12 + phase)
                 expect(bench.heads[stream] is tile, f"stream {stream}: head not loaded")
                 count = len(bench.commits)

@@ -52,7 +52,7 @@ async def test_counter_events(dut):
             elif kind == "late":
                 tile = bench.enqueue(stream, cells, tile_class=tile_class, late_in=-50)
             else:
-                tile = bench.enqueue(stream, cells, tile_class=tile_class, frame=1)
+                tile = bench.enqueue(stream, cells, tile_class=tile_class, frame_seq=1)
             fates[tile.uid] = (kind, tile)
     await bench.drain()
     await bench.run(EVENT_SETTLE)

@@ -29,8 +29,8 @@ module ytd_sched_tb
     input logic [NUM_ACCS-1:0]                   slot_free,
 
     // FRAME STATUS
-    input frame_t [NUM_STREAMS-1:0] window_start,
-    input logic   [NUM_CONTEXTS-1:0] frame_closed,
+    input frame_seq_t [ NUM_STREAMS-1:0] window_seq,
+    input logic       [NUM_CONTEXTS-1:0] frame_closed,
 
     // COMMITS
     output logic        commit_valid,
@@ -121,7 +121,8 @@ module ytd_sched_tb
 
   assign status.ring_write = '0;
   assign status.irq_set = '0;
-  assign status.window_start = window_start;
+  assign status.window_start = '0;
+  assign status.window_seq = window_seq;
   assign status.context_busy = '0;
   assign status.frame_closed = frame_closed;
   assign status.axi_idle = 1'b0;
