@@ -37,7 +37,7 @@ bind ytd_result_writer ytd_result_writer_checker u_checker (
     .frame_check_valid  (frame.check_valid),
     .frame_check_ready  (frame.check_ready),
     .frame_check_stream (frame.check_stream),
-    .frame_check_frame  (frame.check_frame),
+    .frame_check_seq    (frame.check_seq),
     .done_valid         (frame.done_valid),
     .done_ready         (frame.done_ready),
     .done_context       (frame.done_context),

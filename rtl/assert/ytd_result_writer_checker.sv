@@ -45,17 +45,17 @@ module ytd_result_writer_checker
     input tag_end_e end_reason,
 
     // SEQUENCER
-    input logic      frame_check_valid,
-    input logic      frame_check_ready,
-    input stream_t   frame_check_stream,
-    input frame_t    frame_check_frame,
-    input logic      done_valid,
-    input logic      done_ready,
-    input context_t  done_context,
-    input tile_idx_t done_tile_index,
-    input logic      done_written,
-    input logic      record_valid,
-    input logic      record_ready,
+    input logic       frame_check_valid,
+    input logic       frame_check_ready,
+    input stream_t    frame_check_stream,
+    input frame_seq_t frame_check_seq,
+    input logic       done_valid,
+    input logic       done_ready,
+    input context_t   done_context,
+    input tile_idx_t  done_tile_index,
+    input logic       done_written,
+    input logic       record_valid,
+    input logic       record_ready,
 
     // INTERNAL
     input logic                     axi_idle,
@@ -160,7 +160,7 @@ module ytd_result_writer_checker
       $stable(
       frame_check_stream
   ) && $stable(
-      frame_check_frame
+      frame_check_seq
   ));
 
   end_held :

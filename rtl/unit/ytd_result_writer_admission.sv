@@ -12,6 +12,7 @@ module ytd_result_writer_admission
     input tag_id_t grant_tag_id,
     input desc_t grant_desc,
     /* verilator lint_on UNUSEDSIGNAL */
+    input frame_seq_t grant_frame_seq,
 
     // CONFIGURATION
     input stream_cfg_t [NUM_STREAMS-1:0]                 stream_cfg,
@@ -31,13 +32,13 @@ module ytd_result_writer_admission
     input  logic    result_resp_ok,
 
     // SEQUENCER CHECK
-    output logic     frame_check_valid,
-    input  logic     frame_check_ready,
-    output stream_t  frame_check_stream,
-    output frame_t   frame_check_frame,
-    input  logic     frame_resp_valid,
-    input  logic     frame_resp_ok,
-    input  context_t frame_resp_context,
+    output logic       frame_check_valid,
+    input  logic       frame_check_ready,
+    output stream_t    frame_check_stream,
+    output frame_seq_t frame_check_seq,
+    input  logic       frame_resp_valid,
+    input  logic       frame_resp_ok,
+    input  context_t   frame_resp_context,
 
     // ROW ENGINES
     output logic       [NUM_ACCS-1:0] geom_load,
@@ -64,7 +65,7 @@ module ytd_result_writer_admission
 
   always_comb begin
     grant_copy.stream = grant_desc.stream;
-    grant_copy.frame = grant_desc.frame;
+    grant_copy.frame_seq = grant_frame_seq;
     grant_copy.level = grant_desc.level;
     grant_copy.tile_x = grant_desc.tile_x;
     grant_copy.tile_y = grant_desc.tile_y;
@@ -186,7 +187,7 @@ module ytd_result_writer_admission
   assign result_check_acc = check_port;
   assign frame_check_valid = check_busy && !frame_sent;
   assign frame_check_stream = read_desc.stream;
-  assign frame_check_frame = read_desc.frame;
+  assign frame_check_seq = read_desc.frame_seq;
   assign result_sent_now = result_sent || result_check_ready;
   assign frame_sent_now = frame_sent || frame_check_ready;
   assign check_done = check_busy && result_sent_now && frame_sent_now;
@@ -460,8 +461,8 @@ module ytd_result_writer_admission
       geom3_rows_above <= rows_above;
       geom3_left_sum <= left_sum;
       geom3_left_carry <= left_carry;
-      geom3_pitch_once <= geom2_desc.frame[0] ? addr_t'(geom2_level.buffer_pitch) : '0;
-      geom3_pitch_twice <= geom2_desc.frame[1] ? addr_t'(geom2_level.buffer_pitch) << 1 : '0;
+      geom3_pitch_once <= geom2_desc.frame_seq[0] ? addr_t'(geom2_level.buffer_pitch) : '0;
+      geom3_pitch_twice <= geom2_desc.frame_seq[1] ? addr_t'(geom2_level.buffer_pitch) << 1 : '0;
       geom3_surface_base <= geom2_level.surface_base;
       geom3_stride <= geom2_level.stride;
       geom3_left_bytes <= ROW_BYTE_W'(geom2_desc.halo_left) * ROW_BYTE_W'(geom2_bpp);

@@ -51,7 +51,7 @@ package ytd_result_writer_pkg;
   // DESCRIPTOR COPY, written at grant and read at result admission
   typedef struct packed {
     stream_t stream;
-    frame_t frame;
+    frame_seq_t frame_seq;  // its low bits pick the frame buffer, as the frame number's would
     level_t level;
     logic [GRID_W-1:0] tile_x;
     logic [GRID_W-1:0] tile_y;

@@ -31,6 +31,7 @@ from ytd_fields import (
 
 REASONS = {END_WRITTEN: "written", END_MISSING: "missing"}
 COUNT_STEP_W = 12
+SEQ_MASK = (1 << 32) - 1
 COUNTERS = {"TIMEOUT": 37, "STALE_RESULT": 42, "FLUSH_RESULT": 43}
 
 # AW cycles after a result timeout in which a burst picked before it may still start
@@ -126,6 +127,10 @@ class WriterBench:
         self.dut = dut
         self.rng = random.Random(seed)
         self.np_rng = np.random.default_rng(seed)
+        # Frame sequence numbers come from a generator of their own, so that the main draws stay
+        # as they were
+        self.seq_rng = random.Random(seed + 3)
+        self.seq_base = {}
         self.cycle = 0
         self.errors = []
         self.written = {}
@@ -156,7 +161,9 @@ class WriterBench:
         self.grant_queue = deque()
         self.tracker_checks = deque()
         self.frame_checks = deque()
-        self.closed_frames = set()
+        self.closed_frames = set()  # (stream, frame) closed by the sequencer
+        self.context_seq = {}  # sequence number of the frame each context holds
+        self.seq_frames = {}
         self.dispatched = {}
         self.frame_ok = {}
         self.dones = {}
@@ -247,7 +254,7 @@ class WriterBench:
         Clock(dut.clk, 2, unit="ns").start()
         self.drive("rst_n", 0)
         for name in ("global_cfg", "stream_cfg", "level_cfg", "flushing", "acc_reset", "grant_valid",
-                     "grant_tag_id", "grant_desc", "grant_deadline",
+                     "grant_tag_id", "grant_desc", "grant_frame_seq", "grant_deadline",
                      "grant_late_time", "grant_admit_time", "result_check_ready",
                      "result_check_resp_valid", "result_check_resp_ok", "result_end_ready",
                      "result_abandon", "result_abandon_tag_id", "frame_check_ready", "frame_check_resp_valid",
@@ -284,7 +291,9 @@ class WriterBench:
 
     # TRAFFIC
     def make_tile(self, stream, frame, level_index, tile_x, tile_y, halo=None, acc=None, tag=None,
-                  gen=None):
+                  gen=None, frame_seq=None):
+        """A granted tile. Its frame takes the stream's next sequence numbers unless one is given, and
+        the context holds the frame of the tile made last."""
         level = self.levels[(stream, level_index)]
         if halo is None:
             limit = 6
@@ -294,8 +303,17 @@ class WriterBench:
                     0 if tile_y == level.tiles_y - 1 else self.rng.randint(0, limit))
         tag = len(self.tiles) % 1024 if tag is None else tag
         gen = self.rng.randrange(64) if gen is None else gen
+        if frame_seq is None:
+            # The sequence numbers of a stream start at zero, just below the wrap or anywhere
+            if stream not in self.seq_base:
+                start = self.seq_rng.choice((0, SEQ_MASK, self.seq_rng.getrandbits(32)))
+                self.seq_base[stream] = start & ~3
+            frame_seq = (self.seq_base[stream] + frame) & SEQ_MASK
         tile = ResultTile(self.np_rng, tag, gen, stream, frame, level_index,
-                          level, self.stream_cfg[stream]["bytes_per_pixel"], tile_x, tile_y, halo)
+                          level, self.stream_cfg[stream]["bytes_per_pixel"], tile_x, tile_y, halo,
+                          frame_seq=frame_seq)
+        self.context_seq[tile.context] = frame_seq
+        self.seq_frames[(stream, frame_seq)] = frame
         tile.acc = self.rng.randrange(NUM_ACCS) if acc is None else acc
         tile.fault = None
         self.tiles[tag] = tile
@@ -309,7 +327,7 @@ class WriterBench:
                 self.expected[address + offset] = (tile, row, value)
         self.surfaces.place((tile.stream, tile.level_index, tile.frame % 4), tile,
                             required=tile.fault is None and not tile.optional
-                            and (tile.stream, tile.frame) not in self.closed_frames)
+                            and self.frame_open(tile.stream, tile.frame_seq))
 
     async def send_result(self, tile, fault=None, tuser=False):
         """Send the result of a granted tile, with an optional fault of the packet."""
@@ -319,7 +337,7 @@ class WriterBench:
             fault = tile.fault = "long"
         extra = 2 if fault == "long" else 0
         cut = min(total - 1, 1 + tile.row_beats) if fault == "short" else 0
-        if (tile.stream, tile.frame) not in self.closed_frames:
+        if self.frame_open(tile.stream, tile.frame_seq):
             self.expect_bytes(tile)
         data = tile.packet(extra_beats=extra, cut_beats=cut)
         user = [0] * len(data)
@@ -331,7 +349,8 @@ class WriterBench:
         """A result the tracker refuses: another generation, another port, or a second copy."""
         stale = ResultTile(self.np_rng, tile.tag, tile.gen, tile.stream, tile.frame,
                            tile.level_index, tile.level, tile.bpp, tile.tile_x, tile.tile_y,
-                           (tile.halo_left, tile.halo_right, tile.halo_top, tile.halo_bottom))
+                           (tile.halo_left, tile.halo_right, tile.halo_top, tile.halo_bottom),
+                           frame_seq=tile.frame_seq)
         acc = tile.acc
         if how == "generation":
             stale.gen = (tile.gen + 1) % 64
@@ -347,8 +366,14 @@ class WriterBench:
         self.record_queue.append(record)
         return record
 
+    def frame_open(self, stream, frame_seq):
+        """The sequencer's frame check: the context holds the frame of this sequence number, open."""
+        frame = self.seq_frames.get((stream, frame_seq))
+        return (frame is not None and (stream, frame) not in self.closed_frames
+                and self.context_seq.get(stream * 4 + frame_seq % 4) == frame_seq)
+
     def outcome(self, tile):
-        if ((tile.stream, tile.frame) in self.closed_frames or tile.fault or tile.b_error
+        if (not self.frame_open(tile.stream, tile.frame_seq) or tile.fault or tile.b_error
                 or tile.timed_out_cycle is not None):
             return END_MISSING
         return END_WRITTEN
@@ -407,6 +432,7 @@ class WriterBench:
         if tile is not None:
             self.drive("grant_tag_id", tile.tag_id)
             self.drive("grant_desc", pack(DESC, **tile.desc()))
+            self.drive("grant_frame_seq", tile.frame_seq)
 
         # Tracker answers, in order
         answer = None
@@ -505,9 +531,9 @@ class WriterBench:
     def observe_sequencer(self):
         if self.read("frame_check_valid") and self.written["frame_check_ready"]:
             stream = self.read("frame_check_stream")
-            frame = self.read("frame_check_frame")
-            context = stream * 4 + frame % 4
-            if (stream, frame) in self.closed_frames:
+            frame_seq = self.read("frame_check_seq")
+            context = stream * 4 + frame_seq % 4
+            if not self.frame_open(stream, frame_seq):
                 answer = -1
             else:
                 answer = context
@@ -564,7 +590,7 @@ class WriterBench:
         """An accepted result whose rows are still arriving."""
         tile = self.packet_tile[port]
         return (tile is not None and tile.tracker_ok and tile.acc == port
-                and (tile.stream, tile.frame) not in self.closed_frames
+                and self.frame_open(tile.stream, tile.frame_seq)
                 and self.packet_beats[port] < tile.row_beats * tile.height)
 
     def observe_ports(self):
@@ -724,7 +750,7 @@ class WriterBench:
                            f"{burst.cycle}, after its timeout in cycle {owner.timed_out_cycle}")
             if isinstance(owner, ResultTile) and not owner.tracker_ok:
                 self.error(f"tag {owner.tag}: bytes written for a result the tracker refused")
-            if isinstance(owner, ResultTile) and (owner.stream, owner.frame) in self.closed_frames:
+            if isinstance(owner, ResultTile) and not self.frame_open(owner.stream, owner.frame_seq):
                 self.error(f"tag {owner.tag}: bytes written into a closed frame")
             owner.bytes_written += 1
             if isinstance(owner, ResultTile):
@@ -959,6 +985,40 @@ async def test_stale_and_late_results(dut):
     for tile in late:
         if tile.bytes_written:
             bench.error(f"late tag {tile.tag} wrote {tile.bytes_written} bytes")
+    bench.finish()
+
+
+@cocotb.test()
+async def test_old_frame_sequence_refused(dut):
+    """Results of an earlier frame with the same frame number, whose context holds the later frame now,
+    carry the earlier frame's sequence number and are refused by the sequencer's check. They end missing
+    and write no byte, and the later frame's results are written."""
+    bench = await make_bench(dut)
+    await random_streams(bench, 4)
+    await bench.release_reset()
+    others = all_tiles(bench, 0, 2) + all_tiles(bench, 2, 2)
+    old = all_tiles(bench, 1, 2)
+    later_seq = (old[0].frame_seq + 4 * bench.rng.randint(1, 1 << 16)) & SEQ_MASK
+    later = []
+    for index in range(NUM_LEVELS):
+        level = bench.levels.get((1, index))
+        if level is None:
+            break
+        later += [bench.make_tile(1, 2, index, tile_x, tile_y, frame_seq=later_seq)
+                  for tile_y in range(level.tiles_y) for tile_x in range(level.tiles_x)]
+    tiles = old + later + others
+    bench.rng.shuffle(tiles)
+    await bench.send_grants()
+    cocotb.start_soon(start_traffic(bench, tiles))
+    await bench.run_until_idle(200000)
+    bench.check_final(tiles)
+    for tile in old:
+        if tile.bytes_written or tile.ends != [END_MISSING]:
+            bench.error(f"tag {tile.tag} of sequence number {tile.frame_seq:#x}: {tile.bytes_written} bytes "
+                        f"written, ends {tile.ends}, with its context at {later_seq:#x}")
+    for tile in later:
+        if tile.ends != [END_WRITTEN]:
+            bench.error(f"tag {tile.tag} of sequence number {later_seq:#x}: ends {tile.ends}, model written")
     bench.finish()
 
 

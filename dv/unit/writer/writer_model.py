@@ -34,11 +34,12 @@ class ResultTile:
     """One result as the accelerator returns it, with the core bytes it must leave in memory."""
 
     def __init__(self, rng, tag, gen, stream, frame, level_index, level, bytes_per_pixel,
-                 tile_x, tile_y, halo=(0, 0, 0, 0)):
+                 tile_x, tile_y, halo=(0, 0, 0, 0), frame_seq=None):
         self.tag = tag
         self.gen = gen
         self.stream = stream
         self.frame = frame
+        self.frame_seq = frame if frame_seq is None else frame_seq
         self.level_index = level_index
         self.level = level
         self.bpp = bytes_per_pixel

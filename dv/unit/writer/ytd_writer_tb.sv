@@ -15,12 +15,13 @@ module ytd_writer_tb
     output logic                                          axi_idle,
 
     // GRANT BUS
-    input logic     grant_valid,
-    input tag_id_t  grant_tag_id,
-    input desc_t    grant_desc,
-    input time_t    grant_deadline,
-    input time_t    grant_late_time,
-    input time_t    grant_admit_time,
+    input logic       grant_valid,
+    input tag_id_t    grant_tag_id,
+    input desc_t      grant_desc,
+    input frame_seq_t grant_frame_seq,
+    input time_t      grant_deadline,
+    input time_t      grant_late_time,
+    input time_t      grant_admit_time,
 
     // TRACKER SIDE
     output logic                    result_check_valid,
@@ -43,7 +44,7 @@ module ytd_writer_tb
     output logic                                         frame_check_valid,
     input  logic                                         frame_check_ready,
     output stream_t                                      frame_check_stream,
-    output frame_t                                       frame_check_frame,
+    output frame_seq_t                                   frame_check_seq,
     input  logic                                         frame_check_resp_valid,
     input  logic                                         frame_check_resp_ok,
     input  context_t                                     frame_check_resp_context,
@@ -191,6 +192,7 @@ module ytd_writer_tb
   assign grant.valid = grant_valid;
   assign grant.tag_id = grant_tag_id;
   assign grant.desc = grant_desc;
+  assign grant.frame_seq = grant_frame_seq;
   assign grant.deadline = grant_deadline;
   assign grant.late_time = grant_late_time;
   assign grant.admit_time = grant_admit_time;
@@ -216,7 +218,7 @@ module ytd_writer_tb
   assign frame_check_valid = frame.check_valid;
   assign frame.check_ready = frame_check_ready;
   assign frame_check_stream = frame.check_stream;
-  assign frame_check_frame = frame.check_frame;
+  assign frame_check_seq = frame.check_seq;
   assign frame.check_resp_valid = frame_check_resp_valid;
   assign frame.check_resp_ok = frame_check_resp_ok;
   assign frame.check_resp_context = frame_check_resp_context;
