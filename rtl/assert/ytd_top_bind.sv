@@ -18,5 +18,5 @@ bind ytd_top ytd_top_checker u_top_checker (
     .grant_valid  (grant.valid),
     .grant_tag    (grant.tag_id.tag),
     .grant_stream (grant.desc.stream),
-    .grant_frame  (grant.desc.frame)
+    .grant_slot   (grant.desc.frame[$clog2(ytd_pkg::CONTEXTS_PER_STREAM)-1:0])
 );

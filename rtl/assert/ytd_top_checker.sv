@@ -20,7 +20,7 @@ module ytd_top_checker
     input logic grant_valid,
     input tag_t grant_tag,
     input stream_t grant_stream,
-    input frame_t grant_frame
+    input logic [$clog2(CONTEXTS_PER_STREAM)-1:0] grant_slot  // low bits of the grant's frame
 );
 
   localparam logic [2:0] CTX_OPEN = 3'd1;
@@ -43,7 +43,7 @@ module ytd_top_checker
   context_t tag_context[NUM_TAGS];
   context_t grant_context;
 
-  assign grant_context = {grant_stream, grant_frame[SLOT_W-1:0]};
+  assign grant_context = {grant_stream, grant_slot};
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
