@@ -603,20 +603,26 @@ needing an accelerator, when the queue manager signals room for a drop. The
 rules and the cycle in which each input is read are given in the interface
 specification, section Scheduling.
 
-A head's frame ``f`` counts as closed when the sequencer shows the context
-of ``f mod 4`` of its stream as not open, or when ``f - window_start`` of its
-stream, as an unsigned 16-bit value, is 4 or more. A context returns while
-heads of its frame can still be queued, and it can then be opened for frame
-``f + 4``. The window test keeps those heads closed, because the release
-that frees the context moves the window start past ``f`` in the same cycle.
-An open moves it only to a frame after the newest one opened, or to the
-frame of a restart. Both status inputs show an open that is being written,
-so the two never disagree for a cycle. The test is a pick of one of four
-flags and one 16-bit subtract per stream in the snapshot stage. The
-top-level checker asserts, for every valid head, that the scheduler sees it
-closed exactly when its context is not open for its own frame. A head can
-only look open again after 65,536 frames of its stream, or after restarts
-that bring the window back to its frame number, while it is still queued.
+A head carries the sequence number of its frame (Frame sequencer, below)
+and not the frame number. Its frame counts as closed when the sequencer shows
+the context of the number's low two bits as not open, or when the number
+less the stream's window start number, as an unsigned 32-bit value, is 4 or
+more. A context returns while heads of its frame can still be queued, and it
+can then be opened for frame ``f + 4``, or for ``f`` itself after an enable
+or window restarts. The window test keeps those heads closed, because the
+release that frees the context moves the window start number past the
+frame's in the same cycle, and no open ever gives a number again. The
+scheduler reads the window start number from its register, without the open
+being written. An open that would move it is of a stream that held no
+frame, whose heads all lie below the new start, and a context freed by a
+release cannot open in the next cycle. The test is a pick of one of four
+flags and, per stream, equality compares of the high 30 bits with the start's
+and with one above them, in the snapshot stage, so no carry chain enters it. The
+top-level checker counts the opens of every context, keeps the count of the
+open that each tag's grant found, and asserts for every valid head that the
+scheduler sees it closed exactly when its context is open for that very
+open. A head can only look open again when its stream opens 2^32 - 4 frames
+while it is still queued.
 
 Dispatcher
 ----------
@@ -985,6 +991,19 @@ in between, and a tile further on opens its own frame only and counts a
 skip, so a stream that fell behind is never locked out. The first tile after
 a stream is enabled opens its own frame.
 
+Every opened frame also gets a 32-bit sequence number, which tells the
+frames of one number apart over time. Each stream keeps the number of its
+next frame and of its window start. An open of frame ``f`` numbers it as the
+next frame's number plus ``(f - next) mod 4``, the frames opened in between
+take the numbers up to it, and the next frame's number moves to one past it.
+A restart or the first open after an enable thus skips at most three
+numbers, and a number never repeats, while its low two bits always equal
+those of the frame and name the same context. The window answer carries the
+number to the tracker, which hands it to the ready lists and the result
+writer with the tile's grant. The scheduler's closed test and the result
+frame check use the number, and the window rules and records keep to frame
+numbers, which are unambiguous within a window.
+
 The unit is built from four modules around its top, which holds the context
 and stream registers and their updates:
 
@@ -1059,10 +1078,11 @@ from its late time in the same cycle.
 Frame checks, tile outcomes and bitmaps
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-Each context compares its own frame for a result frame check. The result is
-registered one-hot by context (``check_counted``), the answer's ``ok`` is
-the OR of these flops, and the check is counted into its context's writes
-in flight at the end of the answer cycle. The frame of a check comes from
+Each context compares the high 30 bits of its frame's sequence number for a
+result frame check. The result is registered one-hot by context
+(``check_counted``), the answer's ``ok`` is the OR of these flops, and the
+check is counted into its context's writes in flight at the end of the
+answer cycle. The number of a check comes from
 the writer's descriptor RAM late in its cycle, and neither the 128 counters
 nor a 128-input OR fit behind it.
 
@@ -1139,9 +1159,10 @@ sweep returns a context, and with it the surface buffer, once software has
 moved the ring read index past its record. A full ring holds back that
 stream's records only. Tiles of the frame can still be queued when its
 context returns. No later use of the context comes from them: a drop frees
-cells and a tag only, and a dispatched tile's result is checked by its frame
-number, so it is discarded once the frame has closed. The window start and
-the closed flags of ``ytd_status_if`` tell the scheduler that their frame
+cells and a tag only, and a dispatched tile's result is checked by its
+frame's sequence number, so it is discarded once the frame has closed, also
+when the context holds the same frame number again. The window start number
+and the closed flags of ``ytd_status_if`` tell the scheduler that their frame
 has returned (Scheduler, above).
 
 The fetch reads the context's fields up to three cycles after they were
