@@ -29,6 +29,7 @@ module ytd_dispatcher
 
   localparam int unsigned JOB_SUM_W = JOB_COUNT_W + 2;
   localparam int unsigned ACC_COUNT_W = $clog2(NUM_ACCS + 1);
+  localparam int unsigned PLACE_COUNT_W = 3;
 
   // COMMIT STAGE
   logic commit_take;
@@ -42,7 +43,8 @@ module ytd_dispatcher
 
   // ENGINES
   logic [NUM_ACCS-1:0] push_valid;
-  logic [NUM_ACCS-1:0][1:0] jobs_waiting;  // decided, header beat not presented
+  logic [NUM_ACCS-1:0][1:0] jobs_queued;  // decided, header beat not presented, not discarded
+  logic [NUM_ACCS-1:0][PLACE_COUNT_W-1:0] places_free;
   logic [NUM_ACCS-1:0] queue_room;
 
   // CREDITS
@@ -118,10 +120,13 @@ module ytd_dispatcher
     end
   end
 
+  // A turn needs a free place beside the one that the push in flight takes, so every push finds a
+  // place.
   always_comb begin
     for (int acc = 0; acc < NUM_ACCS; acc++) begin
       push_valid[acc] = push_pending && push_acc == acc_t'(acc);
-      queue_room[acc] = (jobs_waiting[acc] + 2'(push_valid[acc])) < 2'd2;
+      queue_room[acc] = ((jobs_queued[acc] + 2'(push_valid[acc])) < 2'd2)
+          && (places_free[acc] > PLACE_COUNT_W'(push_valid[acc]));
     end
   end
 
@@ -137,7 +142,8 @@ module ytd_dispatcher
         .push_head_cell (push_head_cell),
         .push_cells     (push_cells),
         .push_class     (push_class),
-        .jobs_waiting   (jobs_waiting[acc]),
+        .jobs_queued    (jobs_queued[acc]),
+        .places_free    (places_free[acc]),
         .start_valid    (cell_rd[acc].start_valid),
         .start_ready    (cell_rd[acc].start_ready),
         .start_head_cell(cell_rd[acc].start_head_cell),

@@ -2,20 +2,23 @@
 module ytd_egress_engine
   import ytd_pkg::*;
 #(
-    parameter  int unsigned FIFO_DEPTH   = 16,
-    localparam int unsigned FIFO_ADDR_W  = $clog2(FIFO_DEPTH),
-    localparam int unsigned FIFO_COUNT_W = FIFO_ADDR_W + 1
+    parameter  int unsigned FIFO_DEPTH    = 16,
+    localparam int unsigned FIFO_ADDR_W   = $clog2(FIFO_DEPTH),
+    localparam int unsigned FIFO_COUNT_W  = FIFO_ADDR_W + 1,
+    localparam int unsigned JOBS          = 5,
+    localparam int unsigned PLACE_COUNT_W = $clog2(JOBS + 1)
 ) (
     input logic clk,
     input logic rst_n,
 
     // JOB PUSH
-    input  logic              push_valid,
-    input  acc_header_t       push_header,
-    input  cell_t             push_head_cell,
-    input  tile_cells_t       push_cells,
-    input  class_t            push_class,
-    output logic        [1:0] jobs_waiting,
+    input  logic                            push_valid,
+    input  acc_header_t                     push_header,
+    input  cell_t                           push_head_cell,
+    input  tile_cells_t                     push_cells,
+    input  class_t                          push_class,
+    output logic        [              1:0] jobs_queued,
+    output logic        [PLACE_COUNT_W-1:0] places_free,
 
     // CELL READS
     output logic                            start_valid,
@@ -50,8 +53,7 @@ module ytd_egress_engine
     output gen_t discard_gen
 );
 
-  localparam int unsigned JOBS = 3;
-  localparam int unsigned SLOT_W = 2;
+  localparam int unsigned SLOT_W = $clog2(JOBS);
   localparam int unsigned BEAT_BYTES = STREAM_DATA_W / 8;
 
   typedef logic [SLOT_W-1:0] slot_t;
@@ -82,9 +84,11 @@ module ytd_egress_engine
   logic [JOBS-1:0] job_loaded;  // last beat in the output register
   logic [JOBS-1:0] job_finished;  // last beat accepted, or discard reported
   logic [JOBS-1:0] job_discard;
+  logic [JOBS-1:0] job_queued;  // decided, header beat not loaded, not discarded
   slot_t oldest;
+  logic [JOBS-1:0] oldest_select;  // one-hot copy of oldest
   logic [JOBS-1:0] push_select;  // one-hot slot of the next push
-  logic [1:0] jobs_held;
+  logic [PLACE_COUNT_W-1:0] jobs_held;
   logic job_free;
   logic oldest_done;  // last beat loaded and every word read
   logic [JOBS-1:0] read_next;
@@ -133,6 +137,7 @@ module ytd_egress_engine
   logic load_header;
   acc_header_t load_header_word;
   logic [LEN_W-1:0] load_left;
+  logic load_final;  // one beat or less left
   logic load_last;
   logic load_open;
   logic load_beat;
@@ -150,20 +155,21 @@ module ytd_egress_engine
   // Jobs take the slots in turn, from oldest up to push_select. Cell reads start and end in that
   // order, so start_slot and sink_slot are pointers that step on. Beats are loaded from the oldest
   // job, and from the next one once the oldest has its last beat loaded and every word read. The
-  // oldest then leaves its slot in the cycle after its last handshake, and the other two slots
-  // hold the decided jobs whose header beat was not presented, which is as many as the scheduler
-  // may decide.
-  assign at_oldest = one_hot(oldest);
-  assign at_after = one_hot(next_slot(oldest));
+  // oldest then leaves its slot in the cycle after its last handshake. A discarded job keeps its
+  // slot until its cells are read and its discard is reported, but it leaves the queue at once.
+  // Three slots take the tile being sent and two decided tiles, and the other two take what one
+  // flush can discard.
+  assign at_oldest = oldest_select;
+  assign at_after = {oldest_select[JOBS-2:0], oldest_select[JOBS-1]};
   assign at_start = one_hot(start_slot);
   assign at_sink = one_hot(sink_slot);
-  assign at_load = one_hot(load_slot);
   assign at_out = one_hot(out_slot);
   assign at_discard = one_hot(discard_slot);
 
   assign start_found = |(job_valid & ~job_started & at_start);
   assign sink_found = |(job_valid & job_started & ~job_read & at_sink);
   assign load_slot = oldest_done ? next_slot(oldest) : oldest;
+  assign at_load = oldest_done ? at_after : at_oldest;
   assign load_found = |(job_valid & ~job_loaded & ~job_discard & ~job_finished & at_load);
 
   // A flush or a reset can mark any held job as discarded, so the reports take the first from the
@@ -185,14 +191,18 @@ module ytd_egress_engine
 
   assign job_free = |(job_valid & job_finished & job_read & at_oldest);
 
+  // QUEUE AND FREE SLOTS
   always_comb begin
-    jobs_held = '0;
-    jobs_waiting = '0;
+    jobs_held   = '0;
+    jobs_queued = '0;
     for (int slot = 0; slot < JOBS; slot++) begin
-      jobs_held = jobs_held + 2'(job_valid[slot]);
-      jobs_waiting = jobs_waiting + 2'(job_valid[slot] && !job_opened[slot]);
+      job_queued[slot] = job_valid[slot] && !job_opened[slot] && !job_discard[slot];
+      jobs_held = jobs_held + PLACE_COUNT_W'(job_valid[slot]);
+      jobs_queued = jobs_queued + 2'(job_queued[slot]);
     end
   end
+
+  assign places_free = PLACE_COUNT_W'(JOBS) - jobs_held;
 
   // OLDEST DONE
   // The flag is registered from the next state of the job that will be oldest, so it rises in the
@@ -236,6 +246,7 @@ module ytd_egress_engine
       job_finished <= '0;
       job_discard <= '0;
       oldest <= '0;
+      oldest_select <= JOBS'(1);
       push_select <= JOBS'(1);
       start_slot <= '0;
       sink_slot <= '0;
@@ -248,6 +259,7 @@ module ytd_egress_engine
       if (job_free) begin
         job_valid[oldest] <= 1'b0;
         oldest <= next_slot(oldest);
+        oldest_select <= at_after;
       end
 
       if (load_beat && load_header) begin
@@ -385,7 +397,7 @@ module ytd_egress_engine
   // one report register is enough.
   assign handshake = tvalid && tready;
   assign load_open = (!out_valid || handshake) && !acc_reset && load_found;
-  assign load_last = !load_header && (load_left <= LEN_W'(BEAT_BYTES));
+  assign load_last = !load_header && load_final;
   assign load_beat = load_open && (load_header ? !flush_view
       : (fifo_count != '0 && !(load_last && sent_valid)));
   assign fifo_pop = load_beat && !load_header;
@@ -397,20 +409,25 @@ module ytd_egress_engine
     end
   end
 
+  // The last-beat flag is kept beside the count so that the load decision does not wait on a
+  // compare of the count.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       load_header <= 1'b1;
       load_left   <= '0;
+      load_final  <= 1'b1;
     end else if (acc_reset) begin
       load_header <= 1'b1;
     end else if (load_beat) begin
       if (load_header) begin
         load_header <= 1'b0;
         load_left   <= load_header_word.payload_len;
+        load_final  <= load_header_word.payload_len <= LEN_W'(BEAT_BYTES);
       end else if (load_last) begin
         load_header <= 1'b1;
       end else begin
-        load_left <= load_left - LEN_W'(BEAT_BYTES);
+        load_left  <= load_left - LEN_W'(BEAT_BYTES);
+        load_final <= load_left <= LEN_W'(2 * BEAT_BYTES);
       end
     end
   end
