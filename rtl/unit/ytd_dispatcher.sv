@@ -197,9 +197,13 @@ module ytd_dispatcher
     end
   end
 
+  // The cells of a return are registered as zero when no return is taken, so the valid stays off
+  // the clamp sum.
   always_ff @(posedge clk) begin
-    return_jobs  <= credit_jobs;
-    return_cells <= credit_cells;
+    return_jobs <= credit_jobs;
+    for (int acc = 0; acc < NUM_ACCS; acc++) begin
+      return_cells[acc] <= (credit_valid[acc] && !flush_view[acc]) ? credit_cells[acc] : '0;
+    end
   end
 
   // ADVERTISED LIMITS
@@ -245,11 +249,9 @@ module ytd_dispatcher
 
   always_comb begin
     for (int acc = 0; acc < NUM_ACCS; acc++) begin
-      logic [CELL_COUNT_W-1:0] cell_return;
-      cell_return = return_valid[acc] ? return_cells[acc] : '0;
       room_taken[acc] = cell_room[acc] + cell_taken[acc];
       room_left[acc] = ROOM_SUM_W'(cell_room[acc]) + ROOM_SUM_W'(cell_taken[acc])
-          - ROOM_SUM_W'(cell_return);
+          - ROOM_SUM_W'(return_cells[acc]);
       cell_over[acc] = room_left[acc][ROOM_SUM_W-1];
       cell_shown[acc] = cell_credits[acc] + cell_added[acc] - cell_taken[acc];
     end
