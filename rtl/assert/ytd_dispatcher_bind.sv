@@ -1,5 +1,7 @@
 // Checker of the dispatcher.
-bind ytd_dispatcher ytd_dispatcher_checker u_checker (
+bind ytd_dispatcher ytd_dispatcher_checker #(
+    .PLACE_COUNT_W(PLACE_COUNT_W)
+) u_checker (
     .clk          (clk),
     .rst_n        (rst_n),
     .commit_take  (commit_take),
@@ -21,5 +23,6 @@ bind ytd_dispatcher ytd_dispatcher_checker u_checker (
     .cell_limit   (cell_limit),
     .queue_room   (queue_room),
     .push_valid   (push_valid),
-    .jobs_waiting (jobs_waiting)
+    .jobs_queued  (jobs_queued),
+    .places_free  (places_free)
 );

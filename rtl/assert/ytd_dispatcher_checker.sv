@@ -1,7 +1,9 @@
 // Commit and credit assertions of the dispatcher.
 module ytd_dispatcher_checker
   import ytd_pkg::*;
-(
+#(
+    parameter int unsigned PLACE_COUNT_W = 3
+) (
     input logic clk,
     input logic rst_n,
 
@@ -12,20 +14,21 @@ module ytd_dispatcher_checker
     input logic        push_pending,
     input tag_t        read_tag,
 
-    input logic [NUM_ACCS-1:0]                   flushing,
-    input logic [NUM_ACCS-1:0]                   flush_next,
-    input logic [NUM_ACCS-1:0]                   flushing_last,
-    input logic [NUM_ACCS-1:0]                   return_valid,
-    input logic [NUM_ACCS-1:0][CELL_COUNT_W-1:0] cell_added,
-    input logic [NUM_ACCS-1:0][CELL_COUNT_W-1:0] cell_room,
-    input logic [NUM_ACCS-1:0][CELL_COUNT_W-1:0] cell_taken,
-    input logic [NUM_ACCS-1:0][ JOB_COUNT_W-1:0] job_credits,
-    input logic [NUM_ACCS-1:0][CELL_COUNT_W-1:0] cell_credits,
-    input logic [NUM_ACCS-1:0][ JOB_COUNT_W-1:0] job_limit,
-    input logic [NUM_ACCS-1:0][CELL_COUNT_W-1:0] cell_limit,
-    input logic [NUM_ACCS-1:0]                   queue_room,
-    input logic [NUM_ACCS-1:0]                   push_valid,
-    input logic [NUM_ACCS-1:0][1:0]              jobs_waiting
+    input logic [NUM_ACCS-1:0]                    flushing,
+    input logic [NUM_ACCS-1:0]                    flush_next,
+    input logic [NUM_ACCS-1:0]                    flushing_last,
+    input logic [NUM_ACCS-1:0]                    return_valid,
+    input logic [NUM_ACCS-1:0][ CELL_COUNT_W-1:0] cell_added,
+    input logic [NUM_ACCS-1:0][ CELL_COUNT_W-1:0] cell_room,
+    input logic [NUM_ACCS-1:0][ CELL_COUNT_W-1:0] cell_taken,
+    input logic [NUM_ACCS-1:0][  JOB_COUNT_W-1:0] job_credits,
+    input logic [NUM_ACCS-1:0][ CELL_COUNT_W-1:0] cell_credits,
+    input logic [NUM_ACCS-1:0][  JOB_COUNT_W-1:0] job_limit,
+    input logic [NUM_ACCS-1:0][ CELL_COUNT_W-1:0] cell_limit,
+    input logic [NUM_ACCS-1:0]                    queue_room,
+    input logic [NUM_ACCS-1:0]                    push_valid,
+    input logic [NUM_ACCS-1:0][              1:0] jobs_queued,
+    input logic [NUM_ACCS-1:0][PLACE_COUNT_W-1:0] places_free
 );
 
   // The cell counter lags the take by one cycle. The count that the specification states is the
@@ -73,14 +76,20 @@ module ytd_dispatcher_checker
         return_valid[acc] |-> !flushing[acc] && !flushing_last[acc]);
 
     // DISPATCH QUEUE
-    // The job being pushed is counted with the engine's jobs whose header beat is not presented.
+    // The job being pushed is counted with the engine's queued jobs, and it takes a place of its
+    // own.
     a_decided_bound :
     assert property (@(posedge clk) disable iff (!rst_n)
-        32'(jobs_waiting[acc]) + 32'(push_valid[acc]) <= 2);
+        32'(jobs_queued[acc]) + 32'(push_valid[acc]) <= 2);
+
+    a_push_place :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        32'(places_free[acc]) >= 32'(push_valid[acc]));
 
     a_queue_room :
     assert property (@(posedge clk) disable iff (!rst_n)
-        queue_room[acc] == (32'(jobs_waiting[acc]) + 32'(push_valid[acc]) < 2));
+        queue_room[acc] == (32'(jobs_queued[acc]) + 32'(push_valid[acc]) < 2
+        && 32'(places_free[acc]) > 32'(push_valid[acc])));
 
     a_limits_held :
     assert property (@(posedge clk) disable iff (!rst_n)

@@ -1,14 +1,16 @@
 // Checker of every egress engine.
 bind ytd_egress_engine ytd_egress_engine_checker #(
-    .FIFO_DEPTH(FIFO_DEPTH),
-    .JOBS      (JOBS),
-    .SLOT_W    (SLOT_W)
+    .FIFO_DEPTH   (FIFO_DEPTH),
+    .JOBS         (JOBS),
+    .SLOT_W       (SLOT_W),
+    .PLACE_COUNT_W(PLACE_COUNT_W)
 ) u_checker (
     .clk            (clk),
     .rst_n          (rst_n),
     .push_valid     (push_valid),
-    .jobs_held      (jobs_held),
-    .jobs_waiting   (jobs_waiting),
+    .jobs_queued    (jobs_queued),
+    .places_free    (places_free),
+    .job_queued     (job_queued),
     .job_free       (job_free),
     .job_valid      (job_valid),
     .job_opened     (job_opened),
@@ -24,6 +26,8 @@ bind ytd_egress_engine ytd_egress_engine_checker #(
     .sink_slot      (sink_slot),
     .load_beat      (load_beat),
     .load_header    (load_header),
+    .load_left      (load_left),
+    .load_final     (load_final),
     .start_valid    (start_valid),
     .start_ready    (start_ready),
     .start_head_cell(start_head_cell),

@@ -2,32 +2,36 @@
 module ytd_egress_engine_checker
   import ytd_pkg::*;
 #(
-    parameter  int unsigned FIFO_DEPTH   = 16,
-    parameter  int unsigned JOBS         = 3,
-    parameter  int unsigned SLOT_W       = 2,
-    localparam int unsigned FIFO_COUNT_W = $clog2(FIFO_DEPTH) + 1
+    parameter  int unsigned FIFO_DEPTH    = 16,
+    parameter  int unsigned JOBS          = 5,
+    parameter  int unsigned SLOT_W        = 3,
+    parameter  int unsigned PLACE_COUNT_W = 3,
+    localparam int unsigned FIFO_COUNT_W  = $clog2(FIFO_DEPTH) + 1
 ) (
     input logic clk,
     input logic rst_n,
 
-    input logic              push_valid,
-    input logic [       1:0] jobs_held,
-    input logic [       1:0] jobs_waiting,
-    input logic              job_free,
-    input logic [  JOBS-1:0] job_valid,
-    input logic [  JOBS-1:0] job_opened,
-    input logic [  JOBS-1:0] job_started,
-    input logic [  JOBS-1:0] job_read,
-    input logic [  JOBS-1:0] job_loaded,
-    input logic [  JOBS-1:0] job_finished,
-    input logic [  JOBS-1:0] job_discard,
-    input logic              oldest_done,
-    input logic [SLOT_W-1:0] oldest,
-    input logic [  JOBS-1:0] push_select,
-    input logic [SLOT_W-1:0] start_slot,
-    input logic [SLOT_W-1:0] sink_slot,
-    input logic              load_beat,
-    input logic              load_header,
+    input logic                     push_valid,
+    input logic [              1:0] jobs_queued,
+    input logic [PLACE_COUNT_W-1:0] places_free,
+    input logic [         JOBS-1:0] job_queued,
+    input logic                     job_free,
+    input logic [         JOBS-1:0] job_valid,
+    input logic [         JOBS-1:0] job_opened,
+    input logic [         JOBS-1:0] job_started,
+    input logic [         JOBS-1:0] job_read,
+    input logic [         JOBS-1:0] job_loaded,
+    input logic [         JOBS-1:0] job_finished,
+    input logic [         JOBS-1:0] job_discard,
+    input logic                     oldest_done,
+    input logic [       SLOT_W-1:0] oldest,
+    input logic [         JOBS-1:0] push_select,
+    input logic [       SLOT_W-1:0] start_slot,
+    input logic [       SLOT_W-1:0] sink_slot,
+    input logic                     load_beat,
+    input logic                     load_header,
+    input logic [        LEN_W-1:0] load_left,
+    input logic                     load_final,
 
     input logic        start_valid,
     input logic        start_ready,
@@ -106,7 +110,18 @@ module ytd_egress_engine_checker
   a_keep_full_before_last :
   assert property (@(posedge clk) disable iff (!rst_n) tvalid && !tlast |-> tkeep == '1);
 
-  // JOB QUEUE
+  // JOB SLOTS
+  // Slots held, counted from pushes and frees
+  logic [PLACE_COUNT_W-1:0] held_count;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      held_count <= '0;
+    end else begin
+      held_count <= held_count + PLACE_COUNT_W'(push_valid) - PLACE_COUNT_W'(job_free);
+    end
+  end
+
   // Slot order from the oldest job, and the first job that still needs a cell read start or words,
   // found by search
   logic [JOBS-1:0][SLOT_W-1:0] order;
@@ -129,7 +144,7 @@ module ytd_egress_engine_checker
     sink_any = 1'b0;
     sink_first = '0;
     for (int step = JOBS - 1; step >= 0; step--) begin
-      ring_valid[step] = 32'(step) < 32'(jobs_held);
+      ring_valid[step] = 32'(step) < 32'(held_count);
       if (job_valid[order[step]] && !job_started[order[step]]) begin
         start_any   = 1'b1;
         start_first = order[step];
@@ -156,7 +171,7 @@ module ytd_egress_engine_checker
 
   a_push_at_end :
   assert property (@(posedge clk) disable iff (!rst_n)
-      push_select == JOBS'(1) << (jobs_held == 2'(JOBS) ? oldest : order[jobs_held]));
+      push_select == JOBS'(1) << (32'(held_count) == JOBS ? oldest : order[held_count]));
 
   a_start_pointer :
   assert property (@(posedge clk) disable iff (!rst_n) start_any |-> start_slot == start_first);
@@ -164,9 +179,14 @@ module ytd_egress_engine_checker
   a_sink_pointer :
   assert property (@(posedge clk) disable iff (!rst_n) sink_any |-> sink_slot == sink_first);
 
-  a_queue_overflow :
+  // The dispatcher gives a turn only with a slot free beside the push in flight, so a push never
+  // lands on a held slot, not even one that is freed in the same cycle.
+  a_push_free_slot :
   assert property (@(posedge clk) disable iff (!rst_n)
-      push_valid |-> 32'(jobs_held) < JOBS || job_free);
+      push_valid |-> (push_select & job_valid) == '0);
+
+  a_places_free :
+  assert property (@(posedge clk) disable iff (!rst_n) 32'(places_free) == JOBS - 32'(held_count));
 
   // Besides the oldest job only the next one can have its header beat presented, and only once the
   // oldest is finished and read, so that it leaves its slot in this cycle.
@@ -188,23 +208,47 @@ module ytd_egress_engine_checker
       tvalid && tready && tlast && job_read[oldest] && job_valid[order[1]] && !job_discard[order[1]]
       && !flush_view |-> load_beat && load_header);
 
-  // Jobs pushed, less header beats loaded and unpresented jobs that left, counted apart
-  logic [2:0] waiting_count;
+  a_load_final :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !load_header |-> load_final == (load_left <= LEN_W'(STREAM_DATA_W / 8)));
 
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      waiting_count <= '0;
-    end else begin
-      waiting_count <= waiting_count + 3'(push_valid) - 3'(load_beat && load_header)
-          - 3'(job_free && !job_opened[oldest]);
+  // DISPATCH QUEUE
+  // Jobs pushed outside a reset or flush, less header beats loaded and less the queued jobs that a
+  // reset or flush discards, counted apart. A push lands one cycle after its commit, so a reset in
+  // the cycle before also discards it.
+  logic reset_before;
+  logic [2:0] queue_count;
+  logic [2:0] queue_discards;
+
+  always_comb begin
+    queue_discards = '0;
+    for (int slot = 0; slot < JOBS; slot++) begin
+      queue_discards = queue_discards
+          + 3'((acc_reset || flush_view) && job_valid[slot] && !job_opened[slot]
+          && !job_discard[slot]);
     end
   end
 
-  a_waiting_count :
-  assert property (@(posedge clk) disable iff (!rst_n) 3'(jobs_waiting) == waiting_count);
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      reset_before <= 1'b0;
+      queue_count  <= '0;
+    end else begin
+      reset_before <= acc_reset;
+      queue_count <= queue_count
+          + 3'(push_valid && !acc_reset && !reset_before && !flush_view)
+          - 3'(load_beat && load_header) - queue_discards;
+    end
+  end
 
-  a_waiting_bound :
-  assert property (@(posedge clk) disable iff (!rst_n) waiting_count <= 3'd2);
+  a_queue_count :
+  assert property (@(posedge clk) disable iff (!rst_n) 3'(jobs_queued) == queue_count);
+
+  a_queue_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) queue_count <= 3'd2);
+
+  a_discard_not_queued :
+  assert property (@(posedge clk) disable iff (!rst_n) (job_queued & job_discard) == '0);
 
   // DISCARDED JOBS
   // In a flush every held job whose header beat is not loaded is discarded.
