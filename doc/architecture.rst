@@ -621,41 +621,57 @@ that bring the window back to its frame number, while it is still queued.
 Dispatcher
 ----------
 
-Each of the eight egress engines has a three-entry job queue. It holds the
-tile being sent and the two decided tiles whose header beat has not been
-presented, which is as many as the scheduler may decide. An engine sends the
-header beat (the ingress header fields, tag and generation, clipped core
-size) and then the payload in 128-bit beats with ``tkeep`` on the last one.
+Each of the eight egress engines has five job places. Three hold the tile
+being sent and the two decided tiles whose header beat has not been
+presented, which is as many as the scheduler may decide. The other two hold
+tiles that a flush or reset has discarded until their cells are read out.
+An engine sends the header beat (the ingress header fields, tag and
+generation, clipped core size) and then the payload in 128-bit beats with
+``tkeep`` on the last one.
 It reads cells through its slot into an egress FIFO, and starts a cell only
 when the FIFO has room for all four words. Once ``acc_tvalid`` is raised it
 stays raised until the handshake, except while that accelerator's
 ``acc_reset`` is high, when the rest of the tile is discarded.
 
-The jobs take the entries in turn, and cell read starts and word arrivals
+The jobs take the places in turn, and cell read starts and word arrivals
 follow that order through two pointers. Beats are loaded from the oldest job,
 and from the next one once the oldest has its last beat loaded and the last
-word of its last cell read. The oldest job then leaves its entry in the cycle
-after its last handshake, so at most one entry holds a job whose header beat
-was presented and the two others hold decided jobs. The flag that moves the
-loader to the next job is a register, which keeps the job state off the load
-path. It is loaded from the next state of the job that will be oldest, so it
-rises in the cycle the last beat enters the output register. With
-``acc_tready`` high, the next header beat then follows the last beat of the
-previous tile with no idle cycle when the words of that tile have arrived.
-A discarded oldest job stops the loader until it leaves its entry, when its
-discard is reported and its words have arrived.
+word of its last cell read. The oldest job then leaves its place in the cycle
+after its last handshake, so at most one place holds a job whose header beat
+was presented and not discarded. The flag that moves the loader to the next
+job is a register, which keeps the job state off the load path. It is loaded
+from the next state of the job that will be oldest, so it rises in the cycle
+the last beat enters the output register. With ``acc_tready`` high, the next
+header beat then follows the last beat of the previous tile with no idle
+cycle when the words of that tile have arrived. The oldest place is also
+kept as a one-hot register, and a last-beat flag beside the count of bytes
+left to load, both to keep the load decision short.
+
+A discarded job leaves the place it holds only when it is the oldest, its
+discard is reported and its words have arrived. Until then it stops the
+loader, so the next tile's header beat waits behind the cell reads of every
+discarded job ahead of it.
+
+The engine reports its queue (held jobs with no header beat loaded and not
+discarded) and its free places. The dispatch queue room that the scheduler
+reads (``queue_room``) is set while fewer than two jobs are queued, counting
+the one being pushed, and a place is free beside the one that the push
+takes. Every push therefore finds a free place. One flush discards at most
+three jobs (the tile in progress and two queued), so after a single flush the
+accelerator takes its turns at once. Only flushes that come again before the
+cells of earlier discards are read out can fill all five places, and the turn
+then waits for a place.
 
 The engine checker asserts that the flag equals the state it stands for, and
 that the next header beat is loaded in the cycle the last beat is taken when
 no flush is near. It also asserts that during a flush every held job without
-a loaded header beat is discarded, and that a discarded job leaves its entry
-within 12 cycles in which it waits on nothing outside the engine (cell read
+a loaded header beat is discarded, and that a discarded job leaves its place
+within 20 cycles in which it waits on nothing outside the engine (cell read
 starts and words, report handshakes and the tile in progress ahead of it).
-
-The dispatch queue room that the scheduler reads (``queue_room``) is set while
-fewer than two jobs, counting the one being pushed, have no header beat
-loaded. A discarded job is counted until it leaves its entry, so after a flush
-the queue can stay full until the cell reads of its discarded jobs are done.
+For the places it asserts that a push never lands on a held place, that the
+queue holds two jobs at most and never a discarded one, and that its count
+matches the pushes, header beats and discards. The dispatcher checker
+asserts that ``queue_room`` follows the rule above.
 
 A header beat is loaded into the output register one cycle before it is
 presented, so each engine takes the tracker's flush notice (``flush_next``)
@@ -691,7 +707,8 @@ counter still takes its credit in the commit cycle.
 
 - The cell room register stands before the last take. The clamp is the sign
   of room plus take less return, one three-input sum of registers, and the
-  room becomes that sum or zero.
+  room becomes that sum or zero. The return's cells are registered as zero
+  when no return is taken, so the sum does not wait for the valid.
 - ``ACC_STATUS`` shows the counter less the take plus the clamped return, so
   a take shows in the same cycle as its job credit and a return as before.
 - The scheduler reads the counter register, which can still lack the last

@@ -406,7 +406,12 @@ in a cycle in which
 - it holds fewer than 16 tiles. A tile is held from its dispatch until its
   tag ends, written or missing,
 - its dispatch queue has room. The queue holds the decided tiles whose
-  header beat has not been presented, two at most,
+  header beat has not been presented and that no flush or reset has
+  discarded, two at most,
+- it has a free job place. Each accelerator has five. A tile holds one from
+  its decision until its last beat is taken or, when a flush or reset
+  discards it, until its cells are read out. Places are given back in
+  decision order,
 - it has no decision of its own in the pipeline.
 
 In each cycle the turn goes to the first accelerator that can take one,

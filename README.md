@@ -331,6 +331,12 @@ units have no clean layout (`make pnr`). A release must lay out every unit.
 - The cover module reads the tag pool's `available` and the queue manager's
   class counts through the instance names `u_tile_tracker.u_pool` and
   `u_queue_manager.u_accounting`. A rename there breaks the coverage build.
+- After a flush or reset, an accelerator's next tile is loaded only once the
+  tiles discarded ahead of it have left their job places, so its beats wait
+  behind their cell reads (one reader per egress engine, about four cycles a
+  cell). One flush can discard up to three tiles, and at that rate a
+  discarded tile of 1,024 cells holds the next one back by about 4,000
+  cycles. The figure is worked out from the read rate and not measured.
 - Mutant rows 31 and 36 are waived, not proved.
 - The simulator runs only the reset tests of the top, faults, cell buffer
   and writer benches in `make test`, to keep CI short. Every other test runs
