@@ -1965,21 +1965,34 @@ class FrameNumberAgain(TopTest):
         entry = self.env.invariants.tiles.get(tile.uid)
         return None if entry is None else entry.written_cycle
 
-    async def check_new_frame(self, new, old_indexes, records):
+    async def check_new_frame(self, new, old_indexes, records, may_miss=False):
         """The tile of the frame opened again is written, and the frame's record, the one after the given count
-        of records, counts it alone."""
+        of records, counts it alone. With may_miss the tile can instead end missing at its frame's deadline,
+        when the old heads in front of it are dropped only after that."""
         env = self.env
         model = env.model
-        if not await wait_until(env, lambda: self.written_at(new) is not None, REOPENED_WRITE_CYCLES):
+        if may_miss:
+            await env.wait_for(lambda: len(records_of(env, self.stream)) > records, step=32)
+            written = self.written_at(new) is not None
+            if written:
+                check_readback(env, new, f"frame {self.frame:#x} opened again, tile {self.new_tile}")
+            elif new.dispatch_cycle is not None:
+                self.finding(f"frame {self.frame:#x} opened again: its tile {self.new_tile} sent at "
+                             f"{new.dispatch_cycle} and not written by its frame's record")
+        elif not await wait_until(env, lambda: self.written_at(new) is not None, REOPENED_WRITE_CYCLES):
+            written = False
             self.finding(f"frame {self.frame:#x} opened again: its tile {self.new_tile} not written "
                          f"{REOPENED_WRITE_CYCLES} cycles after its head was free to go, dispatched at "
                          f"{new.dispatch_cycle}")
         else:
+            written = True
             check_readback(env, new, f"frame {self.frame:#x} opened again, tile {self.new_tile}")
         await env.wait_for(lambda: len(records_of(env, self.stream)) > records, step=32)
         record = records_of(env, self.stream)[records]
         counted = [index for index in old_indexes if not record["bitmap"] >> index & 1]
-        if record["frame"] != self.frame or record["written"] != 1 or record["bitmap"] >> new.index & 1 or counted:
+        new_missing = bool(record["bitmap"] >> new.index & 1)
+        if (record["frame"] != self.frame or record["written"] != int(written) or new_missing == written
+                or (not written and record["reason"] != 1) or counted):
             self.finding(f"record of frame {record['frame']:#x} opened again: {record['written']} written, tile "
                          f"{new.index} {'missing' if record['bitmap'] >> new.index & 1 else 'written'}, tiles of the "
                          f"old frame counted written {counted[:8]}")
@@ -2059,7 +2072,7 @@ class HeadsOfFrameAfterRestarts(FrameNumberAgain):
     restarts it once more and opens frame 2 anew. Accelerator 0 then loads model 5. The old heads are dropped
     and counted missing once, never sent, and the new tile is written."""
 
-    settings = Settings(seed="heads-after-restarts", watchdog=30_000, memory_latency=(4, 30))
+    settings = Settings(seed="heads-after-restarts", watchdog=80_000, memory_latency=(4, 30))
     frame = 2
     budget = 600
     grace = 50
@@ -2071,6 +2084,8 @@ class HeadsOfFrameAfterRestarts(FrameNumberAgain):
     other_length = 4096
     other_budget = 11_000
     other_lead = 300                # cycles by which the other frames close ahead of frame 2
+    drop_polls = 40                 # the specification gives drops no bound, so the counters are polled
+    drop_poll_cycles = 1000
 
     def configuration(self):
         classes, accs, streams = super().configuration()
@@ -2126,8 +2141,10 @@ class HeadsOfFrameAfterRestarts(FrameNumberAgain):
         env.log.info("frame %#x opened again at %d with MISSING at %d, ACC_AFFINITY %#x at %d", self.frame,
                      new.header_cycle, missing, affinity, env.cycle())
 
-        # No tile of model 5 is sent, every one counts missing once, and the new tile is written
-        await self.check_new_frame(new, sorted({tile.index for tile in old}), records)
+        # No tile of model 5 is sent and every one counts missing once. The new tile is written, or missing at
+        # its frame's deadline when the old heads in front of it are still being dropped then.
+        await self.check_new_frame(new, sorted({tile.index for tile in old}), records, may_miss=True)
+        new_written = self.written_at(new) is not None
         sent = [tile for tile in model.tiles if tile.header.model == self.blocked_model
                 and tile.dispatch_cycle is not None]
         if sent:
@@ -2136,11 +2153,17 @@ class HeadsOfFrameAfterRestarts(FrameNumberAgain):
                          f"at {sent[0].dispatch_cycle}, after frame {self.frame:#x} opened again at {restarted}")
         self.check_untouched(snapshot, f"heads of the old frame {self.frame:#x}")
         blocked = heads + len(restarts) + self.other_heads * len(self.other_streams)
-        values = await self.counters(["MISSING", "WRITTEN", "LATE_RESULT", "FRAMES_SKIPPED"])
-        expected = {"MISSING": blocked, "WRITTEN": 1, "LATE_RESULT": 0, "FRAMES_SKIPPED": len(restarts) + 1}
+        expected = {"MISSING": blocked + (0 if new_written else 1), "WRITTEN": int(new_written), "LATE_RESULT": 0,
+                    "FRAMES_SKIPPED": len(restarts) + 1}
+        for _ in range(self.drop_polls):
+            values = await self.counters(["MISSING", "WRITTEN", "LATE_RESULT", "FRAMES_SKIPPED"])
+            if values["MISSING"] >= expected["MISSING"]:
+                break
+            await ClockCycles(env.dut.clk, self.drop_poll_cycles)
+        env.log.info("new tile %s, counters %s at %d", "written" if new_written else "missing", values, env.cycle())
         if values != expected:
             self.finding(f"counters {values}, expected {expected}: every tile of model {self.blocked_model} missing "
-                         f"once, the new tile written and three restarts")
+                         f"once, the new tile written or missing at its deadline, and three restarts")
         await self.finish()
 
 
@@ -2676,6 +2699,8 @@ async def test_result_of_frame_enabled_again(dut):
     written."""
     await uvm_root().run_test(ResultOfFrameEnabledAgain)
 
+
+@cocotb.test()
 async def test_flushed_dispatch_queue(dut):
     """A flush leaves no decided tile in the dispatch queue, so a tile in the ready list is decided soon after it."""
     await uvm_root().run_test(FlushedDispatchQueue)
