@@ -90,7 +90,8 @@ where it failed. For V1, V3 and V8 an existing checker assertion stopped
 that run before the test's own check.
 
 Cases Q1 to Q6 were found the same way in the next round, and Q7 by the
-top-level tests written for them. Q3 replaces the fix of P1, because
+top-level tests written for them. R1 and R2 were found the same way in the
+round after, where the fixes of Q3 and Q6 were not complete. Q3 replaces the fix of P1, because
 holding a context for its queued heads broke the specification's bound on
 the context return.
 
@@ -1305,10 +1306,10 @@ Yvetot-TDF test plan.
        frame of the stream is recorded with no tile written. A context
        reopened for frame f + 4 would take them as its own.
      - hang, wrong result
-     - A head carries its frame number, and the scheduler takes it as closed
-       when its context is not open or its frame lies outside the stream's
-       window (Q3). A returned frame is before the window, so its heads are
-       dropped whatever the context holds later.
+     - A head carries its frame's sequence number (R1), and the scheduler
+       takes it as closed when its context is not open or the number lies
+       outside the stream's window (Q3). A returned frame is before the
+       window, so its heads are dropped whatever the context holds later.
      - ``test_corners.py::test_closed_frame_heads``, ``_one_cell``,
        ``_large``, ``_one_job``, ``_one_job_four`` and ``_one_job_six``,
        and the tests of Q3
@@ -1515,3 +1516,43 @@ Yvetot-TDF test plan.
      - ``test_faults.py::test_flush_storm_in_results_second`` (the header
        check and the assertion), scheduler checker assertion that no
        dispatch has a flush cycle in the ten cycles before it
+   * - R1
+     - Frame F of stream 3 closes at its deadline with 35 heads queued whose
+       model no accelerator runs, and its context returns while 23 are
+       left. Software enables the stream again and its first tile opens
+       frame F anew. The old heads read as open, since their frame number
+       lies in the window again, and are sent once an accelerator loads
+       their model, with their rows written into the new frame's surface.
+       Three window restarts that come back to F, and a held result of the
+       old F taken after the enable, do the same.
+     - wrong result
+     - Every opened frame gets a 32-bit sequence number that never repeats,
+       with the frame's low two bits. Heads, the result writer's
+       descriptors and the result frame check carry it in place of the
+       frame number, and the scheduler tests it against the window start's
+       number.
+     - ``test_corners.py::test_heads_of_frame_enabled_again``,
+       ``test_heads_of_frame_after_restarts`` and
+       ``test_result_of_frame_enabled_again``,
+       ``test_sched.py::test_old_frame_instance_dropped``,
+       ``test_seq.py::test_old_result_after_enable``,
+       ``test_old_result_after_restart`` and ``test_sequence_numbers``,
+       ``test_writer.py::test_old_frame_sequence_refused``, top checker
+       assertion that a head is open exactly while its context holds the
+       open that its grant found, scheduler and sequencer checker assertions
+       on the numbers
+   * - R2
+     - Tiles A, B and C of accelerator 0 are discarded by a flush while B
+       and C, of 200 cells each, are still to be read. Their job places were
+       held until their cells were read out and counted in the dispatch
+       queue, so the next tile was decided about 800 cycles after the flush
+       end although the queue was empty.
+     - specification not met
+     - Five job places per egress engine, and the queue counts only the
+       decided tiles that no flush or reset has discarded. A turn also needs
+       a free place, which the specification now states. One flush
+       discards at most three tiles, so two places are free at its end.
+     - ``test_corners.py::test_flushed_dispatch_queue`` and
+       ``test_flushed_dispatch_queue_twice``, engine assertions that a push
+       finds a free place and that the queue holds at most two tiles and no
+       discarded one, dispatcher assertion on the queue room

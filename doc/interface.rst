@@ -409,9 +409,9 @@ in a cycle in which
   header beat has not been presented and that no flush or reset has
   discarded, two at most,
 - it has a free job place. Each accelerator has five. A tile holds one from
-  its decision until its last beat is taken or, when a flush or reset
-  discards it, until its cells are read out. Places are given back in
-  decision order,
+  its decision until the second cycle after its last beat is taken or, when
+  a flush or reset discards it, until its cells are read out. Places are
+  given back in decision order,
 - it has no decision of its own in the pipeline.
 
 In each cycle the turn goes to the first accelerator that can take one,

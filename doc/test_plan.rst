@@ -536,7 +536,10 @@ review cases that need the whole fabric.
        anew by window restarts to frames 21848, 43694 and 2, each after the
        frame before has closed and returned. Three other streams close
        frames of 40 heads of 64 cells 300 cycles ahead of frame 2, so that
-       frame 2's heads are still queued at the third restart
+       frame 2's heads are still queued at the third restart. The new tile
+       is written, or missing at its frame's deadline while the old heads
+       in front of it are still dropped, and the counters are polled until
+       every drop is counted
    * - ``test_result_of_frame_enabled_again``
      - a tile of frame 63941 sent before its frame closes has its result
        held until the stream was enabled again and its first tile opened
@@ -856,7 +859,7 @@ before the test's own check.
      - a stale result of an open frame releases its write in flight, so the
        frame still closes and records
 
-Review cases Q1 to Q7
+Review cases Q1 to R2
 ---------------------
 
 Each top-level test below was written from the interface specification
@@ -911,6 +914,20 @@ the design review.
      - the header check of the storm, and the scheduler checker's
        assertion, which fired on a copy of the RTL without the fix
        (a deliberate test bug)
+   * - R1
+     - ``test_corners.py::test_heads_of_frame_enabled_again``,
+       ``test_heads_of_frame_after_restarts`` and
+       ``test_result_of_frame_enabled_again``
+     - heads and a held result of a frame whose context returned stay
+       closed once the stream's enable or three window restarts open the
+       same frame number again. All three failed before the fix, with old
+       heads sent and written into the new frame's surface
+   * - R2
+     - ``test_corners.py::test_flushed_dispatch_queue`` and
+       ``test_flushed_dispatch_queue_twice``
+     - the next tile is decided within 20 cycles of a flush end that
+       discarded tiles of 200 cells. Both failed before the fix, at 807 and
+       747 cycles
 
 The reset tests ``test_rules.py::test_power_up_one_low_cycle_stateN`` start
 from the random state of their own seed N (a test whose name ends in
@@ -1866,14 +1883,10 @@ Known issues
   each stream and is not told when a stream is enabled again, although
   the first tile after an enable may open any frame. The tests that enable
   a stream again clear that check's last record of the stream themselves.
-- ``test_heads_of_frame_enabled_again``,
-  ``test_heads_of_frame_after_restarts`` and
-  ``test_result_of_frame_enabled_again`` fail on this release's RTL. The
-  old frame's heads, or its held result, are taken as the new frame's once
-  its number opens again in the same context, so they are sent and their
-  rows are written into the new frame's surface buffer.
 - ``test_heads_of_frame_after_restarts`` reaches its case only while frame
   2's heads are dropped more slowly than the three restarts take. The
   specification gives no rate for head drops, so the test relies on the
   frames of three other streams closing just ahead with 7,680 cells of
-  heads. A fabric that drops faster passes it without the case.
+  heads. A fabric that drops faster passes it without the case. Those drops
+  are still going on at the new frame 2's deadline, so its tile ends missing
+  there, and the test accepts the tile written or missing at that deadline.

@@ -50,10 +50,12 @@ C register header is `sw/include/ytd_regs.h`.
   class through four 32-way min-trees that also give a runner-up for
   decisions in flight, the class chosen at commit by deficit-weighted round
   robin with bounded deficits, the per-stream late policy, and drops of
-  heads whose frame has closed, judged by each head's own frame number, so
-  a frame's context can return while its heads are still queued.
-- Eight egress engines, each with three job places (the tile being sent
-  and two decided tiles) and job and cell credit counters that never exceed
+  heads whose frame has closed, judged by the sequence number of each
+  head's own frame, so a frame's context can return while its heads are
+  still queued, also when its frame number opens again.
+- Eight egress engines, each with five job places (the tile being sent, two
+  decided tiles and the tiles a flush discards while their cells are read
+  out) and job and cell credit counters that never exceed
   the advertised values, with limits loaded at the end of each flush. A
   flush is announced a cycle ahead, so no decision is committed and no tile
   is first presented during it, and a decision whose accelerator met a
@@ -291,17 +293,14 @@ units have no clean layout (`make pnr`). A release must lay out every unit.
   written-flag forward (design review T15) is held by an assertion only,
   and no test reaches it. No test withdraws a result header by an
   accelerator reset in the cycle of its pick.
-- The fixes of design review P1 to P12 and Q1 to Q7 (the closed state of
-  heads and the context return, the flush notice and discards, the cut
-  result packet, checks before flush reports, the dispatcher's take
-  register and third job place, the scheduler's local time and decisions
-  across a flush, the APB access across reset) were checked by the
+- The fixes of design review P1 to P12, Q1 to Q7, R1 and R2 (the closed
+  state of heads and the context return, frame sequence numbers, the flush
+  notice and discards, the cut result packet, checks before flush reports,
+  the dispatcher's take register and job places, the scheduler's local time
+  and decisions across a flush, the APB access across reset) were checked by the
   top-level tests written from the specification, by the unit tests,
   checker assertions and proofs named in the review, and by reasoning
   through the RTL. They had no review from the documents alone.
-- A head whose stream's window moves 65,532 frames or more, or restarts
-  back onto its frame number, while the head waits would read as open
-  again. A head is dropped long before that in every test.
 - A row beat that a port takes in the very cycle in which `acc_reset` is
   high is taken as the cut packet's last beat. The testbench's accelerator
   drops `tvalid` with `acc_reset`, so no test reaches it, and holding it
