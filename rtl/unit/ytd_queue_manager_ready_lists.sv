@@ -257,10 +257,19 @@ module ytd_queue_manager_ready_lists
     end
   end
 
+  // The front of the dequeued stream and that of the round robin's pick are read side by side,
+  // and the late dequeue only picks between them, because a single read behind the request
+  // stream put the commit bus, the pick and the front mux in series before the link RAM address.
+  stream_t round_stream;
+  tag_t dequeue_from;
+  tag_t round_from;
+
   assign urgent = deq_valid && need[deq_stream];
-  assign request_stream = urgent ? deq_stream
-      : (need_upper != '0) ? request_first_upper : request_first;
-  assign request_from = front[request_stream];
+  assign round_stream = (need_upper != '0) ? request_first_upper : request_first;
+  assign request_stream = urgent ? deq_stream : round_stream;
+  assign dequeue_from = front[deq_stream];
+  assign round_from = front[round_stream];
+  assign request_from = urgent ? dequeue_from : round_from;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin

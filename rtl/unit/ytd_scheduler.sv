@@ -22,10 +22,6 @@ module ytd_scheduler
   // HEADS LEAVING WITH THE COMMIT ON THE BUS
   logic [NUM_STREAMS-1:0] taken;
 
-  for (genvar stream = 0; stream < NUM_STREAMS; stream++) begin : g_taken
-    assign taken[stream] = commit.valid && (commit.stream == stream_t'(stream));
-  end
-
   // HEAD SNAPSHOT, ELIGIBILITY AND SLACK
   logic [NUM_STREAMS-1:0] late_drop;
   logic [NUM_STREAMS-1:0] drop_flag;  // late under the drop policy, or frame closing

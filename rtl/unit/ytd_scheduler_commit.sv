@@ -10,7 +10,7 @@ module ytd_scheduler_commit
     input logic [NUM_ACCS-1:0][CELL_COUNT_W-1:0] cell_credits,
     input logic [NUM_ACCS-1:0] turn_open,  // turn conditions other than a decision in the pipeline
 
-    input logic [NUM_STREAMS-1:0] taken,
+    output logic [NUM_STREAMS-1:0] taken,  // head leaving with the commit on the bus
     input logic [NUM_STREAMS-1:0] drop_flag,
     input logic [NUM_STREAMS-1:0] snap_late,
     input logic [NUM_STREAMS-1:0] snap_late_drop,
@@ -182,16 +182,22 @@ module ytd_scheduler_commit
 
   assign acc_usable = (check_select & turn_open) != '0;
 
+  // COMMIT COPY
+  // The commit's valid and stream are kept twice. The bus copy drives every unit that reads the
+  // commit, and this one only the checks below and the taken heads, which lie on the deficit path.
+  (* keep *) logic own_valid;
+  (* keep *) stream_t own_stream;
+
   // A head that held its tag at the winner fetch holds it here unless the commit on the bus takes
   // it, because the head file changes a valid head only at a dequeue. So only that commit and the
   // drop flags are checked again, which keeps the head file mux off the deficit path.
   // The runner-up is taken only when the winner is gone, and the chosen one must fit the credits.
   for (genvar class_index = 0; class_index < NUM_CLASSES; class_index++) begin : g_usable
     assign first_usable[class_index] = class_first[class_index].current
-        && !(commit.valid && (commit.stream == class_first[class_index].stream))
+        && !(own_valid && (own_stream == class_first[class_index].stream))
         && !drop_flag[class_first[class_index].stream];
     assign second_usable[class_index] = class_second[class_index].current
-        && !(commit.valid && (commit.stream == class_second[class_index].stream))
+        && !(own_valid && (own_stream == class_second[class_index].stream))
         && !drop_flag[class_second[class_index].stream];
     assign use_second[class_index] = !first_usable[class_index] && second_usable[class_index];
     assign class_pick[class_index] = use_second[class_index] ? class_second[class_index]
@@ -209,10 +215,20 @@ module ytd_scheduler_commit
     if (!rst_n) begin
       commit.valid <= 1'b0;
       commit.drop  <= 1'b0;
+      own_valid <= 1'b0;
     end else begin
       commit.valid <= drop_go || dispatch;
       commit.drop  <= drop_go;
+      own_valid <= drop_go || dispatch;
     end
+  end
+
+  always_ff @(posedge clk) begin
+    own_stream <= drop_go ? drop_pick_stream : class_pick[served].stream;
+  end
+
+  for (genvar stream = 0; stream < NUM_STREAMS; stream++) begin : g_taken
+    assign taken[stream] = own_valid && (own_stream == stream_t'(stream));
   end
 
   always_ff @(posedge clk) begin

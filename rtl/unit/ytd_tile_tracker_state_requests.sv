@@ -262,9 +262,13 @@ module ytd_tile_tracker_state_requests
   assign grant_pop = !commit_valid && !others_served && (grant_count != '0);
   assign hold_turn = turn_valid && !others_served && request[turn] && !(turn_flush && turn_blocked);
 
+  // The turn's requester is left out of the next choice whether or not it is served. A turn that
+  // is not served either is held, so the choice is not taken, or has no request, or is a blocked
+  // flush turn, whose report is left out by flush_blocked anyway. The mask then reads the turn
+  // flops alone and not the served flag, which came through a pick of the requests.
   always_comb begin
     candidate = request;
-    if (others_served) begin
+    if (turn_valid) begin
       candidate[turn] = 1'b0;
     end
     if (flush_blocked) begin
