@@ -16,6 +16,7 @@ export SYNTH_TOP = $(TOP)
 export SYNTH_RESET = rst_n
 export SYNTH_FILE_LIST = $(ROOT)/$(DESIGN_F)
 export SYNTH_SDC = $(ROOT)/syn/ytd_top.sdc
+export SYNTH_MARGIN_SDC = $(ROOT)/syn/ytd_top_margin.sdc
 export SYNTH_OUT = $(SYNTH_DIR)
 export SYNTH_THREADS ?= 2
 export SYNTH_CELL_LIBS = $(addprefix $(ASAP7_LIB)/asap7sc7p5t_, \
