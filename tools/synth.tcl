@@ -31,8 +31,12 @@ set_design_rules -same_polarity
 # that of unbuffered nets. The router takes them out and builds its own.
 set_layout_estimate -figures {hand_over 0 pin_trees 4}
 read_sdc [setting SYNTH_SDC]
+read_sdc [setting SYNTH_MARGIN_SDC]
 
 synthesize
+
+# The margin counts for the build only, so the reports time the full period
+set_clock_uncertainty -setup 0 [all_clocks]
 
 # NETLIST
 write_netlist -flat -paths $out/$top.v
