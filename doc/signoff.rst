@@ -141,22 +141,19 @@ Units
      - ``ytd_regs``, whole
      - ``make pnr-regs``
 
-Results of ``make pnr`` in ps at 1,667 ps. The egress engine, the
-scheduler, the ingress port and the tile tracker were laid out in this
-release on the RTL of commit facf1f1 (the egress engine and the ingress port
-on earlier commits whose RTL of those units is the same), from unit
-netlists synthesized with ``rst_n`` timed. The bank was laid out on commit
-e98fa9c and the register block on commit a883cb9, also with ``rst_n``
-timed, and ``ytd_ram_1rw`` and the register block have not changed since.
-The cell buffer, the dispatcher, the queue manager, the result writer and
-the frame sequencer stop in the router and have no row here (below). A unit
-whose flow stopped before the sign-off timing has no slacks, and
-``pnr/report.py`` fails on it, so ``make pnr-report`` exits 1 for this
-release.
+Results of ``make pnr`` in ps at 1,667 ps. The egress engine and the
+scheduler were laid out in this release on its final RTL, from unit
+netlists synthesized with ``rst_n`` timed. The ingress port was laid out on
+commit facf1f1, the bank on commit e98fa9c and the register block on commit
+a883cb9, also with ``rst_n`` timed, and their RTL has not changed since. The
+cell buffer, the dispatcher, the queue manager, the tile tracker, the result
+writer and the frame sequencer stop in the router and have no row here
+(below). A unit whose flow stopped before the sign-off timing has no
+slacks, and ``pnr/report.py`` fails on it, so ``make pnr-report`` exits 1
+for this release.
 
-Six of the eleven units pass sign-off: the bank, the egress engine, the
-scheduler, the ingress port, the tile tracker and the register block. The
-other five do not.
+Five of the eleven units pass sign-off: the bank, the egress engine, the
+scheduler, the ingress port and the register block. The other six do not.
 
 .. list-table::
    :header-rows: 1
@@ -182,25 +179,25 @@ other five do not.
      - 0
      - 106 s
    * - egress
-     - 10,788
+     - 12,259
      - 0
-     - 732.6
-     - 34.3
-     - 922.8
-     - 15.9
-     - 11,094 of 11,094
+     - 739.0
+     - 55.0
+     - 909.2
+     - 16.6
+     - 12,568 of 12,568
      - 0
-     - 20 s
+     - 22 s
    * - scheduler
-     - 110,891
+     - 116,016
      - 0
-     - 245.7
-     - 29.8
-     - 785.1
-     - 15.9
-     - 122,944 of 122,944
+     - 251.0
+     - 31.2
+     - 774.0
+     - 13.5
+     - 128,674 of 128,674
      - 0
-     - 180 s
+     - 193 s
    * - ingress
      - 26,281
      - 0
@@ -211,16 +208,6 @@ other five do not.
      - 36,371 of 36,371
      - 0
      - 79 s
-   * - tracker
-     - 60,583
-     - 6
-     - 380.2
-     - 18.1
-     - 735.6
-     - 12.4
-     - 62,908 of 62,908
-     - 0
-     - 143 s
    * - regs
      - 229,367
      - 0
@@ -251,46 +238,46 @@ The least slacks of the passing units lie on these paths:
      - Least setup slack
      - Least hold slack
    * - egress
-     - ``flushing`` into ``fifo_count`` at WC, ``acc_reset`` to ``tvalid``
+     - ``flush_next`` into ``out_data`` at WC, ``acc_reset`` to ``tvalid``
        at BC
-     - ``push_valid`` into ``push_select`` at WC, ``out_data`` to ``tdata``
+     - ``push_header`` into ``job_header`` at WC, ``out_keep`` to ``tkeep``
        at BC
    * - scheduler
      - ``head.head`` into ``u_slack.drop_flag`` at both corners
-     - ``head.head`` into ``u_slack.snap_class`` at WC, ``u_slack.leaf_cells``
-       to ``tree_cells`` at BC
+     - ``head.head`` into ``u_slack.snap_tag`` at WC, between two
+       ``tree_tag`` registers at BC
    * - ingress
      - ``cell_wr.cell_take`` into ``cells_left`` at both corners
      - ``admit.resp_tag_id`` into ``tile_tag`` at WC, ``cells_taken`` to
        ``enq.abort_written`` at BC
-   * - tracker
-     - ``sent.sent_valid`` into ``u_state.u_requests.pointer`` at WC and to
-       ``sent.sent_ready`` at BC
-     - ``result.header_tag_id`` into ``u_timer.stop_tag_id`` at WC,
-       ``u_pool.read_pointer`` to the free list's macro at BC
    * - regs
      - ``rst_n`` into ``u_config.level_q`` at both corners
      - ``status.irq_set`` into ``u_config.irq_status`` at WC,
        ``u_config.level_q`` to ``cfg.level_cfg`` at BC
 
 The scheduler's ports carry the whole configuration and head interfaces,
-36,720 bits, most of which are never read. Their pins, one track apart, set
+37,744 bits, most of which are never read. Their pins, one track apart, set
 its die. Horizontal pins go on M4 and vertical pins on M5 and M7, which
 gives 39,926 places on a die of 350 um square. M6 takes no pins, because
 the platform's power grid brings its M6 straps out as pins on the left and
-right edges. The clock tree reaches the registers 377 ps to 388 ps after the
-edge at WC, and hold repair inserted 187 buffers.
+right edges. In the layout of the release before, the clock tree reached
+the registers 377 ps to 388 ps after the edge at WC, and hold repair
+inserted 187 buffers.
 
-Five units with the platform's register-file macros, which hold every 1R1W
+Six units with the platform's register-file macros, which hold every 1R1W
 array of the design over 4,096 bits, do not route clean: the cell buffer,
-the dispatcher, the queue manager, the result writer and the frame
-sequencer. The router stops with violations left because their count no
-longer falls. The flow then stops at the extraction of parasitics, or, for
-the dispatcher, the result writer and the frame sequencer, at the end of
-detailed routing with nets left unrouted. These units have no sign-off
-timing and no sign-off report. The tile tracker, with six such macros,
-routes clean in this release, where it stopped at extraction with 738
-violations before.
+the dispatcher, the queue manager, the tile tracker, the result writer and
+the frame sequencer. The router stops with violations left because their
+count no longer falls. The flow then stops at the extraction of parasitics,
+or, for the result writer and the frame sequencer, at the end of detailed
+routing with nets left unrouted. These units have no sign-off timing, and
+no sign-off report but one tracker run's. The tile tracker, with six such
+macros, routed clean in the release before. On this release's RTL it ended
+with 310 violations (``make pnr-tracker``) and, in five more runs, with 301
+to 909 (a die of 340 um, a placement density of 0.55, a macro halo of
+14 um, and ``OR_SEED`` 7 and 11). The run with ``OR_SEED=11`` passed
+extraction and timed at +439.4 ps setup and +17.5 ps hold at WC and +738.6
+ps and +13.1 ps at BC, with 308 router violations left.
 
 Nearly every violation lies at the edge of a register-file macro. On commit
 a883cb9, 1,712 of the dispatcher's 1,715 violations lay within 0.3 um of a
@@ -306,16 +293,16 @@ On earlier RTL the dispatcher ended at 2,139 violations with a 2 um halo and
 at 2,032 with 10 um in front of each pin edge. An M4 routing obstruction
 over each register-file macro from 0.048 um inward made it worse (more than
 5,000 violations part way), so that run was stopped and the obstruction
-dropped. These five layouts are unfinished for this release. In all five,
+dropped. These six layouts are unfinished for this release. In all six,
 placement, the clock tree and global routing ran through, so their dies and
 pin settings work.
 
-Where each of these layouts stopped, from ``make pnr-UNIT``. The queue
-manager and the frame sequencer ran on commit d1b7c23 and the result writer
-and the dispatcher on the RTL of commit facf1f1, with two or three cores,
-up to three layouts at a time on a loaded machine. The cell buffer ran on
-commit e98fa9c with four cores, and its modules have not changed since. All
-were synthesized with ``rst_n`` timed. The setup slack is the estimate of
+Where each of these layouts stopped, from ``make pnr-UNIT``. The
+dispatcher, the queue manager, the tile tracker, the result writer and the
+frame sequencer ran on this release's final RTL, with two cores each, up to
+four layouts at a time on a loaded machine. The cell buffer ran on commit
+e98fa9c with four cores, and its modules have not changed since. All were
+synthesized with ``rst_n`` timed. The setup slack is the estimate of
 the global route step at WC, which the flow prints before detailed routing.
 It is not a sign-off figure, and there is none for hold. The time is the
 flow's wall time from the unit netlist to the stop.
@@ -337,32 +324,41 @@ flow's wall time from the unit netlist to the stop.
      - 1,458 s
    * - dispatcher
      - 16
-     - 1,336
-     - detailed route, with nets left unrouted
-     - 274.9 ps
-     - 197 s
+     - 2,348
+     - extraction, 215 faults of the layout
+     - 288.9 ps
+     - 220 s
    * - qm
-     - 40
-     - 2,769
-     - extraction, 499 faults of the layout
-     - 212.5 ps
-     - 287 s
+     - 44
+     - 4,337
+     - extraction, 540 faults of the layout
+     - 178.2 ps
+     - 1,183 s
+   * - tracker
+     - 6
+     - 310
+     - extraction, 5 faults of the layout
+     - 435.9 ps
+     - 430 s
    * - writer
      - 72
-     - 1,199
+     - 1,048
      - detailed route, with nets left unrouted
-     - 203.4 ps
-     - 266 s
+     - 130.4 ps
+     - 273 s
    * - sequencer
      - 32
-     - 2,412
+     - 3,747
      - detailed route, with nets left unrouted
-     - 218.5 ps
-     - 284 s
+     - 186.6 ps
+     - 434 s
 
-The routed queue manager carries wiring on every net of two pins or more,
-and its routed netlist is equal to its RTL (``make pnr-equiv-qm``). In the
-release before, the dispatcher routed every net and stopped at extraction.
+The queue manager, the dispatcher and the tile tracker wrote routed
+netlists, and each is equal to its RTL (``make pnr-equiv-UNIT``). Against the release before, the violations
+left rose in the dispatcher (1,336), the queue manager (2,769) and the frame
+sequencer (2,412) and fell in the result writer (1,199). The queue
+manager's four more macros hold the wider frame sequence numbers of its
+ready lists.
 
 Every unit that takes the configuration interface whole has its die set by
 its pins, as the scheduler has, with pins one track apart on M4, M5 and M7.
@@ -447,19 +443,18 @@ its favour on the path from ``cfg.now``.
 What the layout leaves out
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-- The cell buffer, the dispatcher, the queue manager, the result writer and
-  the frame sequencer have no routed layout free of violations and no
-  sign-off timing, as described above.
+- The cell buffer, the dispatcher, the queue manager, the tile tracker, the
+  result writer and the frame sequencer have no routed layout free of
+  violations and no sign-off timing, as described above.
 - Three of the four ingress ports are not laid out, because every port runs
   the same logic.
 - The cell buffer's banks are laid out at 256 rows, as described above.
-- ``make synth`` of the full design on the RTL of commit facf1f1 meets the
-  clock with +5.0 ps, a queue manager class room from the tracker's
-  admission. Runs of ``make synth`` that differ only in other units' RTL
-  have moved a unit's worst slack by about 100 ps (the result writer read
-  -48.5, -88.2, -149.3 and -72.9 ps in four earlier runs with its RTL
-  unchanged), so a figure per unit from one run is a sample, and the
-  margin of the whole is thin.
+- ``make synth`` of the full design on this release's RTL meets the clock
+  with +43.5 ps, a job slot release of the tile tracker, when it builds for
+  100 ps of margin. Without the margin the same RTL missed the clock by
+  99.5 ps, and runs that differ only in other units' RTL have moved a
+  unit's worst slack by 100 ps and more, so a figure per unit from one run
+  is a sample.
 - The wiring between units and across the top level is not laid out, so no
   path between units is timed after layout.
 - A unit laid out alone stands in for its neighbours with one of its own
@@ -482,16 +477,16 @@ Netlist checks
        cycles on ``rst_n`` (the bank has no reset), macros compared at their
        pins
      - ``make pnr-equiv``
-     - equivalent on this release's layouts for the egress engine, the
-       ingress port, the scheduler and the tile tracker, and for the queue
-       manager, whose routed netlist still holds router violations. The
-       dispatcher, the result writer and the frame sequencer stopped with
-       nets unrouted and wrote no routed netlist, so their checks fail.
-       Equivalent for the register block on commit a883cb9, and for the
-       bank and the cell buffer at ``BANK_ROWS=256`` on their layouts of
-       commit e98fa9c, the cell buffer's with violations left. The
-       scheduler's earlier layouts were proved equivalent to the earlier
-       versions of its RTL that they were built from.
+     - equivalent on this release's layouts for the egress engine and the
+       scheduler, and for the dispatcher, the queue manager and the tile
+       tracker, whose routed netlists still hold router violations. The
+       result writer and the frame sequencer stopped with nets unrouted and
+       wrote no routed netlist, so their checks fail. Equivalent for the
+       ingress port on commit facf1f1 and the register block on commit
+       a883cb9, and for the bank and the cell buffer at ``BANK_ROWS=256`` on
+       their layouts of commit e98fa9c, the cell buffer's with violations
+       left. The scheduler's earlier layouts were proved equivalent to the
+       earlier versions of its RTL that they were built from.
    * - The full synthesized netlist runs ``test_one_frame_end_to_end`` of
        the top-level bench in the simulator: two tiles of one frame are
        admitted, dispatched, written, and their completion record is read
@@ -505,9 +500,8 @@ Netlist checks
      - ``make netlist-reset-x``
      - passed
 
-Both netlist simulations ran on the netlist of ``make synth`` of the RTL of
-commit facf1f1, which meets the clock with +5.0 ps (774,730 cells). The
-RTL of the units has not changed since. The one-frame test also passes on
+Both netlist simulations ran on the netlist of ``make synth`` of this
+release's final RTL, which meets the clock with +43.5 ps (818,735 cells). The one-frame test also passes on
 the RTL in ``make test``. It replaces ``test_registers_after_reset``, which
 moves no tile, as the test of ``make netlist-test``. On the netlist of
 commit df91801 the same test took 855 s on a loaded machine, and the

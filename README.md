@@ -146,9 +146,9 @@ are in `dv/requirements.txt` and are installed into `build/venv` by
 | Sharing, 4:2:1 at 150% load | every class within 3 points per 8,192-cell window | worst window 0.58 points off | `make test` (`test_sharing_weights`) |
 | Scheduler, eight accelerators deciding back to back | one decision per cycle, at most one per accelerator in the pipeline | 0.798 dispatches per cycle | `make test` (`test_sched.py::test_decisions_in_flight`) |
 | Completion records with a tile outcome in every cycle | records are not held back | 11 to 23 cycles from due to the writer | `make test` (`test_records_under_outcome_stream`) |
-| Synthesis, ASAP7 slow corner, 1,667 ps | no negative slack | +5.0 ps worst slack, no negative slack, 774,730 cells, 173,062 registers and 486 macros (commit facf1f1, per unit below) | `make synth` |
-| Layout of each unit, WC and BC | every net routed, no router DRC violation, no negative setup or hold slack | 6 of 11 units pass: bank, egress engine, ingress port, scheduler, tile tracker and register block. The queue manager stops at extraction with router violations left at the register-file macros, and the dispatcher, result writer and frame sequencer stop in the router with nets unrouted. The cell buffer stopped at extraction in the release before (known issue, per unit in the sign-off notes) | `make pnr` |
-| Routed netlists against their RTL | equivalent | equivalent for every unit with a routed netlist (8 of 11). Two of them, the queue manager and the cell buffer, are layouts with router violations left. The dispatcher, result writer and frame sequencer have none | `make pnr-equiv` |
+| Synthesis, ASAP7 slow corner, 1,667 ps | no negative slack | +43.5 ps worst slack, no negative slack, 818,735 cells, 182,735 registers and 490 macros, built for 100 ps of margin and timed at the full period (this release's RTL, per unit below) | `make synth` |
+| Layout of each unit, WC and BC | every net routed, no router DRC violation, no negative setup or hold slack | 5 of 11 units pass: bank, egress engine, ingress port, scheduler and register block. The dispatcher, queue manager and tile tracker stop at extraction with router violations left at the register-file macros (2,348, 4,337 and 310), and the result writer and frame sequencer stop in the router with nets unrouted. The cell buffer stopped at extraction in an earlier release (known issue, per unit in the sign-off notes) | `make pnr` |
+| Routed netlists against their RTL | equivalent | equivalent for every unit with a routed netlist (9 of 11). Four of them, the dispatcher, queue manager, tile tracker and cell buffer, are layouts with router violations left. The result writer and frame sequencer have none | `make pnr-equiv` |
 | Synthesized netlist, top-level test | a tile moved end to end passes | `test_one_frame_end_to_end` passes on the netlist of commit facf1f1 (12,485 ns in 277 s on a loaded machine) | `make netlist-test` |
 | Synthesized netlist started from X | every control output known after reset | known in all 64 cycles after a 16-cycle reset, on the netlist of commit facf1f1 | `make netlist-reset-x` |
 | Formal proofs, reduced sizes | every property proved or held to its stated depth, every planted control caught | 60 properties in 56 s, 11 of 11 planted controls caught. Free lists, tag state and credit counters proved. Held for their depth: tag pool 14 cycles, ready lists 15, hand-over 9, the writer's outcome order 12, one cell through free list, tile chain and walk 28, scheduler progress 18, records after their outcomes 18 and record order 24 (known issues on their reach) | `make formal` |
@@ -175,74 +175,85 @@ spare.
 
 | Unit | Cells | Registers | Macros | Full run (ps) | Full run, worst path ends in | Unit run (ps) |
 |---|---|---|---|---|---|---|
-| registers | 143,770 | 40,079 | 0 | +116.9 | an estimate read word, from `paddr` | +117.9 |
-| ingress ports (four) | 45,187 | 9,444 | 0 | +357.1 | a level row, from the header | +351.0 (one port) |
-| cell buffer | 50,520 | 6,200 | 320 | +78.8 | a free list count, from a reader's window step | +131.5 (banks of 256 rows) |
-| queue manager | 41,505 | 10,422 | 40 | +5.0 | a class room flag, from the tracker's admission | +111.3 |
-| tile tracker | 54,450 | 13,086 | 6 | +74.5 | the admission's shared step, from its class copy | +133.2 |
-| scheduler | 100,033 | 19,280 | 0 | +9.5 | a class deficit, from the commit bus | +117.7 |
-| dispatcher engines (eight) | 78,089 | 22,224 | 0 | +342.0 | an engine's FIFO count, from its oldest job | +322.2 (one engine) |
-| dispatcher | 3,743 | 1,020 | 16 | +79.0 | a cell room, from a registered credit return | +125.4 (with its engines) |
-| result writer | 119,816 | 25,074 | 72 | +73.0 | a row position, from a port's check flag | +108.4 |
-| frame sequencer | 119,312 | 26,719 | 32 | +47.7 | the window's open mask, from the tracker's admission | +15.1 |
-| top-level glue | 18,305 | 0 | 0 | +534.9 | `res_tready`, from `acc_reset` | |
+| registers | 145,353 | 40,079 | 0 | +133.0 | a level's tile count, from a grid register | +117.9 |
+| ingress ports (four) | 47,391 | 9,444 | 0 | +367.5 | a tile origin, from the header | +351.0 (one port) |
+| cell buffer | 51,342 | 6,200 | 320 | +144.8 | a free list count, from a reader's window step | +131.5 (banks of 256 rows) |
+| queue manager | 45,291 | 11,497 | 44 | +95.6 | a class's late flag, from the shared total | +69.4 |
+| tile tracker | 54,755 | 13,118 | 6 | +43.5 | a job slot release, from the tag state RAM's read flag | +100.4 |
+| scheduler | 102,930 | 19,286 | 0 | +58.5 | a min-tree node, from `rst_n` | +105.0 |
+| dispatcher engines (eight) | 88,326 | 24,912 | 0 | +295.7 | an output beat, from `acc_reset` | +336.5 (one engine) |
+| dispatcher | 3,924 | 1,020 | 16 | +160.9 | a cell room, from the cells taken | +160.2 (with its engines) |
+| result writer | 118,270 | 25,090 | 72 | +84.2 | a row engine's beat address, from its row position | +71.3 |
+| frame sequencer | 143,870 | 32,579 | 32 | +72.3 | a result check's count flag, from the window's request stream | +41.4 |
+| top-level glue | 17,283 | 0 | 0 | +423.4 | `res_tready`, from `acc_reset` | |
 
-The full run of commit facf1f1 has +5.0 ps of worst slack and no negative
-slack, with 774,730 cells, 173,062 registers and 486 macros. Its least
-slacks are a queue manager class room from the tracker's admission
-(+5.0 ps), the scheduler's deficits from the commit bus (+9.5 ps) and the
-scheduler's drop flags from the sequencer's window (+11.8 ps).
+The full run of this release's RTL has +43.5 ps of worst slack and no
+negative slack, with 818,735 cells, 182,735 registers and 490 macros.
+Synthesis builds for a setup margin of 100 ps inside the period
+(`syn/ytd_top_margin.sdc`) and reports at the full period. Without that
+margin the same RTL missed the clock by 99.5 ps on the result writer's beat
+address, a path with about 400 ps to spare in the unit run, because area
+recovery spends the spare time of every path down to the tool's own
+estimate. The unit runs keep the layout constraints without the margin.
 
 The structural changes of this release:
 
-- Frame sequencer. The window check takes each stream's state that does
-  not depend on the request frame before the stream pick, so the request
-  frame reaches two stream views and the pending open only.
-- Queue manager. A port's written-cells flag is formed before the abort
-  arbiter, and the abort push only picks between two sums.
-- Egress engine. Three job places, with the next job's header loaded from a
-  flag set from the next state, so no idle cycle falls between tiles.
-- Tile tracker. The flush reports are held back by a register of the
-  accelerators with a check in flight, which takes the check queue's
-  compare off the tag state port's turn.
+- Scheduler. The commit's valid and stream are kept twice, one copy for
+  the bus and one for the usable checks and the taken heads on the deficit
+  path. The closed test of a head compares the high bits of its frame's
+  sequence number with the window start's for equality, with no carry
+  chain.
+- Queue manager. The front of the dequeued stream and that of the round
+  robin's pick are read side by side, and the dequeue picks between them
+  in front of the link RAM address.
+- Tile tracker. The turn's requester is left out of the next choice
+  whenever the turn is valid, so the mask reads the turn flops and not the
+  served flag.
+- Frame sequencer. The window answer's sequence number is added after the
+  answer register, from the registered request stream.
+- Egress engine and dispatcher. Five job places, a one-hot copy of the
+  oldest place, a registered last-beat flag, and credit returns registered
+  as zero without a return.
 
-Figures move between runs of nearly the same RTL. The result writer read
--48.5, -88.2, -149.3, -72.9 and -45.6 ps in five earlier full runs with its
-RTL unchanged, and the frame sequencer's unit run read +56.6 and +15.1 ps on
-the same window logic. Each unit's figure is one sample. The unit runs are
-those of the netlists laid out in this release (`make pnr-UNIT`), all of
-the RTL of commit facf1f1: the egress engine, ingress port, queue manager
-and frame sequencer ran on earlier commits whose RTL of those units is the
-same, and the register block (a883cb9) and cell buffer (e98fa9c) on
-earlier releases with the same RTL.
+Figures move between runs of nearly the same RTL. Before this release's
+timing changes and the margin, full runs of nearly the same RTL put the
+result writer at +6.4 and -99.5 ps and the scheduler's deficits at -46.7
+ps, and earlier full runs put the writer between -149.3 and +73.0 ps with
+its RTL unchanged. Each unit's figure is one sample. The unit runs are
+those of the netlists laid out in this release (`make pnr-UNIT`), and the
+register block, the ingress port and the cell buffer on earlier releases
+with the same RTL.
 
 ## Release status
 
 This is not release 1.0. The fabric has every feature of the interface
 specification and no known data corruption or hang, and the full design
-meets 600 MHz in synthesis (`make synth`, +5.0 ps worst slack), but five
-units have no clean layout (`make pnr`). A release must lay out every unit.
+meets 600 MHz in synthesis (`make synth`, +43.5 ps worst slack with 100 ps
+of build margin), but six units have no clean layout (`make pnr`). A
+release must lay out every unit.
 
 ## Known issues
 
-- The full design meets 600 MHz in synthesis by +5.0 ps only (ideal
-  clocks, before layout), and unit runs under the layout constraints keep
-  the 167 ps aim in the ingress port and the egress engine only (table
-  above). The frame sequencer's unit run has +15.1 ps, on its window check
-  from the request stream.
-- Five units do not lay out clean in `make pnr` (per unit in
-  `doc/signoff.rst`). The queue manager routes every net but keeps router
-  violations and stops at extraction, and the dispatcher, the result
+- The full design meets 600 MHz in synthesis by +43.5 ps (ideal clocks,
+  before layout) only when synthesis builds for 100 ps of margin. Without
+  it the same RTL missed by 99.5 ps, and unit runs under the layout
+  constraints keep the 167 ps aim in the ingress port and the egress engine
+  only (table above). The frame sequencer's unit run has +41.4 ps and the
+  queue manager's +69.4 ps.
+- Six units do not lay out clean in `make pnr` (per unit in
+  `doc/signoff.rst`). The dispatcher, the queue manager and the tile
+  tracker keep router violations and stop at extraction, and the result
   writer and the frame sequencer stop in the router with nets unrouted.
-  The cell buffer, whose RTL did not change, stopped at extraction in the
-  release before. Each holds the platform's register-file macros (every
+  The cell buffer, whose RTL did not change, stopped at extraction in an
+  earlier release. Each holds the platform's register-file macros (every
   1R1W array over 4,096 bits), and nearly every violation lies within
   0.3 um of a macro's pin edge, where the pins are three M4 tracks apart
   beside the macros' own M4 power stripes. A 10 um halo and an M4
   obstruction over the macros did not clear them. The RAM mapping of those
   arrays is the next thing to change. Their dies are set by their pins (up
   to 39,000 pins on a 370 um die) and are far larger than their cells need.
-  The tile tracker, with six such macros, now lays out clean.
+  The tile tracker laid out clean in the release before, and on this
+  release's RTL its best of six runs left 301 violations.
 - The full design is not laid out. A unit laid out alone times its ports
   against the clock at one of its own registers, so the skew between units
   is not known, and the router's DRC is the only layout rule check (no LVS).
