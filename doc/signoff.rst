@@ -492,7 +492,7 @@ Netlist checks
        admitted, dispatched, written, and their completion record is read
        and freed by the ring software model
      - ``make netlist-test``
-     - passed (12,485 ns simulated in 277 s, on a machine loaded by layout
+     - passed (12,485 ns simulated in 327 s, on a machine loaded by layout
        and test runs)
    * - The full synthesized netlist, started from unknown state with unknown
        data inputs, leaves a 16-cycle reset with every control output known

@@ -1842,6 +1842,15 @@ wall time from below. That was not measured on such a machine.
 Known issues
 ------------
 
+- The frame sequencer's assertions that a stream's sequence numbers never
+  step back and that no context opens in the cycle after a release of its
+  stream's window start did not fire on any fault planted in a copy of the
+  RTL, so they are not shown to be able to fail. The other new sequencer
+  assertions each fired on such a copy.
+- The sequencer bench's model and the sequencer's sequence numbers were
+  written together, so that bench does not check them independently. The
+  top-level tests of design review R1 were written from the specification
+  alone.
 - The deadline tests meet 99 % by a small margin on each of their three
   seeds (99.09 % at the least). Every miss is allowed by the
   specification, most of them because only the head of a ready list is

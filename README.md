@@ -149,8 +149,8 @@ are in `dv/requirements.txt` and are installed into `build/venv` by
 | Synthesis, ASAP7 slow corner, 1,667 ps | no negative slack | +43.5 ps worst slack, no negative slack, 818,735 cells, 182,735 registers and 490 macros, built for 100 ps of margin and timed at the full period (this release's RTL, per unit below) | `make synth` |
 | Layout of each unit, WC and BC | every net routed, no router DRC violation, no negative setup or hold slack | 5 of 11 units pass: bank, egress engine, ingress port, scheduler and register block. The dispatcher, queue manager and tile tracker stop at extraction with router violations left at the register-file macros (2,348, 4,337 and 310), and the result writer and frame sequencer stop in the router with nets unrouted. The cell buffer stopped at extraction in an earlier release (known issue, per unit in the sign-off notes) | `make pnr` |
 | Routed netlists against their RTL | equivalent | equivalent for every unit with a routed netlist (9 of 11). Four of them, the dispatcher, queue manager, tile tracker and cell buffer, are layouts with router violations left. The result writer and frame sequencer have none | `make pnr-equiv` |
-| Synthesized netlist, top-level test | a tile moved end to end passes | `test_one_frame_end_to_end` passes on the netlist of commit facf1f1 (12,485 ns in 277 s on a loaded machine) | `make netlist-test` |
-| Synthesized netlist started from X | every control output known after reset | known in all 64 cycles after a 16-cycle reset, on the netlist of commit facf1f1 | `make netlist-reset-x` |
+| Synthesized netlist, top-level test | a tile moved end to end passes | `test_one_frame_end_to_end` passes on the netlist of this release's RTL (12,485 ns in 327 s on a loaded machine) | `make netlist-test` |
+| Synthesized netlist started from X | every control output known after reset | known in all 64 cycles after a 16-cycle reset, on the netlist of this release's RTL | `make netlist-reset-x` |
 | Formal proofs, reduced sizes | every property proved or held to its stated depth, every planted control caught | 60 properties in 56 s, 11 of 11 planted controls caught. Free lists, tag state and credit counters proved. Held for their depth: tag pool 14 cycles, ready lists 15, hand-over 9, the writer's outcome order 12, one cell through free list, tile chain and walk 28, scheduler progress 18, records after their outcomes 18 and record order 24 (known issues on their reach) | `make formal` |
 | Protocol models | no error | no error (12.2 million and 1.5 million states), from an earlier release. The models have not changed and were not run again in this one | `make model` |
 | Mutants, 30 rows | every mutant killed or proved equivalent, at most two waived | 17 rows killed by their own test, 7 by the test that answers them, 4 proved equivalent (rows 15, 20, 23 and 29), 2 waived (rows 31 and 36), none open. Row 42 replaces row 25, whose line is gone, also as the equivalence control. Both proof controls fail as they must. 401 s at eight jobs | `make mutants` |
@@ -341,6 +341,13 @@ release must lay out every unit.
 - The cover module reads the tag pool's `available` and the queue manager's
   class counts through the instance names `u_tile_tracker.u_pool` and
   `u_queue_manager.u_accounting`. A rename there breaks the coverage build.
+- An accelerator flushed again before the cells of the tiles that the last
+  flush discarded are read out can find all five job places held, and then
+  takes no turn until one is given back, as the specification says. No
+  test reaches a turn that waits for a place.
+- A queued head or a held result whose stream opens 2^32 - 4 frames while
+  it waits would read as open again, because frame sequence numbers are 32
+  bits wide.
 - After a flush or reset, an accelerator's next tile is loaded only once the
   tiles discarded ahead of it have left their job places, so its beats wait
   behind their cell reads (one reader per egress engine, about four cycles a
