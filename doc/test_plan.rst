@@ -1810,8 +1810,7 @@ proof of row 20 ran out of its default 900 s at eight jobs on a shared
 machine.
 
 Measured on this machine (8 cores) at the default job counts, on a clean
-checkout of commit 03f99e6 with an empty HOME, in one run of ``.ci/run``
-with no other work on the machine.
+checkout of commit 9cd62f8 with an empty HOME, in one run of ``.ci/run``.
 
 .. list-table::
    :header-rows: 1
@@ -1819,21 +1818,22 @@ with no other work on the machine.
    * - Target
      - Wall time
    * - ``make venv`` and the package installs of ``.ci/run``
-     - about 15 s
+     - about 16 s
    * - ``make lint``
-     - 24 s
+     - 26 s
    * - ``make elab``
      - 1 s
-   * - ``make test`` (199 tests passed)
-     - 366 s
+   * - ``make test`` (209 tests passed)
+     - 404 s
    * - ``make coverage``
-     - 3 s
+     - 4 s
    * - ``make formal`` (60 properties held, 11 of 11 controls killed)
-     - 56 s
+     - 54 s
    * - ``make mutants`` (30 rows and 2 controls, passed)
      - 401 s
    * - all of the above
-     - 866 s (14 min 26 s)
+     - 906 s (15 min 6 s), with a netlist simulation running beside the
+       first minutes
 
 On a 2-core machine the job counts fall to two, and the CPU time of the
 earlier runs here (about 47 minutes for test, formal and mutants) bounds the
