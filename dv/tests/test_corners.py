@@ -1901,6 +1901,18 @@ class FrameNumberAgain(TopTest):
     def head_places(self):
         return [(index % 32, index // 32) for index in range(self.head_count)]
 
+    async def queue_closed_heads(self):
+        """Sends the heads of the blocked model to self.frame, then closes and returns the frame with every
+        tile missing. Returns the heads, still queued."""
+        env = self.env
+        old = await self.send_tiles(self.frame, self.head_places(), self.blocked_model, self.head_length)
+        env.log.info("frame %#x: %d heads admitted by %d", self.frame, self.head_count, env.cycle())
+        record = await self.close_and_return(self.frame)
+        if (record["written"], record["missing"]) != (0, record["expected"]):
+            env.model.error(f"frame {self.frame:#x}: {record['written']} written, {record['missing']} missing, "
+                            f"expected every tile missing")
+        return old
+
     async def close_and_return(self, frame):
         """Waits for the frame's deadline record, moves RING_READ past it and polls STREAM_STATUS until no
         context is held. Returns the record."""
@@ -2028,14 +2040,9 @@ class HeadsOfFrameEnabledAgain(FrameNumberAgain):
         model = env.model
         heads = self.head_count
         env.software.consume[self.stream] = False
-        old = await self.send_tiles(self.frame, self.head_places(), self.blocked_model, self.head_length)
-        env.log.info("frame %#x: %d heads admitted by %d", self.frame, heads, env.cycle())
 
         # Old F closes, its context returns and the stream is enabled again
-        record = await self.close_and_return(self.frame)
-        if (record["written"], record["missing"]) != (0, record["expected"]):
-            model.error(f"frame {self.frame:#x}: {record['written']} written, {record['missing']} missing, "
-                        f"expected every tile missing")
+        old = await self.queue_closed_heads()
         missing = await read_counter(env, "MISSING")
         await self.enable_again()
         enabled = env.cycle()
@@ -2115,12 +2122,7 @@ class HeadsOfFrameAfterRestarts(FrameNumberAgain):
             self.stop(f"heads of the other streams admitted by {env.cycle()}, after frame {self.frame:#x} was to "
                       f"open at {start}")
         await ClockCycles(env.dut.clk, start - env.cycle())
-        old = await self.send_tiles(self.frame, self.head_places(), self.blocked_model, self.head_length)
-        env.log.info("frame %#x: %d heads admitted by %d", self.frame, heads, env.cycle())
-        record = await self.close_and_return(self.frame)
-        if (record["written"], record["missing"]) != (0, record["expected"]):
-            model.error(f"frame {self.frame:#x}: {record['written']} written, {record['missing']} missing, "
-                        f"expected every tile missing")
+        old = await self.queue_closed_heads()
 
         # Two restarts to frames a signed distance above 3 from the next, each closed and returned
         restarts = [(self.frame + step) & 0xFFFF for step in (21846, 43692)]

@@ -897,6 +897,21 @@ async def checked(bench, index, number, seq):
     return accepted
 
 
+async def check_reopened(bench, index, number, old_seq, new_seq):
+    """A frame number opened again takes results and heads of its new sequence number only, and the
+    frame returns."""
+    if await checked(bench, index, number, old_seq):
+        raise CheckError(f"result of the old frame {number} (sequence number {old_seq}) accepted by the new one")
+    if not await checked(bench, index, number, new_seq):
+        raise CheckError(f"result of frame {number} with its own sequence number {new_seq} refused")
+    if not head_closed(bench, index, old_seq) or head_closed(bench, index, new_seq):
+        raise CheckError(f"status shows a head of the old frame {number} closed {head_closed(bench, index, old_seq)} "
+                         f"and one of the new frame closed {head_closed(bench, index, new_seq)}")
+    await until_returned(bench, index)
+    if bench.model.errors:
+        raise ModelError(bench.model.errors[0])
+
+
 @cocotb.test()
 async def test_old_result_after_enable(dut):
     """Frames 0 to 2 of a stream open with sequence numbers 0 to 2. Every frame closes on its deadline
@@ -924,16 +939,7 @@ async def test_old_result_after_enable(dut):
     if (status, new_seq) != (0, 6):
         raise CheckError(f"frame {number} opened again with answer {status} and sequence number {new_seq}, "
                          "expected 0 and 6")
-    if await checked(bench, index, number, old_seq):
-        raise CheckError(f"result of the old frame {number} (sequence number {old_seq}) accepted by the new one")
-    if not await checked(bench, index, number, new_seq):
-        raise CheckError(f"result of frame {number} with its own sequence number {new_seq} refused")
-    if not head_closed(bench, index, old_seq) or head_closed(bench, index, new_seq):
-        raise CheckError(f"status shows a head of the old frame {number} closed {head_closed(bench, index, old_seq)} "
-                         f"and one of the new frame closed {head_closed(bench, index, new_seq)}")
-    await until_returned(bench, index)
-    if model.errors:
-        raise ModelError(model.errors[0])
+    await check_reopened(bench, index, number, old_seq, new_seq)
 
 
 @cocotb.test()
@@ -965,16 +971,7 @@ async def test_old_result_after_restart(dut):
     if (status, new_seq) != (0, 13) or model.skipped != 4:
         raise CheckError(f"restart to frame 1 answered {status} with sequence number {new_seq} after "
                          f"{model.skipped} skips, expected 0 and 13 after 4")
-    if await checked(bench, index, 1, old_seq):
-        raise CheckError(f"result of the old frame 1 (sequence number {old_seq}) accepted by the new one")
-    if not await checked(bench, index, 1, new_seq):
-        raise CheckError(f"result of frame 1 with its own sequence number {new_seq} refused")
-    if not head_closed(bench, index, old_seq) or head_closed(bench, index, new_seq):
-        raise CheckError(f"status shows a head of the old frame 1 closed {head_closed(bench, index, old_seq)} "
-                         f"and one of the new frame closed {head_closed(bench, index, new_seq)}")
-    await until_returned(bench, index)
-    if model.errors:
-        raise ModelError(model.errors[0])
+    await check_reopened(bench, index, 1, old_seq, new_seq)
 
 
 @cocotb.test()
