@@ -151,14 +151,16 @@ mutants-draw:
 	python3 dv/mutants/draw.py --top-up
 
 # LAYOUT: each unit of pnr/units.mk is synthesized alone, laid out under the
-# OpenROAD flow scripts from pnr/config.mk and timed at both corners, one unit
-# at a time. The flow's own synthesis is skipped because its inputs are made
-# here and marked old.
+# OpenROAD flow scripts from pnr/config.mk, timed at both corners and checked
+# against the platform's own macro views, one unit at a time on every core.
+# The flow's own synthesis is skipped because its inputs are made here and
+# marked old.
 PNR_BUILD = $(BUILD)/pnr
-PNR_CORES ?= 2
+PNR_CORES ?= $(CORES)
 PNR_RESULTS = $(PNR_BUILD)/$*/results/asap7/$*/base
 PNR_FLOW = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(ROOT)/pnr/config.mk \
   PNR_UNIT=$* PNR_NETLIST=$(PNR_BUILD)/$*/synth/$(PNR_TOP_$*).v WORK_HOME=$(PNR_BUILD)/$* \
+  PNR_ABSTRACTS=$(PNR_BUILD)/$*/abstracts \
   OPENROAD_EXE=$(LAYOUT_EXE) NUM_CORES=$(PNR_CORES)
 
 .PHONY: pnr pnr-report pnr-equiv netlist-test netlist-reset-x
@@ -183,14 +185,18 @@ pnr-synth-%:
 	cat $(PNR_BUILD)/$*/synth/results.rpt
 
 pnr-%: pnr-synth-%
-	rm -rf $(PNR_BUILD)/$*/results $(PNR_BUILD)/$*/logs $(PNR_BUILD)/$*/reports $(PNR_BUILD)/$*/objects
+	rm -rf $(PNR_BUILD)/$*/results $(PNR_BUILD)/$*/logs $(PNR_BUILD)/$*/reports $(PNR_BUILD)/$*/objects \
+	  $(PNR_BUILD)/$*/abstracts $(PNR_BUILD)/$*/flow.log $(PNR_BUILD)/$*/signoff.rpt $(PNR_BUILD)/$*/platform_drc.rpt
 	mkdir -p $(PNR_RESULTS)
+	python3 pnr/routing_abstracts.py $(PNR_BUILD)/$*/abstracts $(PNR_ROUTING_MACROS:%=$(FLOW_HOME)/platforms/asap7/lef/%.lef)
 	cp $(PNR_BUILD)/$*/synth/$(PNR_TOP_$*).v $(PNR_RESULTS)/1_2_yosys.v
 	cp pnr/ytd.sdc $(PNR_RESULTS)/1_2_yosys.sdc
 	$(PNR_FLOW) -o $(PNR_RESULTS)/1_2_yosys.v -o $(PNR_RESULTS)/1_2_yosys.sdc finish \
 	  > $(PNR_BUILD)/$*/flow.log 2>&1 || { tail -30 $(PNR_BUILD)/$*/flow.log; exit 1; }
 	$(PNR_FLOW) run RUN_SCRIPT=$(ROOT)/pnr/signoff.tcl RUN_LOG_NAME_STEM=signoff \
 	  > $(PNR_BUILD)/$*/signoff.rpt 2>&1 || { tail -30 $(PNR_BUILD)/$*/signoff.rpt; exit 1; }
+	$(PNR_FLOW) run RUN_SCRIPT=$(ROOT)/pnr/platform_drc.tcl RUN_LOG_NAME_STEM=platform_drc \
+	  > $(PNR_BUILD)/$*/platform_drc.rpt 2>&1 || { tail -30 $(PNR_BUILD)/$*/platform_drc.rpt; exit 1; }
 	python3 pnr/report.py $(PNR_BUILD) $*
 
 # NETLIST CHECKS

@@ -7,6 +7,9 @@ endif
 ifeq ($(PNR_NETLIST),)
   $(error PNR_NETLIST must name the synthesized netlist of $(PNR_UNIT))
 endif
+ifeq ($(PNR_ABSTRACTS),)
+  $(error PNR_ABSTRACTS must name the folder of the routing copies of $(PNR_ROUTING_MACROS))
+endif
 
 # DESIGN
 export PLATFORM = asap7
@@ -23,7 +26,10 @@ PNR_MACROS = fakeram7_2048x39 fakeram7_256x256 fakeram_256x128 fakeram_256x64 \
   fakeram7_64x25 fakeram7_64x21 fakeram_64x22 fakeram_64x20 fakeram_32x46 fakeram_512x8 \
   fakeregfile_128x64 fakeregfile_64x64 fakeregfile_32x46
 
-export ADDITIONAL_LEFS = $(PNR_MACROS:%=$(PLATFORM_DIR)/lef/%.lef)
+# The register-file macros are routed against their copies in PNR_ABSTRACTS
+# (pnr/units.mk), and the layout is checked against PNR_PLATFORM_LEFS.
+export PNR_PLATFORM_LEFS = $(PNR_MACROS:%=$(PLATFORM_DIR)/lef/%.lef)
+export ADDITIONAL_LEFS = $(foreach macro,$(PNR_MACROS),$(if $(filter $(macro),$(PNR_ROUTING_MACROS)),$(PNR_ABSTRACTS)/$(macro).lef,$(PLATFORM_DIR)/lef/$(macro).lef))
 export ADDITIONAL_LIBS = $(PNR_MACROS:%=$(PLATFORM_DIR)/lib/NLDM/%.lib)
 export CORNER = WC
 export CORNERS = WC BC

@@ -7,6 +7,7 @@ CORNERS = ("WC", "BC")
 SIGNOFF_KEYS = ("cells", "macros", "signal_nets", "routed_nets", "wiring_faults")
 ELAPSED = re.compile(r"^Elapsed time: (?:(\d+):)?(\d+):(\d+(?:\.\d+)?)\[h:\]min:sec\.")
 VIOLATIONS = re.compile(r"^\[INFO DRT-0199\]\s+Number of violations = (\d+)\.$")
+PLATFORM_VIOLATIONS = re.compile(r"^PLATFORM_DRC violations (\d+)$")
 
 
 class ReportError(Exception):
@@ -53,6 +54,16 @@ def router_violations(route_log, drc_report):
     return counts[-1]
 
 
+def platform_violations(log, drc_report):
+    counts = [int(match.group(1)) for match in map(PLATFORM_VIOLATIONS.match, read(log)) if match]
+    if len(counts) != 1:
+        raise ReportError(f"{log}: {len(counts)} counts of the check against the platform's views, expected one")
+    listed = sum(1 for line in read(drc_report) if line.startswith("violation type:"))
+    if listed != counts[0]:
+        raise ReportError(f"{drc_report}: {listed} violations listed, the check counted {counts[0]}")
+    return counts[0]
+
+
 def run_seconds(log_folder):
     logs = sorted(log_folder.glob("[1-6]_*.log"))
     if not logs:
@@ -73,6 +84,8 @@ def unit_row(build, unit):
     figures = signoff_figures(folder / "signoff.rpt")
     figures["drc"] = router_violations(folder / "logs" / base / "5_2_route.log",
                                        folder / "reports" / base / "5_route_drc.rpt")
+    figures["platform_drc"] = platform_violations(folder / "platform_drc.rpt",
+                                                  folder / "reports" / base / "6_platform_drc.rpt")
     figures["seconds"] = run_seconds(folder / "logs" / base)
     failures = []
     for corner in CORNERS:
@@ -83,6 +96,8 @@ def unit_row(build, unit):
         failures.append("unrouted nets")
     if figures["drc"]:
         failures.append("router DRC")
+    if figures["platform_drc"]:
+        failures.append("DRC on the platform's views")
     figures["result"] = "pass" if not failures else "FAIL (" + ", ".join(failures) + ")"
     return figures
 
@@ -92,7 +107,7 @@ def main():
         sys.exit("usage: report.py BUILD_FOLDER UNIT..")
     build = Path(sys.argv[1])
     header = ("unit", "cells", "macros", "setup WC", "hold WC", "setup BC", "hold BC",
-              "routed nets", "DRC", "layout s", "result")
+              "routed nets", "DRC", "DRC platform", "layout s", "result")
     rows = []
     broken = False
     for unit in sys.argv[2:]:
@@ -100,12 +115,12 @@ def main():
             figures = unit_row(build, unit)
         except ReportError as error:
             print(f"report.py: {unit}: {error}", file=sys.stderr)
-            rows.append((unit,) + ("?",) * 9 + ("NO REPORT",))
+            rows.append((unit,) + ("?",) * 10 + ("NO REPORT",))
             broken = True
             continue
         rows.append((unit, figures["cells"], figures["macros"],
                      *(f"{figures[(kind, corner)]:.1f}" for corner in CORNERS for kind in ("setup_slack", "hold_slack")),
-                     f"{figures['routed_nets']}/{figures['signal_nets']}", figures["drc"],
+                     f"{figures['routed_nets']}/{figures['signal_nets']}", figures["drc"], figures["platform_drc"],
                      f"{figures['seconds']:.0f}", figures["result"]))
     widths = [max(len(str(row[index])) for row in rows + [header]) for index in range(len(header))]
     for row in [header] + rows:

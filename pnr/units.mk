@@ -1,13 +1,18 @@
 # UNITS LAID OUT ALONE
 # Each unit: its top module, parameters of that module, and the share of the
 # core that its cells and macros fill.
-#
-# The register-file macros bring about 150 pins out on one edge, three M4
-# tracks apart, and the placer keeps the halo in front of that edge only.
-# With 2 um it set them side by side, pins facing a neighbour's back, so a
-# unit with them takes 10 um. The router still leaves violations at those
-# pin edges (2,139 with 2 um and 2,032 with 10 um in the dispatcher).
 PNR_UNITS = bank egress scheduler ingress cellbuf dispatcher qm tracker writer sequencer regs
+
+# The register-file macros bring their pins out on one edge, three M4 tracks
+# apart, and leave M4 open for 0.1 um behind that edge, where their M4 supply
+# stripes end 0.048 um in. The router lands pin wires in that gap, with
+# corner and end-of-line spacing faults at every pin beside a stripe end. It
+# routes against copies with M4 blocked over the whole macro, as the RAM
+# macros have it, and pnr/platform_drc.tcl checks the finished layout against
+# the platform's own views. The placer keeps the halo in front of the pin edge
+# only. With 2 um it set macros side by side, pins facing a neighbour's back,
+# so a unit with them takes 10 um.
+PNR_ROUTING_MACROS = fakeregfile_128x64 fakeregfile_64x64 fakeregfile_32x46
 
 # One cell buffer bank, 4,096 rows of 128 bits in RAM macros
 PNR_TOP_bank = ytd_ram_1rw
