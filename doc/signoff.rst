@@ -16,12 +16,14 @@ ASAP7 from one configuration (``pnr/config.mk``, with the units in
 ``pnr/units.mk``) and one SDC (``pnr/ytd.sdc``). After the flow,
 ``pnr/signoff.tcl`` times the routed design with its extracted parasitics at
 the slow (WC) and the fast (BC) corner, and counts cells, macros and routed
-nets. ``pnr/report.py`` prints one table for every unit and fails on a
-missing report, a missing section or a line that it cannot parse.
+nets. ``pnr/platform_drc.tcl`` then reads the routed layout again with the
+platform's own macro views and checks it against every design rule of the
+technology (below). ``pnr/report.py`` prints one table for every unit and
+fails on a missing report, a missing section or a line that it cannot parse.
 
 A unit passes when every net of two pins or more is routed with no wiring
-fault, the router reports no DRC violation, and setup and hold slack are
-zero or more at both corners.
+fault, neither the router nor the check against the platform's views finds
+a DRC violation, and setup and hold slack are zero or more at both corners.
 
 Constraints
 ~~~~~~~~~~~
@@ -59,10 +61,12 @@ setup and output hold. The scheduler's tree reaches its registers about 380
 ps after the edge at WC, so the error is a fifth of the period. Before the
 clock tree is built, the clock is ideal at the reference pin too. The spread
 of latencies of a unit's tree bounds how far the reference can differ from
-any other register or macro: 4.6 ps in the egress engine, 11.6 ps in the
-scheduler, 12.9 ps in the register block, 247.7 ps in the dispatcher, 253.4
-ps in the queue manager and 220.6 ps in the bank (figures of the clock tree
-step). The bank's tree reaches its macros about 250 ps before its registers
+any other register or macro. In the layouts of the table below it is
+2.6 ps in the egress engine, 5.5 ps in the ingress port, 8.7 ps in the
+scheduler, 9.9 ps in the tile tracker and 12.9 ps in the register block,
+and 239.4 ps to 268.5 ps in the six other units, whose trees reach RAM or
+register-file macros far earlier than their registers (figures of the
+clock tree step). The bank's tree reaches its macros about 250 ps before its registers
 at WC, so its inputs are timed against the early end of its tree.
 
 Two settings change what is timed, each for the reason given:
@@ -141,19 +145,11 @@ Units
      - ``ytd_regs``, whole
      - ``make pnr-regs``
 
-Results of ``make pnr`` in ps at 1,667 ps. The egress engine and the
-scheduler were laid out in this release on its final RTL, from unit
-netlists synthesized with ``rst_n`` timed. The ingress port was laid out on
-commit facf1f1, the bank on commit e98fa9c and the register block on commit
-a883cb9, also with ``rst_n`` timed, and their RTL has not changed since. The
-cell buffer, the dispatcher, the queue manager, the tile tracker, the result
-writer and the frame sequencer stop in the router and have no row here
-(below). A unit whose flow stopped before the sign-off timing has no
-slacks, and ``pnr/report.py`` fails on it, so ``make pnr-report`` exits 1
-for this release.
-
-Five of the eleven units pass sign-off: the bank, the egress engine, the
-scheduler, the ingress port and the register block. The other six do not.
+Results of ``make pnr`` in ps at 1,667 ps, from one run of plain ``make
+synth`` and then ``make pnr`` on a clean checkout of this release, on an
+8-core machine. Every unit passes, and every routed netlist is equal to its
+RTL (below). ``make pnr`` took 2,687 s for the eleven layouts and their
+equivalence proofs.
 
 .. list-table::
    :header-rows: 1
@@ -167,6 +163,7 @@ scheduler, the ingress port and the register block. The other six do not.
      - Hold BC
      - Routed nets
      - Router DRC
+     - DRC on the platform's views
      - Layout time
    * - bank
      - 3,492
@@ -177,7 +174,8 @@ scheduler, the ingress port and the register block. The other six do not.
      - 27.0
      - 5,683 of 5,683
      - 0
-     - 106 s
+     - 0
+     - 33 s
    * - egress
      - 12,259
      - 0
@@ -187,7 +185,8 @@ scheduler, the ingress port and the register block. The other six do not.
      - 16.6
      - 12,568 of 12,568
      - 0
-     - 22 s
+     - 0
+     - 26 s
    * - scheduler
      - 116,016
      - 0
@@ -197,7 +196,8 @@ scheduler, the ingress port and the register block. The other six do not.
      - 13.5
      - 128,674 of 128,674
      - 0
-     - 193 s
+     - 0
+     - 163 s
    * - ingress
      - 26,281
      - 0
@@ -207,7 +207,74 @@ scheduler, the ingress port and the register block. The other six do not.
      - 14.8
      - 36,371 of 36,371
      - 0
-     - 79 s
+     - 0
+     - 77 s
+   * - cellbuf
+     - 60,715
+     - 80
+     - 306.1
+     - 32.5
+     - 695.3
+     - 32.7
+     - 68,449 of 68,449
+     - 0
+     - 0
+     - 101 s
+   * - dispatcher
+     - 108,357
+     - 16
+     - 297.2
+     - 27.3
+     - 751.3
+     - 20.5
+     - 111,489 of 111,489
+     - 0
+     - 0
+     - 162 s
+   * - qm
+     - 73,344
+     - 44
+     - 124.6
+     - 35.7
+     - 633.0
+     - 13.7
+     - 77,619 of 77,619
+     - 0
+     - 0
+     - 151 s
+   * - tracker
+     - 60,221
+     - 6
+     - 417.4
+     - 18.0
+     - 723.9
+     - 14.2
+     - 62,578 of 62,578
+     - 0
+     - 0
+     - 107 s
+   * - writer
+     - 159,294
+     - 72
+     - 152.1
+     - 9.2
+     - 641.9
+     - 11.6
+     - 181,741 of 181,741
+     - 0
+     - 0
+     - 220 s
+   * - sequencer
+     - 172,763
+     - 32
+     - 200.2
+     - 45.8
+     - 775.7
+     - 16.4
+     - 181,035 of 181,035
+     - 0
+     - 0
+     - 227 s
    * - regs
      - 229,367
      - 0
@@ -217,19 +284,19 @@ scheduler, the ingress port and the register block. The other six do not.
      - 21.1
      - 244,406 of 244,406
      - 0
-     - 580 s
+     - 0
+     - 267 s
 
 Cells count logic, buffers and clock tree cells, without taps, fillers and
-decaps. Layout time is the sum of the flow's steps on a shared machine. The
-units of this release ran with two or three cores each, up to three layouts
-at a time beside test runs. The bank ran with two cores.
+decaps. Layout time is the sum of the flow's steps, with eight cores for one
+unit at a time.
 
 The register block at a placement density of 0.60 ended detailed routing
 with one violation left, and the flow stopped at extraction on two shorts
 (``status.ring_write`` and ``status.window_start``). At 0.50, which its
 pin-bound die leaves room for, it routes clean.
 
-The least slacks of the passing units lie on these paths:
+The least slacks lie on these paths:
 
 .. list-table::
    :header-rows: 1
@@ -250,6 +317,35 @@ The least slacks of the passing units lie on these paths:
      - ``cell_wr.cell_take`` into ``cells_left`` at both corners
      - ``admit.resp_tag_id`` into ``tile_tag`` at WC, ``cells_taken`` to
        ``enq.abort_written`` at BC
+   * - cellbuf
+     - ``phase`` into a free list's ``stored`` at WC, ``cell_wr.cell_valid``
+       to ``cell_wr.cell_take`` at BC
+     - ``cell_rd.start_head_cell`` into a reader's ``current_cell`` at WC,
+       ``cell_wr.cell_data`` into a bank macro at BC
+   * - dispatcher
+     - ``cell_taken`` to ``acc_status.cell_credits_shown`` at WC,
+       ``acc_status.flushing`` to ``acc_status.cell_credits`` at BC
+     - ``cfg.acc_cfg`` into ``cell_limit`` at WC, an engine's ``out_keep``
+       to ``acc_tkeep`` at BC
+   * - qm
+     - a ready list ``count`` into the next-tag RAM's address at WC,
+       ``enq.abort_written`` to ``enq.abort_ready`` at BC
+     - ``enq.abort_head_cell`` into ``abort_job_held`` at WC,
+       ``u_ready_lists.fetch_tag`` into the head cell RAM at BC
+   * - tracker
+     - ``u_admit.o_late_borrow`` to ``grant.late_time`` at WC,
+       ``sent.sent_valid`` to ``sent.sent_ready`` at BC
+     - ``result.header_tag_id`` into ``u_timer.stop_tag_id`` at WC, the
+       pool's ``write_pointer`` into the free tag RAM at BC
+   * - writer
+     - ``cfg.global_cfg`` into a row engine's ``abandon_pending`` at WC,
+       ``rst_n`` to ``res_tready`` at BC
+     - ``res_tdata`` into a data stage's ``data_in`` at WC, a burst buffer's
+       ``ram_write_beat`` into its RAM at BC
+   * - sequencer
+     - ``cfg.stream_cfg`` into ``u_records.record_stall`` at both corners
+     - ``frame.done_tile_index`` into ``u_outcome.d1_bit`` at WC,
+       ``u_records.rec_addr`` to ``frame.record_addr`` at BC
    * - regs
      - ``rst_n`` into ``u_config.level_q`` at both corners
      - ``status.irq_set`` into ``u_config.irq_status`` at WC,
@@ -260,105 +356,35 @@ The scheduler's ports carry the whole configuration and head interfaces,
 its die. Horizontal pins go on M4 and vertical pins on M5 and M7, which
 gives 39,926 places on a die of 350 um square. M6 takes no pins, because
 the platform's power grid brings its M6 straps out as pins on the left and
-right edges. In the layout of the release before, the clock tree reached
-the registers 377 ps to 388 ps after the edge at WC, and hold repair
-inserted 187 buffers.
+right edges.
 
-Six units with the platform's register-file macros, which hold every 1R1W
-array of the design over 4,096 bits, do not route clean: the cell buffer,
-the dispatcher, the queue manager, the tile tracker, the result writer and
-the frame sequencer. The router stops with violations left because their
-count no longer falls. The flow then stops at the extraction of parasitics,
-or, for the result writer and the frame sequencer, at the end of detailed
-routing with nets left unrouted. These units have no sign-off timing, and
-no sign-off report but one tracker run's. The tile tracker, with six such
-macros, routed clean in the release before. On this release's RTL it ended
-with 310 violations (``make pnr-tracker``) and, in five more runs, with 301
-to 909 (a die of 340 um, a placement density of 0.55, a macro halo of
-14 um, and ``OR_SEED`` 7 and 11). The run with ``OR_SEED=11`` passed
-extraction and timed at +439.4 ps setup and +17.5 ps hold at WC and +738.6
-ps and +13.1 ps at BC, with 308 router violations left.
+Register-file macros
+~~~~~~~~~~~~~~~~~~~~
 
-Nearly every violation lies at the edge of a register-file macro. On commit
-a883cb9, 1,712 of the dispatcher's 1,715 violations lay within 0.3 um of a
-macro, as did 1,831 of the queue manager's 1,848 and 3,723 of the frame
-sequencer's 3,734. About half to two thirds of them involve a supply net.
-The register-file macros bring their pins out three M4 tracks apart, and
-their M4 power stripes start 0.048 um inside the pin edge, level with some
-of the pins. The RAM macros of the bank, with pins six tracks apart and M4
-blocked over the whole macro, route with no violation. The violations of
-this release's runs were not placed against the macros again.
+Every 1R1W array of the design over 4,096 bits is held in the platform's
+register-file macros, which six units contain: the cell buffer (64), the
+dispatcher (16), the queue manager (44), the tile tracker (6), the result
+writer (72) and the frame sequencer (32). Their pins lie on one edge, three
+M4 tracks apart. Their M4 supply stripes end 0.048 um inside that edge, and
+their M4 obstruction starts only 0.1 um inside it, so the router may place
+metal in the gap. Routed against these views, it landed pin wires next to
+the stripe ends, with corner spacing, end-of-line and metal spacing faults
+at every pin beside a stripe. The tile tracker ended with 310 violations and
+the dispatcher with 2,348, and the flow stopped at extraction. The RAM
+macros of the same platform, with the same stripe ends, block M4 over the
+whole macro, and the bank routes beside them with no violation.
 
-On earlier RTL the dispatcher ended at 2,139 violations with a 2 um halo and
-at 2,032 with 10 um in front of each pin edge. An M4 routing obstruction
-over each register-file macro from 0.048 um inward made it worse (more than
-5,000 violations part way), so that run was stopped and the obstruction
-dropped. These six layouts are unfinished for this release. In all six,
-placement, the clock tree and global routing ran through, so their dies and
-pin settings work.
-
-Where each of these layouts stopped, from ``make pnr-UNIT``. The
-dispatcher, the queue manager, the tile tracker, the result writer and the
-frame sequencer ran on this release's final RTL, with two cores each, up to
-four layouts at a time on a loaded machine. The cell buffer ran on commit
-e98fa9c with four cores, and its modules have not changed since. All were
-synthesized with ``rst_n`` timed. The setup slack is the estimate of
-the global route step at WC, which the flow prints before detailed routing.
-It is not a sign-off figure, and there is none for hold. The time is the
-flow's wall time from the unit netlist to the stop.
-
-.. list-table::
-   :header-rows: 1
-
-   * - Unit
-     - Register-file macros
-     - Violations left
-     - Where the flow stopped
-     - Setup WC after global route
-     - Time to the stop
-   * - cellbuf
-     - 64 (and 16 RAM macros of the banks)
-     - 6,532
-     - extraction, 370 faults of the layout
-     - 344.1 ps
-     - 1,458 s
-   * - dispatcher
-     - 16
-     - 2,348
-     - extraction, 215 faults of the layout
-     - 288.9 ps
-     - 220 s
-   * - qm
-     - 44
-     - 4,337
-     - extraction, 540 faults of the layout
-     - 178.2 ps
-     - 1,183 s
-   * - tracker
-     - 6
-     - 310
-     - extraction, 5 faults of the layout
-     - 435.9 ps
-     - 430 s
-   * - writer
-     - 72
-     - 1,048
-     - detailed route, with nets left unrouted
-     - 130.4 ps
-     - 273 s
-   * - sequencer
-     - 32
-     - 3,747
-     - detailed route, with nets left unrouted
-     - 186.6 ps
-     - 434 s
-
-The queue manager, the dispatcher and the tile tracker wrote routed
-netlists, and each is equal to its RTL (``make pnr-equiv-UNIT``). Against the release before, the violations
-left rose in the dispatcher (1,336), the queue manager (2,769) and the frame
-sequencer (2,412) and fell in the result writer (1,199). The queue
-manager's four more macros hold the wider frame sequence numbers of its
-ready lists.
+The router therefore works on copies of the three register-file views in
+which M4 is blocked over the whole macro, as at the RAM macros. They are
+written into the unit's build folder by ``pnr/routing_abstracts.py`` from
+the platform's files, and only that one obstruction differs. Pins, supply
+stripes and every other layer are unchanged. After the flow,
+``pnr/platform_drc.tcl`` reads the finished ``6_final.def`` with the
+platform's own views and checks the whole layout. The table above counts
+its violations, and ``pnr/report.py`` fails a unit on any. Run on the
+tracker layout that was routed against the platform's views, this check
+found the router's 310 violations. On every layout of the table it finds
+none.
 
 Every unit that takes the configuration interface whole has its die set by
 its pins, as the scheduler has, with pins one track apart on M4, M5 and M7.
@@ -443,9 +469,6 @@ its favour on the path from ``cfg.now``.
 What the layout leaves out
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-- The cell buffer, the dispatcher, the queue manager, the tile tracker, the
-  result writer and the frame sequencer have no routed layout free of
-  violations and no sign-off timing, as described above.
 - Three of the four ingress ports are not laid out, because every port runs
   the same logic.
 - The cell buffer's banks are laid out at 256 rows, as described above.
@@ -455,14 +478,16 @@ What the layout leaves out
   99.5 ps, and runs that differ only in other units' RTL have moved a
   unit's worst slack by 100 ps and more, so a figure per unit from one run
   is a sample.
-- The wiring between units and across the top level is not laid out, so no
-  path between units is timed after layout.
+- The top level's own logic (17,283 cells of glue in ``make synth``) and
+  the wiring between units are not laid out, so no path between units is
+  timed after layout.
 - A unit laid out alone stands in for its neighbours with one of its own
   registers. In the full design the neighbours sit elsewhere on a larger
   tree, and the skew between units is not known until the top level is laid
   out.
-- The flow's router DRC is the only layout rule check. No LVS, no DRC deck
-  beyond the router's and no IR drop analysis was run.
+- The router's DRC and the same design rule check of the finished layout
+  against the platform's own views are the only layout rule checks. No
+  LVS, no DRC deck beyond these and no IR drop analysis was run.
 
 Netlist checks
 --------------
@@ -477,23 +502,15 @@ Netlist checks
        cycles on ``rst_n`` (the bank has no reset), macros compared at their
        pins
      - ``make pnr-equiv``
-     - equivalent on this release's layouts for the egress engine and the
-       scheduler, and for the dispatcher, the queue manager and the tile
-       tracker, whose routed netlists still hold router violations. The
-       result writer and the frame sequencer stopped with nets unrouted and
-       wrote no routed netlist, so their checks fail. Equivalent for the
-       ingress port on commit facf1f1 and the register block on commit
-       a883cb9, and for the bank and the cell buffer at ``BANK_ROWS=256`` on
-       their layouts of commit e98fa9c, the cell buffer's with violations
-       left. The scheduler's earlier layouts were proved equivalent to the
-       earlier versions of its RTL that they were built from.
+     - equivalent for all eleven layouts of the table above, in the same
+       ``make pnr`` run on a clean checkout. The bank is compared without a
+       reset.
    * - The full synthesized netlist runs ``test_one_frame_end_to_end`` of
        the top-level bench in the simulator: two tiles of one frame are
        admitted, dispatched, written, and their completion record is read
        and freed by the ring software model
      - ``make netlist-test``
-     - passed (12,485 ns simulated in 327 s, on a machine loaded by layout
-       and test runs)
+     - passed (12,485 ns simulated in 633 s, beside a CI run)
    * - The full synthesized netlist, started from unknown state with unknown
        data inputs, leaves a 16-cycle reset with every control output known
        for 64 cycles

@@ -121,12 +121,17 @@ for ASAP7), `make model` (the protocol models) and `make mutants-prove`
 (the mutants' proofs alone, with their controls) are run by hand.
 
 `make pnr` lays out every unit alone under the OpenROAD flow scripts for
-ASAP7 (`FLOW_HOME` must name them), times each at the slow and fast corner,
-proves each routed netlist equal to its RTL and prints one table. The units
-are one cell buffer bank with its 16 RAM macros, one egress engine, one
-ingress port, the scheduler, the register block, the dispatcher, the queue
-manager, the tile tracker, the result writer, the frame sequencer and the
-cell buffer's own logic with banks of 256 rows. `make pnr-synth-UNIT`
+ASAP7 (`FLOW_HOME` must name them), one unit at a time on every core. It
+times each at the slow and fast corner, checks each finished layout against
+the platform's own macro views, proves each routed netlist equal to its RTL
+and prints one table. The full design is past 40,000 cells, so it is laid
+out unit by unit from one configuration and SDC in `pnr/`. The units are
+one cell buffer bank with its 16 RAM macros, one egress engine, one ingress
+port, the scheduler, the register block, the dispatcher, the queue manager,
+the tile tracker, the result writer, the frame sequencer and the cell
+buffer's own logic with banks of 256 rows. The register-file macros are
+routed against copies of their views with M4 blocked over the whole macro,
+for the reason given in the sign-off notes. `make pnr-synth-UNIT`
 synthesizes one unit alone under the layout constraints. `make netlist-test`
 runs a top-level test that moves one frame end to end on the netlist of
 `make synth`, and `make netlist-reset-x` starts that netlist from unknown
@@ -147,10 +152,10 @@ are in `dv/requirements.txt` and are installed into `build/venv` by
 | Scheduler, eight accelerators deciding back to back | one decision per cycle, at most one per accelerator in the pipeline | 0.798 dispatches per cycle | `make test` (`test_sched.py::test_decisions_in_flight`) |
 | Completion records with a tile outcome in every cycle | records are not held back | 11 to 23 cycles from due to the writer | `make test` (`test_records_under_outcome_stream`) |
 | Synthesis, ASAP7 slow corner, 1,667 ps | no negative slack | +43.5 ps worst slack, no negative slack, 818,735 cells, 182,735 registers and 490 macros, built for 100 ps of margin and timed at the full period (this release's RTL, per unit below) | `make synth` |
-| Layout of each unit, WC and BC | every net routed, no router DRC violation, no negative setup or hold slack | 5 of 11 units pass: bank, egress engine, ingress port, scheduler and register block. The dispatcher, queue manager and tile tracker stop at extraction with router violations left at the register-file macros (2,348, 4,337 and 310), and the result writer and frame sequencer stop in the router with nets unrouted. The cell buffer stopped at extraction in an earlier release (known issue, per unit in the sign-off notes) | `make pnr` |
-| Routed netlists against their RTL | equivalent | equivalent for every unit with a routed netlist (9 of 11). Four of them, the dispatcher, queue manager, tile tracker and cell buffer, are layouts with router violations left. The result writer and frame sequencer have none | `make pnr-equiv` |
-| Synthesized netlist, top-level test | a tile moved end to end passes | `test_one_frame_end_to_end` passes on the netlist of this release's RTL (12,485 ns in 327 s on a loaded machine) | `make netlist-test` |
-| Synthesized netlist started from X | every control output known after reset | known in all 64 cycles after a 16-cycle reset, on the netlist of this release's RTL | `make netlist-reset-x` |
+| Layout of each unit, WC and BC | every net routed, no router DRC violation, no negative setup or hold slack | all 11 units pass, with no DRC violation from the router or from the check of each finished layout against the platform's own macro views. Least setup slack 124.6 ps (queue manager, WC), least hold slack 9.2 ps (result writer, WC). 2,687 s after `make synth` on a clean checkout with 8 cores (per unit in the sign-off notes) | `make pnr` |
+| Routed netlists against their RTL | equivalent | equivalent for all 11 units, in the same run | `make pnr` (`make pnr-equiv`) |
+| Synthesized netlist, top-level test | a tile moved end to end passes | `test_one_frame_end_to_end` passes on the netlist of `make synth` from the clean checkout of the layout run (12,485 ns in 633 s, beside a CI run) | `make netlist-test` |
+| Synthesized netlist started from X | every control output known after reset | known in all 64 cycles after a 16-cycle reset, on the same netlist | `make netlist-reset-x` |
 | Formal proofs, reduced sizes | every property proved or held to its stated depth, every planted control caught | 60 properties in 54 s, 11 of 11 planted controls caught. Free lists, tag state and credit counters proved. Held for their depth: tag pool 14 cycles, ready lists 15, hand-over 9, the writer's outcome order 12, one cell through free list, tile chain and walk 28, scheduler progress 18, records after their outcomes 18 and record order 24 (known issues on their reach) | `make formal` |
 | Protocol models | no error | no error (12.2 million and 1.5 million states), from an earlier release. The models have not changed and were not run again in this one | `make model` |
 | Mutants, 30 rows | every mutant killed or proved equivalent, at most two waived | 17 rows killed by their own test, 7 by the test that answers them, 4 proved equivalent (rows 15, 20, 23 and 29), 2 waived (rows 31 and 36), none open. Row 42 replaces row 25, whose line is gone, also as the equivalence control. Both proof controls fail as they must. 401 s at eight jobs | `make mutants` |
@@ -226,11 +231,12 @@ with the same RTL.
 
 ## Release status
 
-This is not release 1.0. The fabric has every feature of the interface
-specification and no known data corruption or hang, and the full design
-meets 600 MHz in synthesis (`make synth`, +43.5 ps worst slack with 100 ps
-of build margin), but six units have no clean layout (`make pnr`). A
-release must lay out every unit.
+The fabric has every feature of the interface specification and no known
+data corruption or hang. The full design meets 600 MHz in synthesis
+(`make synth`, +43.5 ps worst slack with 100 ps of build margin), and every
+unit lays out clean at both corners with its routed netlist equal to its
+RTL (`make pnr`). The full design is laid out unit by unit only, and the
+known issues below remain.
 
 ## Known issues
 
@@ -240,23 +246,19 @@ release must lay out every unit.
   constraints keep the 167 ps aim in the ingress port and the egress engine
   only (table above). The frame sequencer's unit run has +41.4 ps and the
   queue manager's +69.4 ps.
-- Six units do not lay out clean in `make pnr` (per unit in
-  `doc/signoff.rst`). The dispatcher, the queue manager and the tile
-  tracker keep router violations and stop at extraction, and the result
-  writer and the frame sequencer stop in the router with nets unrouted.
-  The cell buffer, whose RTL did not change, stopped at extraction in an
-  earlier release. Each holds the platform's register-file macros (every
-  1R1W array over 4,096 bits), and nearly every violation lies within
-  0.3 um of a macro's pin edge, where the pins are three M4 tracks apart
-  beside the macros' own M4 power stripes. A 10 um halo and an M4
-  obstruction over the macros did not clear them. The RAM mapping of those
-  arrays is the next thing to change. Their dies are set by their pins (up
-  to 39,000 pins on a 370 um die) and are far larger than their cells need.
-  The tile tracker laid out clean in the release before, and on this
-  release's RTL its best of six runs left 301 violations.
-- The full design is not laid out. A unit laid out alone times its ports
-  against the clock at one of its own registers, so the skew between units
-  is not known, and the router's DRC is the only layout rule check (no LVS).
+- The register-file macros are routed against copies of the platform's
+  views with M4 blocked over the whole macro, because against the
+  platform's own views the router left spacing faults at their pin edges.
+  Each finished layout is checked against the platform's own views, with
+  no violation, but the macros' real layout is not known.
+- Units that take the configuration interface whole have dies set by their
+  pins (up to 39,000 pins on a 370 um die), far larger than their cells
+  need.
+- The full design is not laid out, nor the top level's own glue. A unit
+  laid out alone times its ports against the clock at one of its own
+  registers, so the skew between units is not known. The router's DRC and
+  the same check against the platform's views are the only layout rule
+  checks (no LVS).
 - A decision in flight takes the runner-up of its class when an earlier
   commit took the winner. A third decision on the same class in the
   pipeline loses its turn.
@@ -361,7 +363,6 @@ release must lay out every unit.
 
 ## Not built yet
 
-- A clean layout of the five units above with register-file macros, and layout of
-  the full design.
+- Layout of the full design.
 - Full proofs of scheduler progress, of record order, and of the cells held
   in tile chains and reclaim walks.
