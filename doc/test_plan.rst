@@ -1810,30 +1810,28 @@ proof of row 20 ran out of its default 900 s at eight jobs on a shared
 machine.
 
 Measured on this machine (8 cores) at the default job counts, on a clean
-checkout of commit 9cd62f8 with an empty HOME, in one run of ``.ci/run``.
+checkout of commit 54b9a0f with an empty HOME, in one run of ``.ci/run``,
+with a netlist simulation running beside it for its first 11 minutes.
 
 .. list-table::
    :header-rows: 1
 
    * - Target
      - Wall time
-   * - ``make venv`` and the package installs of ``.ci/run``
-     - about 16 s
    * - ``make lint``
-     - 26 s
+     - 40 s
    * - ``make elab``
      - 1 s
    * - ``make test`` (209 tests passed)
-     - 404 s
+     - 695 s
    * - ``make coverage``
-     - 4 s
+     - 6 s
    * - ``make formal`` (60 properties held, 11 of 11 controls killed)
-     - 54 s
+     - 71 s
    * - ``make mutants`` (30 rows and 2 controls, passed)
-     - 401 s
-   * - all of the above
-     - 906 s (15 min 6 s), with a netlist simulation running beside the
-       first minutes
+     - 648 s
+   * - all of the above, with ``make venv`` and the package installs
+     - 1,486 s (24 min 46 s)
 
 On a 2-core machine the job counts fall to two, and the CPU time of the
 earlier runs here (about 47 minutes for test, formal and mutants) bounds the

@@ -156,10 +156,10 @@ are in `dv/requirements.txt` and are installed into `build/venv` by
 | Routed netlists against their RTL | equivalent | equivalent for all 11 units, in the same run | `make pnr` (`make pnr-equiv`) |
 | Synthesized netlist, top-level test | a tile moved end to end passes | `test_one_frame_end_to_end` passes on the netlist of `make synth` from the clean checkout of the layout run (12,485 ns in 633 s, beside a CI run) | `make netlist-test` |
 | Synthesized netlist started from X | every control output known after reset | known in all 64 cycles after a 16-cycle reset, on the same netlist | `make netlist-reset-x` |
-| Formal proofs, reduced sizes | every property proved or held to its stated depth, every planted control caught | 60 properties in 54 s, 11 of 11 planted controls caught. Free lists, tag state and credit counters proved. Held for their depth: tag pool 14 cycles, ready lists 15, hand-over 9, the writer's outcome order 12, one cell through free list, tile chain and walk 28, scheduler progress 18, records after their outcomes 18 and record order 24 (known issues on their reach) | `make formal` |
+| Formal proofs, reduced sizes | every property proved or held to its stated depth, every planted control caught | 60 properties in 71 s, 11 of 11 planted controls caught. Free lists, tag state and credit counters proved. Held for their depth: tag pool 14 cycles, ready lists 15, hand-over 9, the writer's outcome order 12, one cell through free list, tile chain and walk 28, scheduler progress 18, records after their outcomes 18 and record order 24 (known issues on their reach) | `make formal` |
 | Protocol models | no error | no error (12.2 million and 1.5 million states), from an earlier release. The models have not changed and were not run again in this one | `make model` |
-| Mutants, 30 rows | every mutant killed or proved equivalent, at most two waived | 17 rows killed by their own test, 7 by the test that answers them, 4 proved equivalent (rows 15, 20, 23 and 29), 2 waived (rows 31 and 36), none open. Row 42 replaces row 25, whose line is gone, also as the equivalence control. Both proof controls fail as they must. 401 s at eight jobs | `make mutants` |
-| CI, `make lint elab test coverage formal mutants` on a clean checkout | under half an hour on 8 cores | 15 min 6 s on this machine, with a netlist simulation running beside it for the first minutes, 209 tests passed (commit 9cd62f8) | `.ci/run` |
+| Mutants, 30 rows | every mutant killed or proved equivalent, at most two waived | 17 rows killed by their own test, 7 by the test that answers them, 4 proved equivalent (rows 15, 20, 23 and 29), 2 waived (rows 31 and 36), none open. Row 42 replaces row 25, whose line is gone, also as the equivalence control. Both proof controls fail as they must. 648 s at eight jobs in the CI run above | `make mutants` |
+| CI, `make lint elab test coverage formal mutants` on a clean checkout | under half an hour on 8 cores | 24 min 46 s on this machine, beside a netlist simulation for its first 11 minutes, 209 tests passed (commit 54b9a0f, whose later commits change documents only) | `.ci/run` |
 | Line and branch coverage of the design, every bench on Verilator | at least 90% of lines and of branches, for the design and for each unit | 99.5% of lines (2,202 of 2,214) and 99.2% of branches (1,321 of 1,331). Lowest units `result_writer` with 98.2% of lines and `tile_tracker` with 97.6% of branches | `make coverage` |
 | Cover points of the test plan | every bin hit | 189 of 189 bins in 12 covergroups | `make coverage` |
 
