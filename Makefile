@@ -188,7 +188,7 @@ pnr-%: pnr-synth-%
 	rm -rf $(PNR_BUILD)/$*/results $(PNR_BUILD)/$*/logs $(PNR_BUILD)/$*/reports $(PNR_BUILD)/$*/objects \
 	  $(PNR_BUILD)/$*/abstracts $(PNR_BUILD)/$*/flow.log $(PNR_BUILD)/$*/signoff.rpt $(PNR_BUILD)/$*/platform_drc.rpt
 	mkdir -p $(PNR_RESULTS)
-	python3 pnr/routing_abstracts.py $(PNR_BUILD)/$*/abstracts $(PNR_ROUTING_MACROS:%=$(FLOW_HOME)/platforms/asap7/lef/%.lef)
+	python3 pnr/routing_abstracts.py $(PNR_BUILD)/$*/abstracts $(PNR_ROUTING_MACROS:%=$(ASAP7)/lef/%.lef)
 	cp $(PNR_BUILD)/$*/synth/$(PNR_TOP_$*).v $(PNR_RESULTS)/1_2_yosys.v
 	cp pnr/ytd.sdc $(PNR_RESULTS)/1_2_yosys.sdc
 	$(PNR_FLOW) -o $(PNR_RESULTS)/1_2_yosys.v -o $(PNR_RESULTS)/1_2_yosys.sdc finish \

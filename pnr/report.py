@@ -7,7 +7,7 @@ CORNERS = ("WC", "BC")
 SIGNOFF_KEYS = ("cells", "macros", "signal_nets", "routed_nets", "wiring_faults")
 ELAPSED = re.compile(r"^Elapsed time: (?:(\d+):)?(\d+):(\d+(?:\.\d+)?)\[h:\]min:sec\.")
 VIOLATIONS = re.compile(r"^\[INFO DRT-0199\]\s+Number of violations = (\d+)\.$")
-PLATFORM_VIOLATIONS = re.compile(r"^PLATFORM_DRC violations (\d+)$")
+PLATFORM_CHECKED = re.compile(r"^PLATFORM_DRC checked (\S+)$")
 
 
 class ReportError(Exception):
@@ -44,24 +44,25 @@ def signoff_figures(path):
     return figures
 
 
+def listed_violations(drc_report):
+    return sum(1 for line in read(drc_report) if line.startswith("violation type:"))
+
+
 def router_violations(route_log, drc_report):
     counts = [int(match.group(1)) for match in map(VIOLATIONS.match, read(route_log)) if match]
     if not counts:
         raise ReportError(f"{route_log}: no count of violations from the router")
-    listed = sum(1 for line in read(drc_report) if line.startswith("violation type:"))
+    listed = listed_violations(drc_report)
     if listed != counts[-1]:
         raise ReportError(f"{drc_report}: {listed} violations listed, the router counted {counts[-1]}")
     return counts[-1]
 
 
 def platform_violations(log, drc_report):
-    counts = [int(match.group(1)) for match in map(PLATFORM_VIOLATIONS.match, read(log)) if match]
-    if len(counts) != 1:
-        raise ReportError(f"{log}: {len(counts)} counts of the check against the platform's views, expected one")
-    listed = sum(1 for line in read(drc_report) if line.startswith("violation type:"))
-    if listed != counts[0]:
-        raise ReportError(f"{drc_report}: {listed} violations listed, the check counted {counts[0]}")
-    return counts[0]
+    checked = [Path(match.group(1)).resolve() for match in map(PLATFORM_CHECKED.match, read(log)) if match]
+    if checked != [drc_report.resolve()]:
+        raise ReportError(f"{log}: no end of the check of {drc_report} against the platform's views")
+    return listed_violations(drc_report)
 
 
 def run_seconds(log_folder):
