@@ -149,7 +149,10 @@ Results of ``make pnr`` in ps at 1,667 ps, from one run of plain ``make
 synth`` and then ``make pnr`` on a clean checkout of this release, on an
 8-core machine. Every unit passes, and every routed netlist is equal to its
 RTL (below). ``make pnr`` took 2,687 s for the eleven layouts and their
-equivalence proofs.
+equivalence proofs. After that run, only the way ``pnr/report.py``
+reads the check against the platform's views changed (commit 567bae6). Of
+the units, only the tile tracker was laid out again through that change
+(``make pnr-tracker``), with the same figures.
 
 .. list-table::
    :header-rows: 1
